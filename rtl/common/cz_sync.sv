@@ -1,0 +1,25 @@
+// Multi-flop synchronizer for level signals.
+module cz_sync #(
+    parameter int unsigned Width = 1,
+    parameter int unsigned Stages = 2,
+    parameter logic [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+  `include "cz_assert.svh"
+
+  logic [Stages-1:0][Width-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_q <= {Stages{ResetValue}};
+    else stage_q <= {stage_q[Stages-2:0], d_i};
+  end
+
+  assign q_o = stage_q[Stages-1];
+
+  `CZ_ASSERT_INIT(sync_two_stages, Stages >= 2)
+
+endmodule
