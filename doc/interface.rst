@@ -1,0 +1,780 @@
+Cangzhou-HiZ interface specification
+====================================
+
+Cangzhou-HiZ owns the depth-stencil surface of a GPU. It takes tiles and sample
+packets from the rasterizer, discards hidden tiles by hierarchical Z (HiZ),
+tests and updates 32 depth and stencil samples per clock, and keeps the surface
+in DRAM behind one AXI4 manager port. Software drives it with commands pushed
+over APB. This document fixes everything that can be seen at the ports and in
+memory. Internal structure is described in the microarchitecture notes.
+
+The block has one clock, ``clk_i``, which also clocks the APB and AXI ports,
+and one active-low asynchronous reset, ``rst_ni``. The only asynchronous input
+is ``qreq_ni``.
+
+Units of work
+-------------
+
+We use four units of work, and every MSAA mode uses the same ones. A surface has
+``m`` samples per pixel, with ``m`` equal to 1, 2 or 4.
+
+- A *tile* is 8x8 pixels of one layer with all their samples.
+- A *block* is sample plane ``s`` of a tile, that is sample ``s`` of its 64
+  pixels. A tile has ``m`` blocks.
+- A *packet* is 32 samples of one tile that share a packet slot.
+- A *quad* is 2x2 pixels with all their samples.
+
+Tile pixel coordinates ``(x, y)`` run from 0 to 7 inside the tile. The packet
+slots cover the tile as follows.
+
+==== ========= ============= ======================================
+MSAA Slots     Packet shape  Pixels of slot ``p``
+==== ========= ============= ======================================
+1x   2         8x4 pixels    ``x = 0..7``, ``y = 4p .. 4p+3``
+2x   4         8x2 pixels    ``x = 0..7``, ``y = 2p .. 2p+1``
+4x   8         4x2 pixels    ``x = 4(p mod 2) .. +3``, ``y = 2(p div 2) .. +1``
+==== ========= ============= ======================================
+
+Inside a packet, with packet-local pixel coordinates ``(px, py)``, quads are
+numbered ``q`` as follows: at 4x ``q = px div 2`` (2 quads), at 2x
+``q = px div 2`` (4 quads), at 1x ``q = 4 (py div 2) + px div 2`` (8 quads).
+Sample ``s`` of pixel ``(px, py)`` is packet lane
+
+``i = 4 m q + m (2 (py mod 2) + (px mod 2)) + s``
+
+so the samples of one quad occupy ``4m`` consecutive lanes starting at
+``4 m q``. Lane ``i`` is bit ``i`` of every coverage and pass mask and element
+``i`` of every depth array.
+
+The sample positions inside a pixel are the standard ones of the API. They
+matter only to the rasterizer and are not seen by the block.
+
+Ports
+-----
+
+Every streaming port uses valid and ready. A transfer happens in a cycle where
+both are high. A sender never waits for ready before raising valid, and holds
+valid and the payload stable until the transfer. The block checks this on its
+inputs with assertions and guarantees it on its outputs. Types are the packed
+structs of package ``cz_pkg``.
+
+.. list-table:: Ports of ``cz_top``
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Direction
+     - Notes
+   * - Clock and reset
+     - ``clk_i``, ``rst_ni``
+     - in
+     - ``rst_ni`` is asserted asynchronously and released synchronously inside the block
+   * - APB4 completer
+     - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_paddr_i[11:0]``,
+       ``apb_pwdata_i[31:0]``, ``apb_pstrb_i[3:0]``, ``apb_pprot_i[2:0]``,
+       ``apb_pready_o``, ``apb_prdata_o[31:0]``, ``apb_pslverr_o``
+     - in/out
+     - Registers and the command push register
+   * - Interrupt
+     - ``irq_o``
+     - out
+     - Level, ``OR`` of ``IRQ_STATUS AND IRQ_ENABLE``
+   * - AXI4 manager
+     - ``axi_ar_*``, ``axi_r_*``, ``axi_aw_*``, ``axi_w_*``, ``axi_b_*``
+       (``axi_ax_t``, ``axi_r_t``, ``axi_w_t``, ``axi_b_t``)
+     - out/in
+     - 256-bit data, 40-bit address, 4-bit ID
+   * - Tile
+     - ``tile_valid_i``, ``tile_ready_o``, ``tile_i`` (``tile_t``)
+     - in
+     - Tiles and end-of-draw beats from the rasterizer
+   * - HiZ answer
+     - ``hiz_valid_o``, ``hiz_ready_i``, ``hiz_o`` (``hiz_out_t``)
+     - out
+     - One answer per tile, in tile order
+   * - Packet
+     - ``pkt_valid_i``, ``pkt_ready_o``, ``pkt_i`` (``packet_t``)
+     - in
+     - Sample packets of tiles not rejected
+   * - Result
+     - ``res_valid_o``, ``res_ready_i``, ``res_o`` (``result_t``)
+     - out
+     - Pass masks
+   * - Shader request
+     - ``sh_req_valid_o``, ``sh_req_ready_i``, ``sh_req_o`` (``shader_req_t``)
+     - out
+     - Late-Z quads toward the shader
+   * - Shader return
+     - ``sh_ret_valid_i``, ``sh_ret_ready_o``, ``sh_ret_i`` (``shader_ret_t``)
+     - in
+     - Shaded quads back from the shader
+   * - Q-channel
+     - ``qreq_ni``, ``qaccept_no``, ``qdeny_o``, ``qactive_o``
+     - in/out
+     - AMBA low-power interface, ``qreq_ni`` asynchronous
+
+Tile port
+~~~~~~~~~
+
+A tile beat describes one primitive over one tile.
+
+.. list-table:: ``tile_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``draw_id``
+     - 8
+     - Draw the primitive belongs to
+   * - ``end_of_draw``
+     - 1
+     - End-of-draw beat. Only ``draw_id`` is meaningful
+   * - ``layer``
+     - 8
+     - Layer of the surface
+   * - ``tile_x``, ``tile_y``
+     - 9 each
+     - Tile column and row
+   * - ``back_facing``
+     - 1
+     - Selects the back stencil state
+   * - ``range_unusable``
+     - 1
+     - ``zmin`` and ``zmax`` carry no information
+   * - ``zmin``, ``zmax``
+     - 32 each
+     - Depth range of the primitive over the tile, in the surface format, before clamping
+   * - ``full_cover``
+     - 4
+     - Bit ``s`` is set when the primitive covers sample ``s`` of all 64 pixels. Bits ``s >= m`` are zero
+
+The rasterizer must keep these rules.
+
+- Every draw sends its tiles and then exactly one end-of-draw beat, even a draw
+  with no tiles. A tile of a draw is sent only after the DRAW_BEGIN of that
+  draw has been pushed. The block holds a tile at the port (``tile_ready_o``
+  low) until that DRAW_BEGIN has executed.
+- Tiles lie inside the surface and ``layer`` is below the surface's layer count.
+- Unless ``range_unusable`` is set, every sample depth of the tile's packets
+  lies in ``[zmin, zmax]`` in the order defined under `Depth values`_.
+- A draw's id is not reused until its end-of-draw beat has been sent.
+
+HiZ answer port
+~~~~~~~~~~~~~~~
+
+The block answers REJECT, ACCEPT or FINE (``hiz_ans_e``) for every tile beat,
+in tile order, and gives no answer for an end-of-draw beat. ``hiz_out_t``
+echoes the draw id, layer and tile coordinates of the tile. The consumer must
+take answers without waiting for any later transfer of the block.
+
+Packet port
+~~~~~~~~~~~
+
+.. list-table:: ``packet_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``pkt_slot``
+     - 3
+     - Packet slot, below the slot count of the MSAA mode
+   * - ``coverage``
+     - 32
+     - Covered lanes
+   * - ``depth``
+     - 32 x 32
+     - Lane ``i`` in bits ``[32i+31:32i]``, surface format
+   * - ``tag``
+     - 16
+     - Opaque, returned with the result
+   * - ``last``
+     - 1
+     - Last packet of the tile
+
+The rasterizer sends packets only for tiles whose answer is not REJECT, in tile
+order, and every such tile has at least one packet, the last one flagged
+``last``. A tile's packets use distinct packet slots in any order. The packet
+channel never waits on the tile channel or on answers of later tiles, but the
+rasterizer may hold a tile's packets until its answer arrives. A packet with
+zero coverage is legal and gets a result with an empty pass mask.
+
+Result port
+~~~~~~~~~~~
+
+Every packet of a draw without late Z gets exactly one result, and results of
+such packets leave in packet order. ``result_t`` carries the packet's ``tag``,
+``is_quad`` clear, and ``pass_mask``, the lanes that are covered and pass the
+bounds, stencil and depth tests. A late-Z quad gets its own result with
+``is_quad`` set and ``quad_index`` naming the quad in its packet, and only the
+quad's own lanes can be set in its mask. The consumer must take results
+without waiting for any later transfer of the block.
+
+Shader ports
+~~~~~~~~~~~~
+
+The shader request carries a scoreboard tag, the packet tag and quad index, the
+draw id, layer, quad position (pixel coordinates divided by two), the covered
+lanes of the quad (``4m`` low bits) and their interpolated depths. The shader
+takes requests and returns every quad exactly once, in any order and after any
+delay, independent of the block's other ports. The return carries the
+scoreboard tag, the coverage after discard and alpha-to-coverage, and 16
+depths, which are the exported float32 values for a depth-exporting draw and
+otherwise the depths of the request.
+
+In this release late Z is not built. The block never raises ``sh_req_valid_o``
+and holds ``sh_ret_ready_o`` low, and DRAW_BEGIN with ``late_z`` or
+``depth_export`` set is refused (see `Commands`_).
+
+AXI4 manager port
+~~~~~~~~~~~~~~~~~
+
+Every transaction is an INCR burst of 32-byte beats (AxSIZE 5) at a 32-byte
+aligned address that never crosses a 4 KiB boundary, with AxLEN at most 15,
+AxCACHE ``0011``, AxPROT ``000``, AxLOCK 0 and AxQOS 0. All write strobes of a
+beat are set except on the partial last metadata line of a surface and on
+query results. The ID names the traffic stream, so each stream sees its
+responses in order.
+
+========= ======== =================================================
+ID        Stream   Traffic
+========= ======== =================================================
+0         TILE     Tile fills and write-backs, depth and stencil
+1         META     Metadata line fills and write-backs
+2         CLEAR    Clear, decompress and resolve reads and writes
+3         QUERY    Query result writes
+========= ======== =================================================
+
+The block has at most 64 read bursts and 32 write bursts outstanding. It takes
+read beats of different IDs interleaved. It never issues a read to a 64-byte
+line while a write to that line is outstanding, and never issues a write to a
+line while a write to it on another ID is outstanding. Data reaching memory is
+therefore always read back in issue order.
+
+Q-channel
+~~~~~~~~~
+
+``qactive_o`` is high while the block holds work or sees a valid input. In this
+release there is no power controller, and the block answers every quiescence
+request (``qreq_ni`` low) by raising ``qdeny_o`` until ``qreq_ni`` returns high.
+``qaccept_no`` stays high. The full behaviour is given under `Power and
+quiescence`_.
+
+Registers
+---------
+
+The APB completer has no wait states once the block is out of reset
+(``apb_pready_o`` is low while the block is in reset, so an access started then
+completes after reset). PSTRB and PPROT are ignored and a write writes the
+whole register. An access to an undefined offset, or a write to a read-only
+register, completes with PSLVERR and has no effect. A read of a write-only
+register returns zero without error. Offsets are in bytes.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x435A4801
+     - Block identifier
+   * - 0x004
+     - STATUS
+     - RO
+     - 0x00000002
+     - [0] busy (block not idle), [1] command FIFO empty, [2] command FIFO full,
+       [3] quiesced, [4] surface set, [15:8] contexts in use (bit per context)
+   * - 0x010
+     - CMD_PUSH
+     - WO
+     - n/a
+     - Pushes one command word. When the FIFO is full the word is dropped, the
+       write gets PSLVERR and a CERR_OVERFLOW command error is recorded
+   * - 0x014
+     - CMD_SPACE
+     - RO
+     - 64
+     - Free FIFO words
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] fence, [1] AXI error, [2] command error, [3] query done
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits
+   * - 0x028
+     - FENCE
+     - RO
+     - 0
+     - Value of the last completed FLUSH
+   * - 0x030
+     - CMD_ERR_INFO
+     - RO
+     - 0
+     - First command error since IRQ_STATUS[2] was last cleared: [7:0] opcode,
+       [11:8] code (``cmd_err_e``), [31] valid. Clearing IRQ_STATUS[2] clears it
+   * - 0x034
+     - CMD_ERR_COUNT
+     - RO
+     - 0
+     - Command errors since reset, wraps
+   * - 0x040
+     - AXI_ERR_INFO
+     - RO
+     - 0
+     - First AXI error since IRQ_STATUS[1] was last cleared: [3:0] stream,
+       [4] write, [6:5] response, [31] valid. Clearing IRQ_STATUS[1] clears it and the address
+   * - 0x044
+     - AXI_ERR_ADDR_LO
+     - RO
+     - 0
+     - Burst address [31:0] of that error
+   * - 0x048
+     - AXI_ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] burst address [39:32]
+   * - 0x04C
+     - AXI_ERR_COUNT
+     - RO
+     - 0
+     - Failed bursts since reset, wraps
+   * - 0x050
+     - QUERY_DONE
+     - RO
+     - 0
+     - Bit per query slot, set when its result is written, cleared by QUERY_BEGIN of the slot
+   * - 0x060
+     - PWR_STATUS
+     - RO
+     - 0
+     - [15:0] unit clock enables and bank chip enables
+   * - 0x100 + 4i
+     - PERF[i]
+     - RO
+     - 0
+     - Performance counter ``i`` (``perf_idx_e``), 32 bits, wraps. Byte counters add 32 per beat
+   * - 0x1FC
+     - PERF_CLEAR
+     - WO
+     - n/a
+     - Any write clears every performance counter
+
+A C header with these offsets and fields is in ``include/cz_regs.h``.
+
+Commands
+--------
+
+Software pushes commands word by word through CMD_PUSH into a 64-word FIFO. The
+header word holds the opcode in bits [31:24] and fields in [23:0]. A command
+executes when all its words are in the FIFO, and commands execute in FIFO
+order. Reserved bits must be zero. Depth values are in the surface format, a
+D24 value's bits [31:24] are ignored, and every depth value is canonicalized
+(see `Depth values`_) before use.
+
+.. list-table:: Command encoding
+   :header-rows: 1
+
+   * - Command
+     - Opcode
+     - Words
+     - Fields
+   * - NOP
+     - 0x00
+     - 1
+     - [23:0] reserved
+   * - SET_DEPTH_SURFACE
+     - 0x01
+     - 7
+     - w0: [7:0] layers minus one, [9:8] MSAA as log2 of ``m``, [10] format
+       (0 D24, 1 D32F), [23:11] reserved. w1: depth base address bits [39:12]
+       in [27:0], [31:28] reserved. w2: stencil base, same layout. w3:
+       metadata base, same layout. w4: [12:0] width, [15:13] reserved,
+       [28:16] height, [31:29] reserved. w5: depth clear value. w6: [7:0]
+       stencil clear value, [31:8] reserved
+   * - CLEAR_DEPTH
+     - 0x02
+     - 2
+     - w0: [0] clear depth, [1] clear stencil, [7:2] reserved, [15:8] stencil
+       value, [23:16] reserved. w1: depth value
+   * - SET_DEPTH_STATE
+     - 0x03
+     - 9
+     - w0: [2:0] depth function (``cmp_e``), [3] depth write, [4] depth bounds
+       test, [5] depth clamp, [6] stencil test, [23:7] reserved. w1 bounds
+       minimum, w2 bounds maximum, w3 clamp minimum, w4 clamp maximum. w5
+       front: [2:0] function, [5:3] fail operation, [8:6] depth-fail
+       operation, [11:9] pass operation (``stencil_op_e``), [15:12] reserved,
+       [23:16] reference, [31:24] reserved. w6 front: [7:0] read mask, [15:8]
+       write mask, [31:16] reserved. w7 and w8: back, same layout
+   * - DRAW_BEGIN
+     - 0x04
+     - 1
+     - [7:0] draw id, [8] late Z, [9] depth export, [23:10] reserved
+   * - DECOMPRESS
+     - 0x05
+     - 1
+     - [7:0] layer, [23:8] reserved
+   * - RESUMMARIZE
+     - 0x06
+     - 1
+     - [7:0] layer, [23:8] reserved
+   * - QUERY_BEGIN
+     - 0x07
+     - 1
+     - [2:0] slot, [23:3] reserved
+   * - QUERY_END
+     - 0x08
+     - 2
+     - w0: [2:0] slot, [15:3] reserved, [23:16] result address [39:32]. w1:
+       result address [31:0]
+   * - FLUSH
+     - 0x09
+     - 2
+     - w0: [23:0] reserved. w1: fence value
+
+A malformed command is dropped whole, with all its words. Its opcode and code
+go to CMD_ERR_INFO if no earlier error is held there, CMD_ERR_COUNT increments
+and IRQ_STATUS[2] is set. An unknown opcode drops only its header word, so the
+words after it are decoded as new commands.
+
+.. list-table:: Command errors
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - CERR_OPCODE
+     - Unknown opcode
+   * - 2
+     - CERR_RESERVED
+     - A reserved bit is set in any word of the command
+   * - 3
+     - CERR_FIELD
+     - MSAA field 3, width or height 0 or above 4,096, CLEAR_DEPTH with neither
+       plane, DECOMPRESS or RESUMMARIZE layer not below the layer count,
+       QUERY_BEGIN of an active slot, QUERY_END of an inactive slot, query
+       result address not 8-byte aligned
+   * - 4
+     - CERR_NO_SURFACE
+     - CLEAR_DEPTH, DRAW_BEGIN, DECOMPRESS or RESUMMARIZE before the first
+       SET_DEPTH_SURFACE. A FLUSH without a surface only posts its fence
+   * - 5
+     - CERR_UNSUPPORTED
+     - A feature not built in this release: DRAW_BEGIN with late Z or depth
+       export, and RESUMMARIZE
+   * - 6
+     - CERR_OVERFLOW
+     - A push into a full FIFO. The opcode field reads 0
+
+Command effects
+~~~~~~~~~~~~~~~
+
+SET_DEPTH_STATE
+    Writes the pending depth-stencil state. It never waits. After reset the
+    pending state is LESS with depth write on, bounds, clamp and stencil off,
+    bounds and clamp ranges from 0 to the format maximum (0xFFFFFF for D24,
+    +infinity for D32F), stencil function ALWAYS, every operation KEEP,
+    reference 0, and read and write masks 0xFF.
+
+DRAW_BEGIN
+    Copies the pending state into one of eight draw contexts, waiting for a
+    context to be free. Tiles of the draw are taken from then on. A context is
+    freed when the draw's end-of-draw beat has passed the HiZ test and every
+    packet of the draw has left the datapath. A state change after DRAW_BEGIN
+    never affects that draw.
+
+CLEAR_DEPTH
+    Sets every sample of every layer of the cleared planes to the given
+    values, which become the surface's clear values. It does not write the
+    depth or stencil surfaces. Clearing both planes writes every tile's
+    metadata entry directly. Clearing one plane writes back the other plane's
+    dirty data first and then rewrites the cleared plane's metadata fields.
+
+DECOMPRESS
+    Writes back every dirty tile and metadata line, and then makes every block
+    of the layer RAW in memory, writing the clear value into every CLEARED
+    block and the stencil clear value into every tile whose stencil is
+    cleared. Afterwards the depth and stencil surfaces of that layer hold the
+    exact image, and the layer's metadata entries have every block RAW and the
+    stencil-cleared bit clear.
+
+RESUMMARIZE
+    Recomputes every tile's bounds of the layer from its exact contents. Not in
+    this release.
+
+QUERY_BEGIN, QUERY_END
+    A slot counts the samples that pass every test (bits of the pass masks) in
+    draws whose DRAW_BEGIN executes while the slot is active. QUERY_END ends
+    the slot's activity. When every such draw has retired, the 64-bit count is
+    written little-endian to the result address with one write of 8 bytes, and
+    after its response QUERY_DONE bit and IRQ_STATUS[3] are set. A QUERY_BEGIN
+    on a slot whose previous result is not yet written waits for it.
+
+FLUSH
+    Writes back every dirty tile and metadata line, waits for every write
+    response, then writes the fence value to FENCE and sets IRQ_STATUS[0].
+
+SET_DEPTH_SURFACE
+    Flushes and invalidates both caches under the old surface, then switches to
+    the new one. The new surface's memory is taken as it stands. Software that
+    switches to a surface it has not cleared must have initialized its
+    metadata.
+
+CLEAR_DEPTH, DECOMPRESS, RESUMMARIZE, FLUSH and SET_DEPTH_SURFACE wait until
+every earlier draw has retired. Commands behind them wait too. DRAW_BEGIN and
+SET_DEPTH_STATE do not wait for earlier draws.
+
+Depth values
+------------
+
+D24 samples are unsigned 24-bit integers. D32F samples are IEEE 754 binary32.
+Every incoming depth (packet lanes, clear value, bounds, clamp range, tile range)
+is canonicalized before use: for D24 bits [31:24] are cleared, and for D32F a
+negative zero and every NaN become +0.0. The stored buffer therefore never holds
+a negative zero or a NaN.
+
+Depths are compared by their *order*, an unsigned 32-bit number. For D24 the
+order is the value. For D32F the order of a value with the sign bit clear is the
+value with bit 31 set, and of a value with the sign bit set it is the bitwise
+inverse. On canonical values this order is the numeric order, with -0.0 and
++0.0 equal and -infinity and +infinity at the ends.
+
+Memory layout
+-------------
+
+The three surfaces have their own 4 KiB aligned bases. Tiles are numbered in
+surface order,
+
+``tile_index = layer x tiles_x x tiles_y + tile_y x tiles_x + tile_x``
+
+with ``tiles_x = ceil(width / 8)`` and ``tiles_y = ceil(height / 8)``. Partial
+tiles at the right and bottom edges are stored whole. Their pixels outside
+the surface are never covered and hold the clear value or whatever memory held.
+
+Depth surface
+~~~~~~~~~~~~~
+
+A tile takes ``m x 256`` bytes at ``depth_base + tile_index x m x 256``. It is
+arranged as four chunk rows of ``m x 64`` bytes, and chunk ``k`` (0 to 3) of
+block ``s`` lies at tile offset ``(k x m + s) x 64``. A QUARTER block uses chunk
+0, a HALF block chunks 0 and 1, and a RAW block all four. Addressing never
+depends on compression, and an all-RAW tile is one contiguous run of
+``m x 256`` bytes.
+
+A RAW block holds 64 little-endian 32-bit words. Chunk ``k`` holds pixel rows
+``2k`` and ``2k + 1``, and the word of pixel ``(x, y)`` lies at byte
+``(y mod 2) x 32 + x x 4`` of its chunk. D24 words have bits [31:24] zero and
+D32F words hold the IEEE bits.
+
+Stencil surface
+~~~~~~~~~~~~~~~
+
+A tile takes ``m x 64`` bytes at ``stencil_base + tile_index x m x 64``. The
+stencil of sample ``s`` of pixel ``(x, y)`` is at tile offset
+``s x 64 + y x 8 + x``. Stencil is never compressed.
+
+Metadata surface
+~~~~~~~~~~~~~~~~
+
+Each tile has one little-endian 64-bit entry at ``meta_base + tile_index x 8``.
+
+========= ===================== ==============================================
+Bits      Field                 Meaning
+========= ===================== ==============================================
+[23:0]    ``zmin``              HiZ minimum bound
+[47:24]   ``zmax``              HiZ maximum bound
+[49:48]   block 0 state         0 CLEARED, 1 QUARTER, 2 HALF, 3 RAW
+[51:50]   block 1 state
+[53:52]   block 2 state
+[55:54]   block 3 state         States of blocks ``s >= m`` are written as CLEARED
+[56]      ``stencil_cleared``   The tile's stencil equals the stencil clear value
+[63:57]   spare                 Written as zero
+========= ===================== ==============================================
+
+A CLEARED block's samples equal the surface's depth clear value and its memory
+is not read. The bounds are 24 bits. For D24 a bound is the value itself. For
+D32F a bound is bits [31:8] of the order, rounded down, and a bound ``b``
+stands for the orders ``b x 256`` (lower end) to ``b x 256 + 255`` (upper end).
+The bounds always *bracket* the tile: the lower end of ``zmin`` is at most the
+order of every stored sample and of every write to the tile still in flight,
+and the upper end of ``zmax`` is at least every such order. ``zmin`` 0x000000
+and ``zmax`` 0xFFFFFF bracket any tile.
+
+Compressed block formats
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DDPCM layouts of QUARTER and HALF blocks are not defined in this release.
+The block writes every block as RAW and reads QUARTER and HALF blocks as RAW.
+
+Hierarchical Z test
+-------------------
+
+Every tile beat is tested against its tile's bounds under the draw's depth
+function. The tile range is canonicalized and taken in order,
+``rmin = order(zmin)`` and ``rmax = order(zmax)``. When depth clamp is on, the
+range is first clamped to the clamp range, because the datapath stores clamped
+values. ``lo`` is the lower end of the tile's ``zmin`` and ``hi`` the upper end
+of its ``zmax``, after merging the ranges of earlier tiles of the same tile
+that are still in flight.
+
+========== =============================== ==============================
+Function   REJECT when                     ACCEPT when
+========== =============================== ==============================
+LESS       ``rmin >= hi``                  ``rmax < lo``
+LEQUAL     ``rmin > hi``                   ``rmax <= lo``
+GREATER    ``rmax <= lo``                  ``rmin > hi``
+GEQUAL     ``rmax < lo``                   ``rmin >= hi``
+EQUAL      ``rmax < lo`` or ``rmin > hi``  never
+NOTEQUAL   never                           ``rmax < lo`` or ``rmin > hi``
+ALWAYS     never                           always
+NEVER      always                          never
+========== =============================== ==============================
+
+The answer is FINE when neither column holds, and in these cases whatever the
+table says:
+
+- the tile's range is flagged unusable,
+- the draw exports depth or uses late Z.
+
+A REJECT becomes FINE when the stencil test is on and, for the tile's facing,
+the fail or depth-fail operation is not KEEP and the write mask is not zero,
+because rejected samples would still change stencil.
+
+ACCEPT means every covered sample passes the depth compare, so the datapath
+forces the depth compare of that tile's packets to pass. The bounds test and
+the stencil test still apply.
+
+After a tile that is not rejected is answered, its range is merged into the
+tile's bounds: the clamped range in general, and the clamp range (clamp on) or
+the whole format range (clamp off) when the range is unusable or the draw
+exports depth. The bounds tighten only from exact contents, at eviction or
+write-back of a tile the cache no longer uses, at CLEAR and at RESUMMARIZE. In
+this release the bounds only widen, except at CLEAR.
+
+Any answer is correct as long as it is safe. REJECT is safe when no covered
+sample of the tile's would-be packets passes and no stencil would change.
+ACCEPT is safe when every covered sample passes the depth compare. FINE is
+always safe. A testbench checks safety against the exact buffer, not the
+answer itself.
+
+Fine test
+---------
+
+Each covered lane of a packet is tested against the stored sample in this
+order.
+
+1. Depth bounds test, when enabled: the stored depth must lie in
+   ``[bounds_min, bounds_max]`` by order. A lane that fails it changes nothing
+   and does not pass.
+2. Stencil test, when enabled, with the state of the tile's facing:
+   ``(reference AND read_mask) FUNC (stored AND read_mask)``.
+3. Depth test: ``incoming FUNC stored`` by order, where ``incoming`` is the
+   canonical lane depth, clamped by order to ``[clamp_min, clamp_max]`` when
+   depth clamp is on. It passes unconditionally on an ACCEPT tile.
+4. Stencil update, when the stencil test is enabled: the fail operation when
+   the stencil test failed, the depth-fail operation when the stencil test
+   passed and the depth test failed, and the pass operation when both passed.
+   The new value is ``(stored AND NOT write_mask) OR (result AND write_mask)``.
+5. Depth update: the incoming (clamped) depth is stored when the stencil and
+   depth tests pass and depth write is on.
+
+A lane passes when it is covered and passes the bounds, stencil and depth tests.
+Uncovered lanes change nothing. Stencil operations are KEEP, ZERO, REPLACE (the
+reference), INCR_SAT and DECR_SAT (saturating at 255 and 0), INVERT, INCR_WRAP
+and DECR_WRAP. With the stencil test off, stencil is neither tested nor
+written. Every sample passes the stencil test when its function is ALWAYS.
+
+Ordering and conflicts
+----------------------
+
+Every update to a sample lands in primitive order, and nothing is lost or
+applied twice. The block keeps these orders.
+
+- Tile beats, HiZ answers and packets are handled in arrival order. Two tiles
+  of the same tile address are tested in order, and the second sees the
+  widening of the first even when the first has not reached memory.
+- Early-Z packets reach the datapath in arrival order, and two packets on the
+  same samples (same tile, same packet slot) are applied in that order, with
+  the second reading the first's result. Results leave in packet order.
+- A metadata entry is updated by the HiZ commit, by tile-cache evictions and by
+  clears. Each update is an atomic read-modify-write, and an update accepted
+  before a lookup is seen by that lookup.
+- An evicted tile whose write-back is in flight stays visible to the tile
+  cache until its metadata update has been applied. A new use of that tile
+  waits for it and then reads the tile back from memory.
+- On the AXI port a read never passes an outstanding write to the same 64-byte
+  line, and writes to one line from different streams are ordered by their
+  responses.
+- CLEAR_DEPTH, DECOMPRESS, RESUMMARIZE, FLUSH and SET_DEPTH_SURFACE see every
+  update of every earlier draw and none of a later draw. A state change never
+  affects a draw that has begun.
+- Late-Z quads (when built) are released in primitive order per quad position,
+  and an early packet that meets a position with a late quad outstanding is
+  converted to late Z.
+
+Errors
+------
+
+An AXI error response (SLVERR or DECERR) never hangs the block. Each failed
+burst sets AXI_ERR_INFO and the address when none is held, counts in
+AXI_ERR_COUNT and sets IRQ_STATUS[1].
+
+- A failed tile fill installs, in each failed block, a depth inside the tile's
+  bounds (the lower end of ``zmax``, and for D32F at least -infinity), and
+  marks the tile dirty so that memory later matches what the block used. Such
+  a block's contents are undefined until they are overwritten or cleared.
+  A failed stencil fill installs the stencil clear value, with the same
+  caveat.
+- A failed metadata fill installs entries with every block CLEARED, the
+  stencil-cleared bit set and bounds 0x000000 to 0xFFFFFF, marked dirty.
+- A failed write leaves that memory undefined.
+- A failed clear or decompress read leaves the tiles it covers undefined.
+
+A malformed command is dropped and reported as described under `Commands`_.
+
+Reset
+-----
+
+The block has one clock domain, so a reset resets all of it. While ``rst_ni``
+is low and for two cycles after it rises, every ready output of the streaming
+ports is low, every valid output is low, ``apb_pready_o`` is low, ``irq_o`` is
+low and ``qactive_o`` is low. After reset every register holds its reset value,
+the command FIFO is empty, no surface is set, every context is free, and both
+caches are empty. Dirty data in the caches at reset is lost, and memory is not
+written. Outstanding AXI transactions are abandoned, so the AXI subordinate
+must be reset together with the block. The first transfer on any port can
+happen in the first cycle in which the corresponding ready is high.
+
+Power and quiescence
+--------------------
+
+The intended behaviour, built with the power controller in a later release, is
+as follows. Every unit reports idle, and its clock enable drops within 16
+cycles of the block going idle. A valid on an input wakes the units it needs
+before the transfer is taken. Bank chip enables are asserted only for an
+access. On a quiescence request the block denies when the command FIFO holds
+commands or a draw is open, meaning that its end-of-draw beat has not been
+taken. Otherwise it stops taking commands and tiles, keeps taking packets of
+tiles already answered and shader returns until every context has retired,
+writes back dirty tile and metadata lines, waits for every AXI response, and
+accepts.
+
+Not in this release
+-------------------
+
+- Late Z, depth export and the ordering scoreboard.
+- DDPCM compression (every block is stored RAW) and bounds tightening at
+  eviction.
+- RESUMMARIZE.
+- The power controller and the Q-channel accept.
