@@ -67,4 +67,455 @@ module cz_top
 );
   `include "cz_assert.svh"
 
+  // RESET
+  logic rst_n;
+
+  cz_reset_sync u_reset_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .test_mode_i(1'b0),
+      .rst_no     (rst_n)
+  );
+
+  // SHARED STATE
+  surface_t surface;
+  draw_ctx_t [NumCtx-1:0] ctx;
+
+  // TILE PIPE
+  logic tile_ctx_valid, tile_ctx_ready;
+  tile_ctx_t tile_ctx;
+  logic lk_valid, lk_ready;
+  tile_meta_t lk;
+  logic rsv_valid, rsv_ready;
+  rsv_req_t rsv;
+  logic rsvd_valid, rsvd_ready;
+  rsv_done_t rsvd;
+  logic widen_valid, widen_ready;
+  meta_upd_t widen;
+  logic job_valid, job_ready;
+  tile_job_t job;
+  logic tile_commit_valid;
+  ctx_t tile_commit_ctx;
+  logic eod_valid;
+  ctx_t eod_ctx;
+  logic [1:0] tile_answer_evt;
+  logic tile_answer_evt_valid;
+
+  // DATAPATH
+  logic ds_req_valid, ds_req_ready;
+  ds_req_t ds_req;
+  logic tc_rd_valid, tc_rd_ready;
+  tc_addr_t tc_rd_addr;
+  logic tc_rd_data_valid;
+  tc_word_t tc_rd_data;
+  logic tc_wr_valid;
+  tc_addr_t tc_wr_addr;
+  tc_word_t tc_wr_data;
+  logic tc_wr_stencil;
+  logic release_valid;
+  tile_release_t release_tile;
+  logic [NumCtx-1:0][CtxCountWidth-1:0] ctx_count;
+  logic [NumCtx-1:0] ctx_count_clear;
+  logic [5:0] samples_tested, samples_passed;
+
+  // MAINTENANCE
+  logic clr_cmd_valid, clr_cmd_ready, clr_done;
+  clr_cmd_t clr_cmd;
+  logic tc_maint_valid, tc_maint_ready, tc_maint_done;
+  tc_maint_t tc_maint;
+  logic mc_maint_valid, mc_maint_ready, mc_maint_done;
+  maint_op_e mc_maint;
+  logic mc_upd_valid, mc_upd_ready;
+  meta_upd_t mc_upd;
+  logic evict_valid, evict_ready;
+  meta_upd_t evict;
+
+  // MEMORY STREAMS
+  logic [NumStreams-1:0] rd_req_valid, rd_req_ready;
+  mem_req_t [NumStreams-1:0] rd_req;
+  logic [NumStreams-1:0] rd_valid, rd_ready;
+  mem_rdata_t [NumStreams-1:0] rd_data;
+  logic [NumStreams-1:0] wr_req_valid, wr_req_ready;
+  mem_req_t [NumStreams-1:0] wr_req;
+  logic [NumStreams-1:0] wr_valid, wr_ready;
+  mem_wdata_t [NumStreams-1:0] wr_data;
+  logic [NumStreams-1:0] wr_rsp_valid, wr_rsp_ready;
+  mem_wrsp_t [NumStreams-1:0] wr_rsp;
+  logic axi_err_valid;
+  axi_err_t axi_err;
+  logic [NumStreams-1:0] rd_beat, wr_beat;
+
+  // STATUS
+  logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, ds_idle, clear_idle, axi_idle;
+  logic cmd_pending, draw_open;
+  logic [7:0] bank_ce;
+  perf_evt_t perf_evt;
+
+  // COMMAND FRONT END
+  cz_cmd u_cmd (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .apb_psel_i         (apb_psel_i),
+      .apb_penable_i      (apb_penable_i),
+      .apb_pwrite_i       (apb_pwrite_i),
+      .apb_paddr_i        (apb_paddr_i),
+      .apb_pwdata_i       (apb_pwdata_i),
+      .apb_pstrb_i        (apb_pstrb_i),
+      .apb_pprot_i        (apb_pprot_i),
+      .apb_pready_o       (apb_pready_o),
+      .apb_prdata_o       (apb_prdata_o),
+      .apb_pslverr_o      (apb_pslverr_o),
+      .irq_o              (irq_o),
+      .tile_valid_i       (tile_valid_i),
+      .tile_ready_o       (tile_ready_o),
+      .tile_i             (tile_i),
+      .tile_valid_o       (tile_ctx_valid),
+      .tile_ready_i       (tile_ctx_ready),
+      .tile_o             (tile_ctx),
+      .surface_o          (surface),
+      .ctx_o              (ctx),
+      .tile_commit_valid_i(tile_commit_valid),
+      .tile_commit_ctx_i  (tile_commit_ctx),
+      .eod_valid_i        (eod_valid),
+      .eod_ctx_i          (eod_ctx),
+      .release_valid_i    (release_valid),
+      .release_i          (release_tile),
+      .ctx_count_i        (ctx_count),
+      .ctx_count_clear_o  (ctx_count_clear),
+      .clr_cmd_valid_o    (clr_cmd_valid),
+      .clr_cmd_ready_i    (clr_cmd_ready),
+      .clr_cmd_o          (clr_cmd),
+      .clr_done_i         (clr_done),
+      .qry_rd_req_valid_o (rd_req_valid[STR_QUERY]),
+      .qry_rd_req_ready_i (rd_req_ready[STR_QUERY]),
+      .qry_rd_req_o       (rd_req[STR_QUERY]),
+      .qry_rd_valid_i     (rd_valid[STR_QUERY]),
+      .qry_rd_ready_o     (rd_ready[STR_QUERY]),
+      .qry_rd_i           (rd_data[STR_QUERY]),
+      .qry_wr_req_valid_o (wr_req_valid[STR_QUERY]),
+      .qry_wr_req_ready_i (wr_req_ready[STR_QUERY]),
+      .qry_wr_req_o       (wr_req[STR_QUERY]),
+      .qry_wr_valid_o     (wr_valid[STR_QUERY]),
+      .qry_wr_ready_i     (wr_ready[STR_QUERY]),
+      .qry_wr_o           (wr_data[STR_QUERY]),
+      .qry_wr_rsp_valid_i (wr_rsp_valid[STR_QUERY]),
+      .qry_wr_rsp_ready_o (wr_rsp_ready[STR_QUERY]),
+      .qry_wr_rsp_i       (wr_rsp[STR_QUERY]),
+      .axi_err_valid_i    (axi_err_valid),
+      .axi_err_i          (axi_err),
+      .axi_rd_beat_i      (rd_beat),
+      .axi_wr_beat_i      (wr_beat),
+      .perf_evt_i         (perf_evt),
+      .quiesce_i          (1'b0),
+      .cmd_pending_o      (cmd_pending),
+      .draw_open_o        (draw_open),
+      .pwr_status_i       ({8'h00, bank_ce}),
+      .idle_o             (cmd_idle)
+  );
+
+  // METADATA CACHE
+  cz_meta_cache u_meta_cache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .lk_valid_i        (tile_ctx_valid),
+      .lk_ready_o        (tile_ctx_ready),
+      .lk_i              (tile_ctx),
+      .lk_valid_o        (lk_valid),
+      .lk_ready_i        (lk_ready),
+      .lk_o              (lk),
+      .widen_valid_i     (widen_valid),
+      .widen_ready_o     (widen_ready),
+      .widen_i           (widen),
+      .evict_valid_i     (evict_valid),
+      .evict_ready_o     (evict_ready),
+      .evict_i           (evict),
+      .clrupd_valid_i    (mc_upd_valid),
+      .clrupd_ready_o    (mc_upd_ready),
+      .clrupd_i          (mc_upd),
+      .maint_valid_i     (mc_maint_valid),
+      .maint_ready_o     (mc_maint_ready),
+      .maint_i           (mc_maint),
+      .maint_done_o      (mc_maint_done),
+      .mem_rd_req_valid_o(rd_req_valid[STR_META]),
+      .mem_rd_req_ready_i(rd_req_ready[STR_META]),
+      .mem_rd_req_o      (rd_req[STR_META]),
+      .mem_rd_valid_i    (rd_valid[STR_META]),
+      .mem_rd_ready_o    (rd_ready[STR_META]),
+      .mem_rd_i          (rd_data[STR_META]),
+      .mem_wr_req_valid_o(wr_req_valid[STR_META]),
+      .mem_wr_req_ready_i(wr_req_ready[STR_META]),
+      .mem_wr_req_o      (wr_req[STR_META]),
+      .mem_wr_valid_o    (wr_valid[STR_META]),
+      .mem_wr_ready_i    (wr_ready[STR_META]),
+      .mem_wr_o          (wr_data[STR_META]),
+      .mem_wr_rsp_valid_i(wr_rsp_valid[STR_META]),
+      .mem_wr_rsp_ready_o(wr_rsp_ready[STR_META]),
+      .mem_wr_rsp_i      (wr_rsp[STR_META]),
+      .idle_o            (meta_idle)
+  );
+
+  // HIERARCHICAL Z
+  cz_hiz u_hiz (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_n),
+      .surface_i              (surface),
+      .ctx_i                  (ctx),
+      .lk_valid_i             (lk_valid),
+      .lk_ready_o             (lk_ready),
+      .lk_i                   (lk),
+      .rsv_valid_o            (rsv_valid),
+      .rsv_ready_i            (rsv_ready),
+      .rsv_o                  (rsv),
+      .rsvd_valid_i           (rsvd_valid),
+      .rsvd_ready_o           (rsvd_ready),
+      .rsvd_i                 (rsvd),
+      .hiz_valid_o            (hiz_valid_o),
+      .hiz_ready_i            (hiz_ready_i),
+      .hiz_o                  (hiz_o),
+      .widen_valid_o          (widen_valid),
+      .widen_ready_i          (widen_ready),
+      .widen_o                (widen),
+      .job_valid_o            (job_valid),
+      .job_ready_i            (job_ready),
+      .job_o                  (job),
+      .tile_commit_valid_o    (tile_commit_valid),
+      .tile_commit_ctx_o      (tile_commit_ctx),
+      .eod_valid_o            (eod_valid),
+      .eod_ctx_o              (eod_ctx),
+      .tile_answer_evt_o      (tile_answer_evt),
+      .tile_answer_evt_valid_o(tile_answer_evt_valid),
+      .idle_o                 (hiz_idle)
+  );
+
+  // TILE CACHE
+  cz_tile_cache u_tile_cache (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .rsv_valid_i       (rsv_valid),
+      .rsv_ready_o       (rsv_ready),
+      .rsv_i             (rsv),
+      .rsvd_valid_o      (rsvd_valid),
+      .rsvd_ready_i      (rsvd_ready),
+      .rsvd_o            (rsvd),
+      .rd_valid_i        (tc_rd_valid),
+      .rd_ready_o        (tc_rd_ready),
+      .rd_addr_i         (tc_rd_addr),
+      .rd_data_valid_o   (tc_rd_data_valid),
+      .rd_data_o         (tc_rd_data),
+      .wr_valid_i        (tc_wr_valid),
+      .wr_addr_i         (tc_wr_addr),
+      .wr_data_i         (tc_wr_data),
+      .wr_stencil_i      (tc_wr_stencil),
+      .release_valid_i   (release_valid),
+      .release_slot_i    (release_tile.slot),
+      .evict_valid_o     (evict_valid),
+      .evict_ready_i     (evict_ready),
+      .evict_o           (evict),
+      .maint_valid_i     (tc_maint_valid),
+      .maint_ready_o     (tc_maint_ready),
+      .maint_i           (tc_maint),
+      .maint_done_o      (tc_maint_done),
+      .mem_rd_req_valid_o(rd_req_valid[STR_TILE]),
+      .mem_rd_req_ready_i(rd_req_ready[STR_TILE]),
+      .mem_rd_req_o      (rd_req[STR_TILE]),
+      .mem_rd_valid_i    (rd_valid[STR_TILE]),
+      .mem_rd_ready_o    (rd_ready[STR_TILE]),
+      .mem_rd_i          (rd_data[STR_TILE]),
+      .mem_wr_req_valid_o(wr_req_valid[STR_TILE]),
+      .mem_wr_req_ready_i(wr_req_ready[STR_TILE]),
+      .mem_wr_req_o      (wr_req[STR_TILE]),
+      .mem_wr_valid_o    (wr_valid[STR_TILE]),
+      .mem_wr_ready_i    (wr_ready[STR_TILE]),
+      .mem_wr_o          (wr_data[STR_TILE]),
+      .mem_wr_rsp_valid_i(wr_rsp_valid[STR_TILE]),
+      .mem_wr_rsp_ready_o(wr_rsp_ready[STR_TILE]),
+      .mem_wr_rsp_i      (wr_rsp[STR_TILE]),
+      .bank_ce_o         (bank_ce),
+      .idle_o            (tile_idle)
+  );
+
+  // PACKET JOIN
+  cz_pkt_join u_pkt_join (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .surface_i  (surface),
+      .job_valid_i(job_valid),
+      .job_ready_o(job_ready),
+      .job_i      (job),
+      .pkt_valid_i(pkt_valid_i),
+      .pkt_ready_o(pkt_ready_o),
+      .pkt_i      (pkt_i),
+      .req_valid_o(ds_req_valid),
+      .req_ready_i(ds_req_ready),
+      .req_o      (ds_req),
+      .idle_o     (join_idle)
+  );
+
+  // DEPTH-STENCIL DATAPATH
+  cz_ds u_ds (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .ctx_i             (ctx),
+      .req_valid_i       (ds_req_valid),
+      .req_ready_o       (ds_req_ready),
+      .req_i             (ds_req),
+      .tc_rd_valid_o     (tc_rd_valid),
+      .tc_rd_ready_i     (tc_rd_ready),
+      .tc_rd_addr_o      (tc_rd_addr),
+      .tc_rd_data_valid_i(tc_rd_data_valid),
+      .tc_rd_data_i      (tc_rd_data),
+      .tc_wr_valid_o     (tc_wr_valid),
+      .tc_wr_addr_o      (tc_wr_addr),
+      .tc_wr_data_o      (tc_wr_data),
+      .tc_wr_stencil_o   (tc_wr_stencil),
+      .res_valid_o       (res_valid_o),
+      .res_ready_i       (res_ready_i),
+      .res_o             (res_o),
+      .release_valid_o   (release_valid),
+      .release_o         (release_tile),
+      .ctx_count_o       (ctx_count),
+      .ctx_count_clear_i (ctx_count_clear),
+      .samples_tested_o  (samples_tested),
+      .samples_passed_o  (samples_passed),
+      .idle_o            (ds_idle)
+  );
+
+  // CLEAR AND RESOLVE
+  cz_clear u_clear (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .cmd_valid_i       (clr_cmd_valid),
+      .cmd_ready_o       (clr_cmd_ready),
+      .cmd_i             (clr_cmd),
+      .done_o            (clr_done),
+      .tc_maint_valid_o  (tc_maint_valid),
+      .tc_maint_ready_i  (tc_maint_ready),
+      .tc_maint_o        (tc_maint),
+      .tc_maint_done_i   (tc_maint_done),
+      .mc_maint_valid_o  (mc_maint_valid),
+      .mc_maint_ready_i  (mc_maint_ready),
+      .mc_maint_o        (mc_maint),
+      .mc_maint_done_i   (mc_maint_done),
+      .mc_upd_valid_o    (mc_upd_valid),
+      .mc_upd_ready_i    (mc_upd_ready),
+      .mc_upd_o          (mc_upd),
+      .mem_rd_req_valid_o(rd_req_valid[STR_CLEAR]),
+      .mem_rd_req_ready_i(rd_req_ready[STR_CLEAR]),
+      .mem_rd_req_o      (rd_req[STR_CLEAR]),
+      .mem_rd_valid_i    (rd_valid[STR_CLEAR]),
+      .mem_rd_ready_o    (rd_ready[STR_CLEAR]),
+      .mem_rd_i          (rd_data[STR_CLEAR]),
+      .mem_wr_req_valid_o(wr_req_valid[STR_CLEAR]),
+      .mem_wr_req_ready_i(wr_req_ready[STR_CLEAR]),
+      .mem_wr_req_o      (wr_req[STR_CLEAR]),
+      .mem_wr_valid_o    (wr_valid[STR_CLEAR]),
+      .mem_wr_ready_i    (wr_ready[STR_CLEAR]),
+      .mem_wr_o          (wr_data[STR_CLEAR]),
+      .mem_wr_rsp_valid_i(wr_rsp_valid[STR_CLEAR]),
+      .mem_wr_rsp_ready_o(wr_rsp_ready[STR_CLEAR]),
+      .mem_wr_rsp_i      (wr_rsp[STR_CLEAR]),
+      .idle_o            (clear_idle)
+  );
+
+  // AXI MANAGER
+  cz_axi_mst u_axi_mst (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_i     (rd_ready),
+      .rd_o           (rd_data),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_valid_i     (wr_valid),
+      .wr_ready_o     (wr_ready),
+      .wr_i           (wr_data),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_ready_i (wr_rsp_ready),
+      .wr_rsp_o       (wr_rsp),
+      .axi_ar_valid_o (axi_ar_valid_o),
+      .axi_ar_ready_i (axi_ar_ready_i),
+      .axi_ar_o       (axi_ar_o),
+      .axi_r_valid_i  (axi_r_valid_i),
+      .axi_r_ready_o  (axi_r_ready_o),
+      .axi_r_i        (axi_r_i),
+      .axi_aw_valid_o (axi_aw_valid_o),
+      .axi_aw_ready_i (axi_aw_ready_i),
+      .axi_aw_o       (axi_aw_o),
+      .axi_w_valid_o  (axi_w_valid_o),
+      .axi_w_ready_i  (axi_w_ready_i),
+      .axi_w_o        (axi_w_o),
+      .axi_b_valid_i  (axi_b_valid_i),
+      .axi_b_ready_o  (axi_b_ready_o),
+      .axi_b_i        (axi_b_i),
+      .axi_err_valid_o(axi_err_valid),
+      .axi_err_o      (axi_err),
+      .rd_beat_o      (rd_beat),
+      .wr_beat_o      (wr_beat),
+      .idle_o         (axi_idle)
+  );
+
+  // PERFORMANCE EVENTS
+  always_comb begin
+    perf_evt = '0;
+    perf_evt.tile_in = tile_valid_i && tile_ready_o && !tile_i.end_of_draw;
+    perf_evt.tile_reject = tile_answer_evt_valid && (tile_answer_evt == HIZ_REJECT);
+    perf_evt.tile_accept = tile_answer_evt_valid && (tile_answer_evt == HIZ_ACCEPT);
+    perf_evt.tile_fine = tile_answer_evt_valid && (tile_answer_evt == HIZ_FINE);
+    perf_evt.packet = pkt_valid_i && pkt_ready_o;
+    perf_evt.samples_tested = samples_tested;
+    perf_evt.samples_passed = samples_passed;
+    perf_evt.quad_late = 1'b0;
+    perf_evt.stall = pkt_valid_i && !pkt_ready_o;
+  end
+
+  // LATE Z
+  // No scoreboard in this release, so the shader ports stay idle.
+  assign sh_req_valid_o = 1'b0;
+  assign sh_req_o = '0;
+  assign sh_ret_ready_o = 1'b0;
+
+  // Q-CHANNEL
+  // Without a power controller every request is denied once it is seen.
+  logic qreq_sync_n;
+  logic qdeny_d, qdeny_q;
+  logic units_idle;
+
+  cz_sync #(
+      .Width     (1),
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) u_qreq_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (qreq_ni),
+      .q_o   (qreq_sync_n)
+  );
+
+  assign qdeny_d = !qreq_sync_n;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) qdeny_q <= 1'b0;
+    else qdeny_q <= qdeny_d;
+  end
+
+  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && ds_idle &&
+                      clear_idle && axi_idle;
+  assign qaccept_no = 1'b1;
+  assign qdeny_o = qdeny_q;
+  assign qactive_o = rst_n && (!units_idle || cmd_pending || draw_open || tile_valid_i ||
+                               pkt_valid_i || sh_ret_valid_i);
+
+  // CHECKS
+  `CZ_ASSERT(top_no_shader_request, !sh_req_valid_o)
+  `CZ_ASSERT_KNOWN(top_irq_known, irq_o)
+  `CZ_ASSERT(top_qaccept_idle, qaccept_no)
+
 endmodule
