@@ -166,6 +166,8 @@ def main():
                 tag = "XPASS"
             print(f"{tag:5} {entry['id']:40} {seconds:7.1f} s  {os.path.relpath(log, ROOT)}",
                   flush=True)
+            if not passed and "wall-clock limit" in open(log, errors="replace").read():
+                print(f"      {entry['id']}: wall-clock limit reached", flush=True)
 
     # METRICS
     metric_lines = []
