@@ -615,7 +615,13 @@ Compressed block formats
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The DDPCM layouts of QUARTER and HALF blocks are not defined in this release.
-The block writes every block as RAW and reads QUARTER and HALF blocks as RAW.
+The block writes every block as RAW, and a QUARTER or HALF state is never
+produced. QUARTER will hold one plane as an anchor, first differences and
+second differences in fixed-width fields. HALF will hold a block crossed by
+one edge as a 64-bit side mask and, for each side, an anchor with row and
+column steps and small exact residuals, because second differences across an
+edge between two depths do not fit fixed fields of half size. Both must
+reconstruct every sample exactly, and a block that fits neither is RAW.
 
 Hierarchical Z test
 -------------------
