@@ -1,0 +1,122 @@
+Microarchitecture
+=================
+
+The block is a chain of in-order units on one clock. A tile enters the command
+front end, which maps its draw id to one of eight draw contexts and computes
+its tile index. The metadata cache looks up the tile's entry, and the HiZ
+tester answers from the bounds. Every tile and end-of-draw beat then passes
+the tile cache's reservation stage in order, where tiles that are not rejected
+get a pinned slot and their fills start. Only after that does the HiZ commit
+stage send the answer, merge the tile's range into the metadata entry and hand
+a tile job to the packet side.
+
+Packets are paired with tile jobs in arrival order by ``cz_pkt_join`` and go
+to ``cz_ds``, which reads one bank word of depth and stencil, tests 32 lanes,
+writes the merged word back and sends the pass mask. A packet flagged ``last``
+releases its tile slot and counts toward retiring its draw context.
+
+::
+
+   tile port -> cz_cmd -> cz_meta_cache -> cz_hiz (test) -> cz_tile_cache (reserve)
+            -> cz_hiz (commit) -> HiZ answer, widen, tile job
+   packet port -> cz_pkt_join -> cz_ds -> result port, tile release
+   cz_clear <- whole-surface commands, drives both caches
+   cz_axi_mst <- streams TILE, META, CLEAR, QUERY
+
+Unit notes are in ``uarch_cmd.rst``, ``uarch_meta.rst``, ``uarch_hiz.rst``,
+``uarch_tile.rst``, ``uarch_ds.rst``, ``uarch_axi.rst`` and
+``uarch_clear.rst``.
+
+Interfaces between units
+------------------------
+
+Every unit has ``clk_i`` and ``rst_ni``, driven by ``cz_reset_sync`` in
+``cz_top``, and an ``idle_o`` that is high when it holds no work. Streams use
+valid and ready with the usual rules. Strobes are one cycle long and have no
+ready. The types are in ``cz_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+     - Content
+   * - ``cz_cmd``
+     - every unit
+     - ``surface_o``, ``ctx_o``
+     - Registered surface state and the eight draw contexts
+   * - ``cz_cmd``
+     - ``cz_meta_cache``
+     - ``tile_*`` (``tile_ctx_t``)
+     - Tile with its context and tile index, end-of-draw beats included
+   * - ``cz_meta_cache``
+     - ``cz_hiz``
+     - ``lk_*`` (``tile_meta_t``)
+     - Tile with its metadata entry, in order
+   * - ``cz_hiz``
+     - ``cz_tile_cache``
+     - ``rsv_*`` (``rsv_req_t``)
+     - Answer, entry, fill exemptions and stencil use. Rejects and end-of-draw
+       beats pass through
+   * - ``cz_tile_cache``
+     - ``cz_hiz``
+     - ``rsvd_*`` (``rsv_done_t``)
+     - Reservation done with the slot, in order
+   * - ``cz_hiz``
+     - ``cz_meta_cache``
+     - ``widen_*`` (``meta_upd_t``)
+     - Atomic min and max merge at commit
+   * - ``cz_hiz``
+     - ``cz_pkt_join``
+     - ``job_*`` (``tile_job_t``)
+     - Reserved tile waiting for its packets
+   * - ``cz_hiz``
+     - ``cz_cmd``
+     - ``tile_commit``, ``eod`` strobes
+     - Context bookkeeping
+   * - ``cz_pkt_join``
+     - ``cz_ds``
+     - ``req_*`` (``ds_req_t``)
+     - Packet with its slot, context and forced pass
+   * - ``cz_ds``
+     - ``cz_tile_cache``
+     - ``tc_rd_*``, ``tc_wr_*``
+     - One word read and one written per request. Read data follows an
+       accepted read by ``TcReadLatency`` cycles. Writes are always taken
+   * - ``cz_ds``
+     - ``cz_tile_cache``, ``cz_cmd``
+     - ``release`` strobe
+     - A tile's last request has left
+   * - ``cz_tile_cache``
+     - ``cz_meta_cache``
+     - ``evict_*`` (``meta_upd_t``)
+     - Block states after a write-back
+   * - ``cz_cmd``
+     - ``cz_clear``
+     - ``clr_cmd_*``, ``clr_done``
+     - Whole-surface commands, sent once every context has retired
+   * - ``cz_clear``
+     - both caches
+     - ``*_maint_*``, ``mc_upd_*``
+     - Flush, invalidate and metadata field rewrites
+   * - units
+     - ``cz_axi_mst``
+     - memory stream ports
+     - Read and write bursts of up to 16 beats, responses in order per stream
+
+Decisions
+---------
+
+- Stencil is held in its own array of eight 64x256 banks beside the 64 KiB
+  depth array. A slot uses the same row and banks in both, so a packet's depth
+  word and stencil slice are read and written together. This adds 16 KiB to
+  the tile cache.
+- The metadata update ports apply updates in acceptance order, and a lookup
+  accepted after an update sees it. The HiZ commit merges ranges atomically
+  in the metadata cache rather than writing values computed at test time.
+- The eviction of a dirty slot sends a metadata update with the written
+  blocks marked RAW. Clean victims send nothing, because the bounds are not
+  tightened in this release.
+- End-of-draw beats and rejected tiles travel the full tile path so that
+  context retirement and answers stay in tile order.
