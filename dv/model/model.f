@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/cz_model_pkg.sv

@@ -1,0 +1,144 @@
+module tb_model_selftest;
+  import cz_pkg::*;
+  import cz_model_pkg::*;
+
+  int unsigned failures;
+
+  task automatic expect_true(bit condition, string message);
+    if (!condition) begin
+      failures++;
+      $error("%s", message);
+    end
+  endtask
+
+  // LANE NUMBERING
+  task automatic check_lanes();
+    int unsigned x;
+    int unsigned y;
+    int unsigned sample;
+    int unsigned seen[int unsigned];
+    for (int msaa = 0; msaa < 3; msaa++) begin
+      seen.delete();
+      for (int unsigned slot = 0; slot < 2 << msaa; slot++) begin
+        for (int unsigned lane = 0; lane < PktSamples; lane++) begin
+          cz_raster::lane_position(msaa_e'(msaa), slot, lane, x, y, sample);
+          expect_true(x < 8 && y < 8 && sample < (1 << msaa), "lane outside the tile");
+          expect_true(!seen.exists(sample * 64 + y * 8 + x), "lane mapped twice");
+          seen[sample*64+y*8+x] = 1;
+        end
+      end
+      expect_true(seen.size() == 64 << msaa, "lanes do not cover the tile");
+    end
+    cz_raster::lane_position(MSAA_1X, 1, 9, x, y, sample);
+    expect_true(x == 5 && y == 4, "1x lane 9 of slot 1");
+    cz_raster::lane_position(MSAA_4X, 3, 31, x, y, sample);
+    expect_true(x == 7 && y == 3 && sample == 3, "4x lane 31 of slot 3");
+  endtask
+
+  // FLOAT ENCODING
+  task automatic check_floats();
+    expect_true(cz_raster::float_bits(1.0) == 32'h3F80_0000, "1.0");
+    expect_true(cz_raster::float_bits(0.5) == 32'h3F00_0000, "0.5");
+    expect_true(cz_raster::float_bits(0.1) == 32'h3DCC_CCCD, "0.1");
+    expect_true(cz_raster::float_bits(-2.0) == 32'hC000_0000, "-2.0");
+    expect_true(cz_raster::float_bits(0.95) == 32'h3F73_3333, "0.95");
+  endtask
+
+  // SHARED EDGES
+  task automatic check_shared_edges();
+    cz_raster raster;
+    cz_triangle_t upper;
+    cz_triangle_t lower;
+    longint unsigned covered;
+    int unsigned hits[longint];
+    int unsigned x;
+    int unsigned y;
+    int unsigned sample;
+    int unsigned tile_number;
+    raster = new(FMT_D24, MSAA_4X, 40, 24);
+    upper.x = '{1.5, 33.25, 1.5};
+    upper.y = '{2.0, 2.0, 21.0};
+    upper.z = '{0.1, 0.2, 0.3};
+    upper.layer = 0;
+    upper.back_facing = 0;
+    lower.x = '{33.25, 33.25, 1.5};
+    lower.y = '{2.0, 21.0, 21.0};
+    lower.z = '{0.2, 0.4, 0.3};
+    lower.layer = 0;
+    lower.back_facing = 0;
+    covered = raster.draw_triangle(upper, 1);
+    covered += raster.draw_triangle(lower, 1);
+    tile_number = 0;
+    foreach (raster.packets[p]) begin
+      for (int unsigned lane = 0; lane < PktSamples; lane++) begin
+        if (!raster.packets[p].coverage[lane]) continue;
+        cz_raster::lane_position(MSAA_4X, raster.packets[p].pkt_slot, lane, x, y, sample);
+        hits[{tile_number, 8'(sample*64+y*8+x)}]++;
+      end
+      if (raster.packets[p].last) tile_number++;
+    end
+    expect_true(tile_number == raster.tiles.size(), "one last flag per tile");
+
+    foreach (hits[key]) expect_true(hits[key] == 1, "sample covered twice");
+
+    // Sample 0 (x offset 0.375) sees 31 columns of 1.5..33.25, the others 32
+    expect_true(covered == 19 * (31 + 3 * 32), $sformatf("covered %0d", covered));
+    expect_true(hits.size() == covered, "hit count");
+  endtask
+
+  // FINE TEST AND SAFETY
+  task automatic check_model();
+    cz_ref_model model;
+    cz_raster raster;
+    logic [31:0] words[$];
+    depth_state_t state;
+    hiz_out_t answer;
+    result_t result;
+    model  = new("selftest");
+    raster = new(FMT_D32F, MSAA_1X, 16, 8);
+    cz_ref_model::encode_surface(words, 1, MSAA_1X, FMT_D32F, 40'h1000_0000, 40'h1100_0000,
+                                 40'h1200_0000, 16, 8);
+    model.add_command(words);
+    cz_ref_model::encode_clear(words, 1, 1, 32'h3F00_0000, 8'h00);
+    model.add_command(words);
+    state = cz_ref_model::make_state(FMT_D32F, CMP_LESS);
+    cz_ref_model::encode_state(words, state);
+    model.add_command(words);
+    cz_ref_model::encode_draw_begin(words, 3);
+    model.add_command(words);
+    raster.uniform_tile(3, 0, 0, 0, 32'h3E80_0000);
+    raster.uniform_tile(3, 0, 0, 0, 32'h3F40_0000);
+    raster.end_draw(3);
+    foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
+    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+
+    answer = '0;
+    answer.draw_id = 3;
+    answer.answer = HIZ_ACCEPT;
+    model.take_answer(answer);
+    expect_true(model.errors == 0, "safe ACCEPT flagged");
+    result = '0;
+    result.tag = 0;
+    result.pass_mask = '1;
+    model.take_result(result);
+    result.tag = 1;
+    model.take_result(result);
+    expect_true(model.errors == 0, "pass masks of the first tile");
+    answer.answer = HIZ_ACCEPT;
+    model.take_answer(answer);
+    expect_true(model.errors == 1, "unsafe ACCEPT missed");
+    model.run_commands();
+    expect_true(model.outstanding() == 2, "results of the second tile");
+  endtask
+
+  initial begin
+    failures = 0;
+    check_lanes();
+    check_floats();
+    check_shared_edges();
+    check_model();
+    if (failures == 0) $display("PASS tb_model_selftest");
+    else $display("FAIL tb_model_selftest: %0d failures", failures);
+    $finish;
+  end
+endmodule
