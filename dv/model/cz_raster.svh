@@ -112,20 +112,20 @@ class cz_raster;
   // ===========================================================================
   // Round to nearest even; values below the normal range flush to zero
   static function depth_t float_bits(real value);
-    logic [63:0] double;
+    logic [63:0] bits64;
     int exponent;
     logic [23:0] mantissa;
     logic round_bit;
     logic sticky;
-    double = $realtobits(value);
-    if (value == 0.0) return {double[63], 31'd0};
-    exponent = int'(double[62:52]) - 1023 + 127;
-    if (double[62:52] == 11'h7FF)
-      return {double[63], 8'hFF, double[51:29] | {22'd0, |double[28:0]}};
-    if (exponent <= 0) return {double[63], 31'd0};
-    mantissa = {1'b1, double[51:29]};
-    round_bit = double[28];
-    sticky = |double[27:0];
+    bits64 = $realtobits(value);
+    if (value == 0.0) return {bits64[63], 31'd0};
+    exponent = int'(bits64[62:52]) - 1023 + 127;
+    if (bits64[62:52] == 11'h7FF)
+      return {bits64[63], 8'hFF, bits64[51:29] | {22'd0, |bits64[28:0]}};
+    if (exponent <= 0) return {bits64[63], 31'd0};
+    mantissa = {1'b1, bits64[51:29]};
+    round_bit = bits64[28];
+    sticky = |bits64[27:0];
     if (round_bit && (sticky || mantissa[0])) begin
       mantissa = mantissa + 1;
       if (mantissa == 0) begin
@@ -133,8 +133,8 @@ class cz_raster;
         exponent++;
       end
     end
-    if (exponent >= 255) return {double[63], 8'hFF, 23'd0};
-    return {double[63], exponent[7:0], mantissa[22:0]};
+    if (exponent >= 255) return {bits64[63], 8'hFF, 23'd0};
+    return {bits64[63], exponent[7:0], mantissa[22:0]};
   endfunction
 
   function depth_t encode_depth(real value);

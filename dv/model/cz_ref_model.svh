@@ -49,8 +49,8 @@ class cz_ref_model;
   // WORK IN PROGRAM ORDER
   work_e work_kind[$];
   int unsigned work_length[$];
-  logic [31:0] command_words[$];
-  logic [31:0] decode_buffer[$];
+  bit [31:0] command_words[$];
+  bit [31:0] decode_buffer[$];
   tile_t tile_queue[$];
   packet_t packet_queue[$];
   cz_expect_t expected[$];
@@ -151,11 +151,11 @@ class cz_ref_model;
     endcase
   endfunction
 
-  static function stencil_t stencil_op(stencil_op_e op, stencil_t stored, stencil_t reference);
+  static function stencil_t stencil_op(stencil_op_e op, stencil_t stored, stencil_t ref_value);
     case (op)
       SOP_KEEP: return stored;
       SOP_ZERO: return 8'd0;
-      SOP_REPLACE: return reference;
+      SOP_REPLACE: return ref_value;
       SOP_INCR_SAT: return (stored == 8'hFF) ? stored : stored + 1;
       SOP_DECR_SAT: return (stored == 8'h00) ? stored : stored - 1;
       SOP_INVERT: return ~stored;
@@ -435,7 +435,7 @@ class cz_ref_model;
   // ===========================================================================
   // WORK QUEUE
   // ===========================================================================
-  function void add_command(logic [31:0] words[$]);
+  function void add_command(bit [31:0] words[$]);
     work_kind.push_back(WorkCommand);
     work_length.push_back(words.size());
     foreach (words[i]) command_words.push_back(words[i]);
@@ -586,7 +586,7 @@ class cz_ref_model;
   endfunction
 
   function void decode_commands();
-    logic [31:0] words[$];
+    bit [31:0] words[$];
     int unsigned length;
     while (decode_buffer.size() > 0) begin
       length = command_length(decode_buffer[0][31:24]);
@@ -602,7 +602,7 @@ class cz_ref_model;
     end
   endfunction
 
-  static function bit reserved_set(logic [31:0] words[$]);
+  static function bit reserved_set(bit [31:0] words[$]);
     logic [7:0] opcode;
     opcode = words[0][31:24];
     case (opcode)
@@ -636,7 +636,7 @@ class cz_ref_model;
     return face;
   endfunction
 
-  function void execute(logic [31:0] words[$]);
+  function void execute(bit [31:0] words[$]);
     logic [7:0] opcode;
     logic [23:0] fields;
     int unsigned slot;
@@ -715,7 +715,7 @@ class cz_ref_model;
     endcase
   endfunction
 
-  function void set_surface(logic [31:0] words[$]);
+  function void set_surface(bit [31:0] words[$]);
     surface = '0;
     surface.valid = 1'b1;
     surface.layers = words[0][7:0] + 1;
@@ -795,7 +795,7 @@ class cz_ref_model;
   // COMMAND WORDS
   // ===========================================================================
   static function void encode_surface(
-      output logic [31:0] words[$], input int unsigned layers, msaa_e msaa, fmt_e fmt,
+      output bit [31:0] words[$], input int unsigned layers, msaa_e msaa, fmt_e fmt,
       addr_t depth_base, addr_t stencil_base, addr_t meta_base, int unsigned width,
       int unsigned height, depth_t depth_clear = '0, stencil_t stencil_clear = '0);
     words.delete();
@@ -808,7 +808,7 @@ class cz_ref_model;
     words.push_back({24'd0, stencil_clear});
   endfunction
 
-  static function void encode_clear(output logic [31:0] words[$], input bit depth_plane,
+  static function void encode_clear(output bit [31:0] words[$], input bit depth_plane,
                                     bit stencil_plane, depth_t depth_value,
                                     stencil_t stencil_value);
     words.delete();
@@ -820,7 +820,7 @@ class cz_ref_model;
     return {8'd0, face.ref_value, 4'd0, face.pass_op, face.zfail_op, face.fail_op, face.func};
   endfunction
 
-  static function void encode_state(output logic [31:0] words[$], input depth_state_t state);
+  static function void encode_state(output bit [31:0] words[$], input depth_state_t state);
     words.delete();
     words.push_back({
                     OP_SET_DEPTH_STATE,
@@ -841,28 +841,28 @@ class cz_ref_model;
     words.push_back({16'd0, state.back.write_mask, state.back.read_mask});
   endfunction
 
-  static function void encode_draw_begin(output logic [31:0] words[$], input draw_id_t draw_id);
+  static function void encode_draw_begin(output bit [31:0] words[$], input draw_id_t draw_id);
     words.delete();
     words.push_back({OP_DRAW_BEGIN, 16'd0, draw_id});
   endfunction
 
-  static function void encode_decompress(output logic [31:0] words[$], input int unsigned layer);
+  static function void encode_decompress(output bit [31:0] words[$], input int unsigned layer);
     words.delete();
     words.push_back({OP_DECOMPRESS, 16'd0, 8'(layer)});
   endfunction
 
-  static function void encode_flush(output logic [31:0] words[$], input logic [31:0] fence_value);
+  static function void encode_flush(output bit [31:0] words[$], input logic [31:0] fence_value);
     words.delete();
     words.push_back({OP_FLUSH, 24'd0});
     words.push_back(fence_value);
   endfunction
 
-  static function void encode_query_begin(output logic [31:0] words[$], input int unsigned slot);
+  static function void encode_query_begin(output bit [31:0] words[$], input int unsigned slot);
     words.delete();
     words.push_back({OP_QUERY_BEGIN, 21'd0, 3'(slot)});
   endfunction
 
-  static function void encode_query_end(output logic [31:0] words[$], input int unsigned slot,
+  static function void encode_query_end(output bit [31:0] words[$], input int unsigned slot,
                                         addr_t address);
     words.delete();
     words.push_back({OP_QUERY_END, address[39:32], 13'd0, 3'(slot)});
