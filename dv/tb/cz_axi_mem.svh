@@ -1,0 +1,433 @@
+class cz_axi_burst;
+  axi_ax_t ax;
+  bit [1:0] resp = AxiRespOkay;
+  longint unsigned due;  // first cycle a beat or response may go out
+  int unsigned beat;
+  bit [AxiDataWidth-1:0] data[$];  // read data taken when the address is accepted
+endclass
+
+class cz_axi_fault;
+  cz_addr_t low;
+  cz_addr_t high;
+  bit [1:0] resp;
+endclass
+
+class cz_axi_mem;
+  virtual cz_axi_if vif;
+  cz_env_cfg cfg;
+  cz_random rng;
+
+  // CONTENTS
+  bit [7:0] bytes[cz_addr_t];
+  bit [7:0] fill_byte = 8'h00;  // value of a byte never written
+  longint unsigned unwritten_reads;  // bytes returned from fill_byte
+
+  // TRAFFIC COUNTERS
+  longint unsigned read_bytes[NumAxiIds];
+  longint unsigned write_bytes[NumAxiIds];
+  longint unsigned read_bytes_total;
+  longint unsigned write_bytes_total;
+  longint unsigned read_bursts;
+  longint unsigned write_bursts;
+  longint unsigned read_errors_injected;
+  longint unsigned write_errors_injected;
+  longint unsigned hazards;
+
+  // CHECK KNOBS
+  int unsigned max_burst_beats = 16;
+  bit hazard_check = 1'b1;  // read or other-ID write meets an unanswered write
+
+  // PROTOCOL STATE
+  local cz_axi_burst read_queue[NumAxiIds][$];
+  local cz_axi_burst write_queue[$];  // address taken, data not complete
+  local cz_axi_burst response_queue[NumAxiIds][$];
+  local axi_w_t w_beats[$];  // data ahead of its address
+  local cz_axi_fault read_faults[$];
+  local cz_axi_fault write_faults[$];
+  local int unsigned reads_outstanding;
+  local int unsigned writes_outstanding;
+  local longint unsigned cycle;
+
+  local bit ar_ready_q;
+  local bit aw_ready_q;
+  local bit w_ready_q;
+  local bit r_valid_q;
+  local axi_r_t r_q;
+  local int unsigned r_id_q;
+  local bit b_valid_q;
+  local axi_b_t b_q;
+  local cz_axi_burst b_burst_q;
+
+  // Previous cycle's view of the manager side, for the stability rules
+  local bit ar_pending_q;
+  local axi_ax_t ar_seen_q;
+  local bit aw_pending_q;
+  local axi_ax_t aw_seen_q;
+  local bit w_pending_q;
+  local axi_w_t w_seen_q;
+
+  function new(virtual cz_axi_if vif, cz_env_cfg cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    rng = new(cfg.seed, 32'h0000_0A01);
+  endfunction
+
+  // ===========================================================================
+  // BACKDOOR
+  // ===========================================================================
+  function bit [7:0] read_byte(cz_addr_t addr);
+    if (bytes.exists(addr)) return bytes[addr];
+    unwritten_reads++;
+    return fill_byte;
+  endfunction
+
+  function void write_byte(cz_addr_t addr, bit [7:0] value);
+    bytes[addr] = value;
+  endfunction
+
+  function bit [31:0] read_word32(cz_addr_t addr);
+    bit [31:0] value;
+    for (int i = 0; i < 4; i++) value[8*i+:8] = read_byte(addr + i);
+    return value;
+  endfunction
+
+  function void write_word32(cz_addr_t addr, bit [31:0] value);
+    for (int i = 0; i < 4; i++) write_byte(addr + i, value[8*i+:8]);
+  endfunction
+
+  function bit [63:0] read_word64(cz_addr_t addr);
+    return {read_word32(addr + 4), read_word32(addr)};
+  endfunction
+
+  function void write_word64(cz_addr_t addr, bit [63:0] value);
+    write_word32(addr, value[31:0]);
+    write_word32(addr + 4, value[63:32]);
+  endfunction
+
+  function void clear_contents();
+    bytes.delete();
+  endfunction
+
+  function void clear_counters();
+    for (int id = 0; id < NumAxiIds; id++) begin
+      read_bytes[id]  = 0;
+      write_bytes[id] = 0;
+    end
+    read_bytes_total = 0;
+    write_bytes_total = 0;
+    read_bursts = 0;
+    write_bursts = 0;
+    unwritten_reads = 0;
+  endfunction
+
+  // ===========================================================================
+  // FAULT INJECTION
+  // ===========================================================================
+  // The next read burst whose address lies in [low, high) gets resp on every beat
+  function void fail_next_read(cz_addr_t low, cz_addr_t high, bit [1:0] resp = AxiRespSlverr);
+    cz_axi_fault fault = new();
+    fault.low  = low;
+    fault.high = high;
+    fault.resp = resp;
+    read_faults.push_back(fault);
+  endfunction
+
+  // The next write burst in [low, high) is answered with resp and not stored
+  function void fail_next_write(cz_addr_t low, cz_addr_t high, bit [1:0] resp = AxiRespSlverr);
+    cz_axi_fault fault = new();
+    fault.low  = low;
+    fault.high = high;
+    fault.resp = resp;
+    write_faults.push_back(fault);
+  endfunction
+
+  local function bit [1:0] take_fault(ref cz_axi_fault faults[$], input cz_addr_t addr);
+    foreach (faults[i]) begin
+      if (addr >= faults[i].low && addr < faults[i].high) begin
+        bit [1:0] resp = faults[i].resp;
+        faults.delete(i);
+        return resp;
+      end
+    end
+    return AxiRespOkay;
+  endfunction
+
+  function int unsigned outstanding_reads();
+    return reads_outstanding;
+  endfunction
+
+  function int unsigned outstanding_writes();
+    return writes_outstanding;
+  endfunction
+
+  function bit quiet();
+    return reads_outstanding == 0 && writes_outstanding == 0 && w_beats.size() == 0;
+  endfunction
+
+  // ===========================================================================
+  // CYCLE LOOP
+  // ===========================================================================
+  task run();
+    drive_idle();
+    forever begin
+      @(vif.cb);
+      cycle++;
+      if (!vif.cb.rst_n) begin
+        flush();
+        drive_idle();
+        continue;
+      end
+
+      check_stable();
+      if (ar_ready_q && vif.cb.ar_valid) take_read(vif.cb.ar);
+      if (aw_ready_q && vif.cb.aw_valid) take_write(vif.cb.aw);
+      if (w_ready_q && vif.cb.w_valid) w_beats.push_back(vif.cb.w);
+      match_write_data();
+      if (r_valid_q && vif.cb.r_ready) read_beat_done();
+      if (b_valid_q && vif.cb.b_ready) begin
+        b_valid_q = 1'b0;
+        writes_outstanding--;
+      end
+
+      ar_ready_q = rng.chance(cfg.axi_ready_pct);
+      aw_ready_q = rng.chance(cfg.axi_ready_pct);
+      w_ready_q  = rng.chance(cfg.axi_ready_pct);
+      if (!r_valid_q) pick_read_beat();
+      if (!b_valid_q) pick_response();
+      vif.cb.ar_ready <= ar_ready_q;
+      vif.cb.aw_ready <= aw_ready_q;
+      vif.cb.w_ready <= w_ready_q;
+      vif.cb.r_valid <= r_valid_q;
+      vif.cb.r <= r_q;
+      vif.cb.b_valid <= b_valid_q;
+      vif.cb.b <= b_q;
+    end
+  endtask
+
+  local task drive_idle();
+    ar_ready_q = 1'b0;
+    aw_ready_q = 1'b0;
+    w_ready_q = 1'b0;
+    r_valid_q = 1'b0;
+    b_valid_q = 1'b0;
+    r_q = '0;
+    b_q = '0;
+    vif.cb.ar_ready <= 1'b0;
+    vif.cb.aw_ready <= 1'b0;
+    vif.cb.w_ready <= 1'b0;
+    vif.cb.r_valid <= 1'b0;
+    vif.cb.r <= '0;
+    vif.cb.b_valid <= 1'b0;
+    vif.cb.b <= '0;
+  endtask
+
+  // Reset drops every burst in flight; stored bytes and counters stay
+  function void flush();
+    for (int id = 0; id < NumAxiIds; id++) begin
+      read_queue[id].delete();
+      response_queue[id].delete();
+    end
+    write_queue.delete();
+    w_beats.delete();
+    reads_outstanding = 0;
+    writes_outstanding = 0;
+    ar_pending_q = 1'b0;
+    aw_pending_q = 1'b0;
+    w_pending_q = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // MANAGER SIDE RULES
+  // ===========================================================================
+  local function void check_stable();
+    if (ar_pending_q && (!vif.cb.ar_valid || vif.cb.ar != ar_seen_q))
+      tb_error("AXI AR valid dropped or payload changed before ARREADY");
+    if (aw_pending_q && (!vif.cb.aw_valid || vif.cb.aw != aw_seen_q))
+      tb_error("AXI AW valid dropped or payload changed before AWREADY");
+    if (w_pending_q && (!vif.cb.w_valid || vif.cb.w != w_seen_q))
+      tb_error("AXI W valid dropped or payload changed before WREADY");
+    ar_pending_q = vif.cb.ar_valid && !ar_ready_q;
+    ar_seen_q = vif.cb.ar;
+    aw_pending_q = vif.cb.aw_valid && !aw_ready_q;
+    aw_seen_q = vif.cb.aw;
+    w_pending_q = vif.cb.w_valid && !w_ready_q;
+    w_seen_q = vif.cb.w;
+  endfunction
+
+  local function void check_address(string kind, axi_ax_t ax);
+    longint unsigned first = ax.addr;
+    longint unsigned last = first + (ax.len + 1) * AxiBeatBytes - 1;
+    if (ax.size != AxiSize32B)
+      tb_error($sformatf(
+               "AXI %s at 0x%010h: size %0d, expected %0d", kind, ax.addr, ax.size, AxiSize32B));
+    if (ax.burst != AxiBurstIncr)
+      tb_error($sformatf("AXI %s at 0x%010h: burst type %0d is not INCR", kind, ax.addr, ax.burst));
+    if (ax.addr[4:0] != 0)
+      tb_error($sformatf("AXI %s at 0x%010h: not aligned to 32 bytes", kind, ax.addr));
+    if (ax.len + 1 > max_burst_beats)
+      tb_error(
+          $sformatf(
+          "AXI %s at 0x%010h: %0d beats, at most %0d", kind, ax.addr, ax.len + 1, max_burst_beats));
+    if ((first >> 12) != (last >> 12))
+      tb_error($sformatf("AXI %s at 0x%010h len %0d crosses a 4 KiB boundary", kind, ax.addr, ax.len
+               ));
+  endfunction
+
+  local function bit overlaps(axi_ax_t first, axi_ax_t second);
+    longint unsigned first_low = {first.addr[AddrWidth-1:6], 6'b0};
+    longint unsigned first_high = first.addr + (first.len + 1) * AxiBeatBytes;
+    longint unsigned second_low = {second.addr[AddrWidth-1:6], 6'b0};
+    longint unsigned second_high = second.addr + (second.len + 1) * AxiBeatBytes;
+    return first_low < second_high && second_low < first_high;
+  endfunction
+
+  // Writes count as unanswered from AW until their B is sent
+  local function void check_hazard(string kind, axi_ax_t ax, bit other_id_only);
+    if (!hazard_check) return;
+    foreach (write_queue[i])
+    if (overlaps(ax, write_queue[i].ax) && !(other_id_only && write_queue[i].ax.id == ax.id))
+      report_hazard(kind, ax, write_queue[i].ax);
+    for (int id = 0; id < NumAxiIds; id++)
+    foreach (response_queue[id][i])
+    if (overlaps(ax, response_queue[id][i].ax) && !(other_id_only && id == ax.id))
+      report_hazard(kind, ax, response_queue[id][i].ax);
+    if (b_valid_q && overlaps(ax, b_burst_q.ax) && !(other_id_only && b_burst_q.ax.id == ax.id))
+      report_hazard(kind, ax, b_burst_q.ax);
+  endfunction
+
+  local function void report_hazard(string kind, axi_ax_t ax, axi_ax_t write);
+    hazards++;
+    tb_error($sformatf(
+             "AXI %s id %0d at 0x%010h meets unanswered write id %0d at 0x%010h",
+             kind,
+             ax.id,
+             ax.addr,
+             write.id,
+             write.addr
+             ));
+  endfunction
+
+  // ===========================================================================
+  // READS
+  // ===========================================================================
+  local function void take_read(axi_ax_t ax);
+    cz_axi_burst burst = new();
+    check_address("read", ax);
+    check_hazard("read", ax, 1'b0);
+    if (reads_outstanding >= AxiMaxReads)
+      tb_error($sformatf(
+               "AXI read at 0x%010h: more than %0d reads outstanding", ax.addr, AxiMaxReads));
+    burst.ax   = ax;
+    burst.due  = cycle + rng.range(cfg.axi_min_latency, cfg.axi_max_latency);
+    burst.resp = take_fault(read_faults, ax.addr);
+    if (burst.resp == AxiRespOkay && rng.chance_per_mille(cfg.slverr_per_mille))
+      burst.resp = AxiRespSlverr;
+    if (burst.resp != AxiRespOkay) read_errors_injected++;
+    for (int beat = 0; beat <= ax.len; beat++) begin
+      bit [AxiDataWidth-1:0] data;
+      cz_addr_t addr = ax.addr + beat * AxiBeatBytes;
+      for (int i = 0; i < AxiBeatBytes; i++)
+      data[8*i+:8] = burst.resp == AxiRespOkay ? read_byte(addr + i) : 8'(rng.next());
+      burst.data.push_back(data);
+    end
+    read_queue[ax.id].push_back(burst);
+    reads_outstanding++;
+    read_bursts++;
+  endfunction
+
+  // Any ID whose head burst is due may send, so beats of IDs interleave
+  local function void pick_read_beat();
+    int unsigned ready_ids[$];
+    cz_axi_burst burst;
+    if (!rng.chance(cfg.axi_ready_pct)) return;
+    for (int id = 0; id < NumAxiIds; id++)
+    if (read_queue[id].size() != 0 && read_queue[id][0].due <= cycle) ready_ids.push_back(id);
+    if (ready_ids.size() == 0) return;
+
+    r_id_q = ready_ids[rng.range(0, ready_ids.size()-1)];
+    burst = read_queue[r_id_q][0];
+    r_q.id = burst.ax.id;
+    r_q.resp = burst.resp;
+    r_q.last = burst.beat == burst.ax.len;
+    r_q.data = burst.data[burst.beat];
+    r_valid_q = 1'b1;
+  endfunction
+
+  local function void read_beat_done();
+    cz_axi_burst burst = read_queue[r_id_q][0];
+    r_valid_q = 1'b0;
+    read_bytes[r_id_q] += AxiBeatBytes;
+    read_bytes_total += AxiBeatBytes;
+    if (burst.beat == burst.ax.len) begin
+      void'(read_queue[r_id_q].pop_front());
+      reads_outstanding--;
+    end else begin
+      burst.beat++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // WRITES
+  // ===========================================================================
+  local function void take_write(axi_ax_t ax);
+    cz_axi_burst burst = new();
+    check_address("write", ax);
+    check_hazard("write", ax, 1'b1);
+    if (writes_outstanding >= AxiMaxWrites)
+      tb_error($sformatf(
+               "AXI write at 0x%010h: more than %0d writes outstanding", ax.addr, AxiMaxWrites));
+    burst.ax   = ax;
+    burst.resp = take_fault(write_faults, ax.addr);
+    if (burst.resp != AxiRespOkay) write_errors_injected++;
+    write_queue.push_back(burst);
+    writes_outstanding++;
+    write_bursts++;
+  endfunction
+
+  local function void match_write_data();
+    while (write_queue.size() != 0 && w_beats.size() != 0) begin
+      cz_axi_burst burst = write_queue[0];
+      axi_w_t beat = w_beats.pop_front();
+      cz_addr_t addr = burst.ax.addr + burst.beat * AxiBeatBytes;
+      write_bytes[burst.ax.id] += AxiBeatBytes;
+      write_bytes_total += AxiBeatBytes;
+      if (burst.resp == AxiRespOkay)
+        for (int i = 0; i < AxiBeatBytes; i++)
+        if (beat.strb[i]) write_byte(addr + i, beat.data[8*i+:8]);
+
+      if (beat.last != (burst.beat == burst.ax.len))
+        tb_error($sformatf(
+                 "AXI write id %0d at 0x%010h len %0d: WLAST %0d on beat %0d",
+                 burst.ax.id,
+                 burst.ax.addr,
+                 burst.ax.len,
+                 beat.last,
+                 burst.beat
+                 ));
+      if (beat.last || burst.beat == burst.ax.len) begin
+        void'(write_queue.pop_front());
+        burst.due = cycle + rng.range(cfg.axi_min_latency, cfg.axi_max_latency);
+        response_queue[burst.ax.id].push_back(burst);
+      end else begin
+        burst.beat++;
+      end
+    end
+  endfunction
+
+  local function void pick_response();
+    int unsigned ready_ids[$];
+    cz_axi_burst burst;
+    int unsigned id;
+    if (!rng.chance(cfg.axi_ready_pct)) return;
+    for (int i = 0; i < NumAxiIds; i++)
+    if (response_queue[i].size() != 0 && response_queue[i][0].due <= cycle) ready_ids.push_back(i);
+    if (ready_ids.size() == 0) return;
+
+    id = ready_ids[rng.range(0, ready_ids.size()-1)];
+    burst = response_queue[id].pop_front();
+    b_burst_q = burst;
+    b_q.id = burst.ax.id;
+    b_q.resp = burst.resp;
+    b_valid_q = 1'b1;
+  endfunction
+endclass

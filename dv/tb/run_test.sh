@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Usage: dv/tb/run_test.sh TESTNAME [SEED]
+# CZ_STANDIN=1 builds against the empty stand-in of cz_top; such a run never passes.
+set -u
+
+test_name=${1:?usage: run_test.sh TESTNAME [SEED]}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+if [[ ${CZ_STANDIN:-0} == 1 ]]; then
+  build=build/tb_standin
+  rtl_list=(rtl/pkg/cz_pkg.sv dv/tb/cz_top_standin.sv)
+else
+  build=build/tb
+  if [[ ! -f rtl/cz_top.f ]]; then
+    echo "run_test.sh: rtl/cz_top.f not found, cannot build the design" >&2
+    exit 2
+  fi
+  rtl_list=(-f rtl/cz_top.f)
+fi
+binary=$build/Vtb_top
+
+# Rebuild when any source is newer than the binary
+stale=1
+if [[ -x $binary ]]; then
+  if [[ -z $(find rtl dv/tb dv/tests -newer "$binary" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print -quit) ]]; then
+    stale=0
+  fi
+fi
+if [[ $stale == 1 ]]; then
+  mkdir -p "$build"
+  echo "building $binary"
+  if ! verilator --binary --timing --assert -Wno-fatal \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps \
+    --build-jobs 2 -j 2 \
+    -Irtl/common -Irtl/pkg -Idv/tb -Idv/tests \
+    --top-module tb_top --Mdir "$build" -o Vtb_top \
+    "${rtl_list[@]}" -f dv/tb/tb.f >"$build/build.log" 2>&1; then
+    grep -E '%Error' "$build/build.log" | head -20 >&2
+    echo "run_test.sh: build failed, see $build/build.log" >&2
+    exit 2
+  fi
+fi
+
+mkdir -p "$build/logs"
+log=$build/logs/${test_name}_${seed}.log
+"$binary" +TEST="$test_name" +SEED="$seed" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +verilator+error+limit+100 >"$log" 2>&1
+status=$?
+
+verdict=fail
+if [[ $status == 0 ]] && grep -q '^TEST PASSED' "$log" &&
+  ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED' "$log"; then
+  verdict=pass
+fi
+if [[ ${CZ_STANDIN:-0} == 1 ]]; then
+  echo "$test_name seed $seed: stand-in build, result does not count (log $log)"
+  exit 3
+fi
+if [[ $verdict == pass ]]; then
+  echo "$test_name seed $seed: PASSED"
+  exit 0
+fi
+grep -E '%Error|%Fatal|%Warning|Assertion|^TEST' "$log" | head -30
+echo "$test_name seed $seed: FAILED (exit $status, log $log)"
+exit 1

@@ -1,0 +1,153 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import cz_pkg::*;
+  import cz_tb_pkg::*;
+
+  localparam realtime ClockHalfPeriod = 1.111;  // 450 MHz
+
+  logic clk;
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(ClockHalfPeriod);
+      last_edge_time = $realtime;
+      clk = 1'b1;
+      #(ClockHalfPeriod);
+      clk = 1'b0;
+    end
+  end
+
+  // INTERFACES
+  cz_ctrl_if ctrl_if (.clk(clk));
+  cz_apb_if apb_if (
+      .clk  (clk),
+      .rst_n(ctrl_if.rst_n)
+  );
+  cz_axi_if axi_if (
+      .clk  (clk),
+      .rst_n(ctrl_if.rst_n)
+  );
+  cz_tile_if tile_if (
+      .clk  (clk),
+      .rst_n(ctrl_if.rst_n)
+  );
+  cz_packet_if packet_if (
+      .clk  (clk),
+      .rst_n(ctrl_if.rst_n)
+  );
+  cz_shader_if shader_if (
+      .clk  (clk),
+      .rst_n(ctrl_if.rst_n)
+  );
+
+  // DESIGN
+  cz_top dut (
+      .clk_i         (clk),
+      .rst_ni        (ctrl_if.rst_n),
+      .apb_psel_i    (apb_if.psel),
+      .apb_penable_i (apb_if.penable),
+      .apb_pwrite_i  (apb_if.pwrite),
+      .apb_paddr_i   (apb_if.paddr),
+      .apb_pwdata_i  (apb_if.pwdata),
+      .apb_pstrb_i   (apb_if.pstrb),
+      .apb_pprot_i   (apb_if.pprot),
+      .apb_pready_o  (apb_if.pready),
+      .apb_prdata_o  (apb_if.prdata),
+      .apb_pslverr_o (apb_if.pslverr),
+      .irq_o         (ctrl_if.irq),
+      .axi_ar_valid_o(axi_if.ar_valid),
+      .axi_ar_ready_i(axi_if.ar_ready),
+      .axi_ar_o      (axi_if.ar),
+      .axi_r_valid_i (axi_if.r_valid),
+      .axi_r_ready_o (axi_if.r_ready),
+      .axi_r_i       (axi_if.r),
+      .axi_aw_valid_o(axi_if.aw_valid),
+      .axi_aw_ready_i(axi_if.aw_ready),
+      .axi_aw_o      (axi_if.aw),
+      .axi_w_valid_o (axi_if.w_valid),
+      .axi_w_ready_i (axi_if.w_ready),
+      .axi_w_o       (axi_if.w),
+      .axi_b_valid_i (axi_if.b_valid),
+      .axi_b_ready_o (axi_if.b_ready),
+      .axi_b_i       (axi_if.b),
+      .tile_valid_i  (tile_if.tile_valid),
+      .tile_ready_o  (tile_if.tile_ready),
+      .tile_i        (tile_if.tile),
+      .hiz_valid_o   (tile_if.hiz_valid),
+      .hiz_ready_i   (tile_if.hiz_ready),
+      .hiz_o         (tile_if.hiz),
+      .pkt_valid_i   (packet_if.packet_valid),
+      .pkt_ready_o   (packet_if.packet_ready),
+      .pkt_i         (packet_if.packet),
+      .res_valid_o   (packet_if.result_valid),
+      .res_ready_i   (packet_if.result_ready),
+      .res_o         (packet_if.result),
+      .sh_req_valid_o(shader_if.request_valid),
+      .sh_req_ready_i(shader_if.request_ready),
+      .sh_req_o      (shader_if.request),
+      .sh_ret_valid_i(shader_if.return_valid),
+      .sh_ret_ready_o(shader_if.return_ready),
+      .sh_ret_i      (shader_if.return_data),
+      .qreq_ni       (ctrl_if.qreq_n),
+      .qaccept_no    (ctrl_if.qaccept_n),
+      .qdeny_o       (ctrl_if.qdeny),
+      .qactive_o     (ctrl_if.qactive)
+  );
+
+  // TESTS
+  cz_env env;
+  string test_name;
+  string test_names[$];
+  bit test_start;
+  bit test_done;
+  longint unsigned cycle_count;
+
+  // Each test file ends with CZ_TEST(name), which waits for the start and runs
+  // test_<name> when +TEST matches.
+  `define CZ_TEST(name) \
+  initial begin \
+    test_names.push_back(`"name`"); \
+    wait (test_start); \
+    if (test_name == `"name`") begin \
+      test_``name(env); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `include "tests.svh"
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle_count++;
+    if (env != null && cycle_count > env.cfg.watchdog_cycles)
+      $fatal(
+          1, "watchdog: test %s still running after %0d cycles", test_name, env.cfg.watchdog_cycles
+      );
+  end
+
+  // RUN
+  initial begin
+    int unsigned seed = 1;
+    bit known = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no test given, run with +TEST=<name>");
+    void'($value$plusargs("SEED=%d", seed));
+    env = new(ctrl_if, apb_if, axi_if, tile_if, packet_if, shader_if, seed);
+    env.start();
+    env.reset(16);
+
+    foreach (test_names[i]) if (test_names[i] == test_name) known = 1'b1;
+    if (!known) $fatal(1, "unknown test %s", test_name);
+    $display("TEST %s seed %0d", test_name, seed);
+    test_start = 1'b1;
+    wait (test_done);
+
+    $display("TEST %s: %0d checks passed, %0d errors, %0d cycles", test_name, env.checks_passed,
+             error_count, cycle_count);
+    if (error_count == 0 && env.checks_passed != 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,2 @@
+`include "test_regs.svh"
+`include "test_cmd_errors.svh"
