@@ -1,0 +1,493 @@
+// Tile cache write-back engine: bank gather, write bursts, responses and metadata updates.
+module cz_tile_evict
+  import cz_pkg::*;
+  import cz_tile_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the mode, format, bases and clear values are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input surface_t surface_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic       job_valid_i,
+    output logic       job_ready_o,
+    input  evict_job_t job_i,
+    output logic       empty_o,
+    input  logic       drop_i,
+
+    input  tile_index_t lk_tile_i,
+    output logic        lk_wait_o,
+    output block_mask_t lk_ovr_blocks_o,
+    output logic        lk_ovr_sten_o,
+
+    output bank_mask_t                                      gat_req_o,
+    output row_t                                            gat_row_o,
+    input  bank_mask_t                                      gat_grant_i,
+    input  bank_mask_t                                      gat_rvalid_i,
+    input  logic       [NumBanks-1:0][       BankWidth-1:0] gat_depth_i,
+    input  logic       [NumBanks-1:0][StencilBankWidth-1:0] gat_sten_i,
+    output logic                                            gat_done_valid_o,
+    output slot_t                                           gat_done_slot_o,
+
+    output logic       mem_wr_req_valid_o,
+    input  logic       mem_wr_req_ready_i,
+    output mem_req_t   mem_wr_req_o,
+    output logic       mem_wr_valid_o,
+    input  logic       mem_wr_ready_i,
+    output mem_wdata_t mem_wr_o,
+    input  logic       mem_wr_rsp_valid_i,
+    output logic       mem_wr_rsp_ready_o,
+    // A failed write leaves memory undefined, so the error flag is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_wrsp_t  mem_wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic      evict_valid_o,
+    input  logic      evict_ready_i,
+    output meta_upd_t evict_o
+);
+  `include "cz_assert.svh"
+
+  localparam int unsigned TableDepth = 16;
+  localparam int unsigned IdxWidth = $clog2(TableDepth);
+  localparam int unsigned PtrWidth = IdxWidth + 1;
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  msaa_e msaa;
+  assign msaa = surface_i.msaa;
+
+  // ===========================================================================
+  // WRITE-BACK TABLE
+  // ===========================================================================
+  // Entries stay in the table after they retire and serve as a history of the
+  // block states written, until the slot is reused or a drop clears them.
+  evict_job_t table_q[TableDepth];
+  logic [TableDepth-1:0] hist_d, hist_q;
+  ptr_t wr_ptr_q, gat_ptr_q, req_ptr_q, beat_ptr_q, rsp_ptr_q, upd_ptr_q;
+  ptr_t wr_ptr_d, gat_ptr_d, req_ptr_d, beat_ptr_d, rsp_ptr_d, upd_ptr_d;
+  ptr_t used;
+  logic job_push;
+
+  assign used = wr_ptr_q - upd_ptr_q;
+  assign job_ready_o = (used != ptr_t'(TableDepth));
+  assign job_push = job_valid_i && job_ready_o;
+  assign empty_o = (used == '0);
+  assign wr_ptr_d = wr_ptr_q + ptr_t'(job_push);
+
+  always_ff @(posedge clk_i) begin
+    if (job_push) table_q[wr_ptr_q[IdxWidth-1:0]] <= job_i;
+  end
+
+  always_comb begin
+    hist_d = hist_q;
+    if (job_push) hist_d[wr_ptr_q[IdxWidth-1:0]] = 1'b1;
+    if (drop_i) hist_d = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_q <= '0;
+      wr_ptr_q <= '0;
+      gat_ptr_q <= '0;
+      req_ptr_q <= '0;
+      beat_ptr_q <= '0;
+      rsp_ptr_q <= '0;
+      upd_ptr_q <= '0;
+    end else begin
+      hist_q <= hist_d;
+      wr_ptr_q <= wr_ptr_d;
+      gat_ptr_q <= gat_ptr_d;
+      req_ptr_q <= req_ptr_d;
+      beat_ptr_q <= beat_ptr_d;
+      rsp_ptr_q <= rsp_ptr_d;
+      upd_ptr_q <= upd_ptr_d;
+    end
+  end
+
+  // ===========================================================================
+  // EVICTING TAGS
+  // ===========================================================================
+  always_comb begin
+    lk_wait_o = 1'b0;
+    lk_ovr_blocks_o = '0;
+    lk_ovr_sten_o = 1'b0;
+    for (int unsigned e = 0; e < TableDepth; e++) begin
+      logic [IdxWidth-1:0] offset;
+      logic match;
+      offset = IdxWidth'(e) - upd_ptr_q[IdxWidth-1:0];
+      match  = hist_q[e] && (table_q[e].tile == lk_tile_i);
+      if (match && ({1'b0, offset} < used) && table_q[e].victim) lk_wait_o = 1'b1;
+      if (match) begin
+        lk_ovr_blocks_o = lk_ovr_blocks_o | table_q[e].blocks;
+        lk_ovr_sten_o   = lk_ovr_sten_o | table_q[e].sten;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // GATHER
+  // ===========================================================================
+  // Each stage reads only its own fields of the job
+  /* verilator lint_off UNUSEDSIGNAL */
+  evict_job_t gat_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic g_active_d, g_active_q;
+  bank_mask_t g_banks_d, g_banks_q;
+  logic g_done;
+  logic stage_busy_d, stage_busy_q;
+  bank_word_t [NumBanks-1:0] stage_depth_q;
+  sten_word_t [NumBanks-1:0] stage_sten_q;
+
+  assign gat_job = table_q[gat_ptr_q[IdxWidth-1:0]];
+  assign g_done = g_active_q && (g_banks_q == '0);
+  assign gat_req_o = g_active_q ? g_banks_q : '0;
+  assign gat_row_o = slot_row(msaa, gat_job.slot);
+  assign gat_done_valid_o = g_done;
+  assign gat_done_slot_o = gat_job.slot;
+
+  logic beat_job_end;
+
+  always_comb begin
+    g_active_d = g_active_q;
+    g_banks_d = g_banks_q & ~gat_grant_i;
+    gat_ptr_d = gat_ptr_q;
+    stage_busy_d = stage_busy_q;
+    if (beat_job_end) stage_busy_d = 1'b0;
+    if (g_done) begin
+      g_active_d = 1'b0;
+      gat_ptr_d = gat_ptr_q + 1'b1;
+      stage_busy_d = 1'b1;
+    end else if (!g_active_q && !stage_busy_q && (gat_ptr_q != wr_ptr_q)) begin
+      g_active_d = 1'b1;
+      g_banks_d  = slot_banks(msaa, gat_job.slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_active_q <= 1'b0;
+      g_banks_q <= '0;
+      stage_busy_q <= 1'b0;
+    end else begin
+      g_active_q <= g_active_d;
+      g_banks_q <= g_banks_d;
+      stage_busy_q <= stage_busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (gat_rvalid_i[b]) begin
+        stage_depth_q[b] <= gat_depth_i[b];
+        stage_sten_q[b]  <= gat_sten_i[b];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // WRITE DATA
+  // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  evict_job_t beat_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_t beat_base;
+  logic [1:0] low_s;
+  logic [1:0] high_s;
+
+  assign beat_job = table_q[beat_ptr_q[IdxWidth-1:0]];
+  assign beat_base = slot_base(msaa, beat_job.slot);
+  assign low_s = low_block(beat_job.blocks);
+  assign high_s = high_block(beat_job.blocks);
+
+  logic it_fresh_d, it_fresh_q;
+  logic it_sten_d, it_sten_q;
+  logic [1:0] it_k_d, it_k_q;
+  logic [1:0] it_s_d, it_s_q;
+  logic it_h_d, it_h_q;
+  logic [2:0] it_j_d, it_j_q;
+  logic [4:0] it_n_d, it_n_q;
+  logic cur_sten;
+  logic [1:0] cur_k;
+  logic [1:0] cur_s;
+  logic cur_h;
+  logic [2:0] cur_j;
+  logic [4:0] cur_n;
+  logic depth_end;
+  logic full_tile;
+
+  assign cur_sten = it_fresh_q ? (beat_job.blocks == '0) : it_sten_q;
+  assign cur_k = it_fresh_q ? 2'd0 : it_k_q;
+  assign cur_s = it_fresh_q ? low_s : it_s_q;
+  assign cur_h = it_fresh_q ? 1'b0 : it_h_q;
+  assign cur_j = it_fresh_q ? 3'd0 : it_j_q;
+  assign cur_n = it_fresh_q ? 5'd0 : it_n_q;
+  assign depth_end = (cur_k == 2'd3) && (cur_s == high_s) && cur_h;
+  assign full_tile = (beat_job.blocks == all_blocks(msaa));
+
+  logic wv_valid_d, wv_valid_q;
+  mem_wdata_t wv_d, wv_q;
+  logic wv_load;
+  mem_wdata_t beat;
+
+  assign wv_load = stage_busy_q && !g_done && (!wv_valid_q || mem_wr_ready_i);
+
+  // Beat assembly from the staged bank words
+  always_comb begin
+    beat.strb = '1;
+    beat.data = '0;
+    if (!cur_sten) begin
+      for (int unsigned x = 0; x < BeatSamples; x++) begin
+        bank_t p;
+        logic [4:0] lane;
+        case (msaa)
+          MSAA_4X: begin
+            p = {cur_k, 1'(x / 4)};
+            lane = {cur_s, cur_h, 2'(x % 4)};
+          end
+          MSAA_2X: begin
+            p = {1'b0, cur_k};
+            lane = {cur_s[0], cur_h, 3'(x)};
+          end
+          default: begin
+            p = {2'b00, cur_k[1]};
+            lane = {cur_k[0], cur_h, 3'(x)};
+          end
+        endcase
+        beat.data[DepthWidth*x+:DepthWidth] = stage_depth_q[beat_base+p][DepthWidth*lane+:DepthWidth];
+      end
+      if (!beat_job.blocks[cur_s]) beat.strb = '0;
+      if (full_tile) beat.last = (cur_n[3:0] == 4'hF) || depth_end;
+      else beat.last = (cur_s == high_s) && cur_h;
+    end else begin
+      for (int unsigned b = 0; b < AxiBeatBytes; b++) begin
+        logic [1:0] s;
+        logic [2:0] y;
+        logic [2:0] x;
+        bank_t p;
+        logic [4:0] lane;
+        s = cur_j[2:1];
+        y = {cur_j[0], 2'(b / 8)};
+        x = 3'(b % 8);
+        case (msaa)
+          MSAA_4X: begin
+            p = {y[2:1], x[2]};
+            lane = {x[1], y[0], x[0], s};
+          end
+          MSAA_2X: begin
+            p = {1'b0, y[2:1]};
+            lane = {x[2:1], y[0], x[0], s[0]};
+          end
+          default: begin
+            p = {2'b00, y[2]};
+            lane = {y[1], x[2:1], y[0], x[0]};
+          end
+        endcase
+        beat.data[StencilWidth*b+:StencilWidth] = stage_sten_q[beat_base+p][StencilWidth*lane+:StencilWidth];
+      end
+      beat.last = (cur_j == 3'(sten_burst_len(msaa)));
+    end
+  end
+
+  always_comb begin
+    it_fresh_d = it_fresh_q;
+    it_sten_d = cur_sten;
+    it_k_d = cur_k;
+    it_s_d = cur_s;
+    it_h_d = cur_h;
+    it_j_d = cur_j;
+    it_n_d = cur_n;
+    beat_ptr_d = beat_ptr_q;
+    beat_job_end = 1'b0;
+    wv_valid_d = wv_valid_q && !mem_wr_ready_i;
+    wv_d = wv_q;
+    if (wv_load) begin
+      wv_valid_d = 1'b1;
+      wv_d = beat;
+      it_fresh_d = 1'b0;
+      if (!cur_sten) begin
+        it_n_d = cur_n + 1'b1;
+        it_h_d = !cur_h;
+        if (cur_h) begin
+          if (cur_s == high_s) begin
+            it_s_d = low_s;
+            it_k_d = cur_k + 1'b1;
+          end else begin
+            it_s_d = cur_s + 1'b1;
+          end
+        end
+        if (depth_end) begin
+          it_sten_d = 1'b1;
+          beat_job_end = !beat_job.sten;
+        end
+      end else begin
+        it_j_d = cur_j + 1'b1;
+        beat_job_end = beat.last;
+      end
+      if (beat_job_end) begin
+        it_fresh_d = 1'b1;
+        beat_ptr_d = beat_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      it_fresh_q <= 1'b1;
+      it_sten_q <= 1'b0;
+      it_k_q <= '0;
+      it_s_q <= '0;
+      it_h_q <= 1'b0;
+      it_j_q <= '0;
+      it_n_q <= '0;
+      wv_valid_q <= 1'b0;
+      wv_q <= '0;
+    end else begin
+      it_fresh_q <= it_fresh_d;
+      it_sten_q <= it_sten_d;
+      it_k_q <= it_k_d;
+      it_s_q <= it_s_d;
+      it_h_q <= it_h_d;
+      it_j_q <= it_j_d;
+      it_n_q <= it_n_d;
+      wv_valid_q <= wv_valid_d;
+      wv_q <= wv_d;
+    end
+  end
+
+  assign mem_wr_valid_o = wv_valid_q;
+  assign mem_wr_o = wv_q;
+
+  // ===========================================================================
+  // WRITE REQUESTS
+  // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  evict_job_t req_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic req_has;
+  logic [2:0] req_depth_bursts;
+  logic [2:0] req_burst_d, req_burst_q;
+  logic req_last;
+  logic wq_valid_d, wq_valid_q;
+  mem_req_t wq_d, wq_q;
+  logic wq_load;
+
+  assign req_job = table_q[req_ptr_q[IdxWidth-1:0]];
+  assign req_has = (req_ptr_q != gat_ptr_q);
+  assign req_depth_bursts = depth_bursts(msaa, req_job.blocks);
+  assign req_last = (req_burst_q == req_depth_bursts + 3'(req_job.sten) - 3'd1);
+  assign wq_load = req_has && (!wq_valid_q || mem_wr_req_ready_i);
+
+  always_comb begin
+    req_ptr_d = req_ptr_q;
+    req_burst_d = req_burst_q;
+    wq_valid_d = wq_valid_q && !mem_wr_req_ready_i;
+    wq_d = wq_q;
+    if (wq_load) begin
+      wq_valid_d = 1'b1;
+      if (req_burst_q < req_depth_bursts) begin
+        wq_d.addr = depth_tile_addr(surface_i.depth_base, req_job.tile, msaa) +
+            addr_t'(depth_burst_offset(msaa, req_job.blocks, req_burst_q[1:0]));
+        wq_d.len = depth_burst_len(msaa, req_job.blocks);
+      end else begin
+        wq_d.addr = sten_tile_addr(surface_i.stencil_base, req_job.tile, msaa);
+        wq_d.len  = sten_burst_len(msaa);
+      end
+      if (req_last) begin
+        req_ptr_d   = req_ptr_q + 1'b1;
+        req_burst_d = '0;
+      end else begin
+        req_burst_d = req_burst_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_burst_q <= '0;
+      wq_valid_q  <= 1'b0;
+      wq_q        <= '0;
+    end else begin
+      req_burst_q <= req_burst_d;
+      wq_valid_q  <= wq_valid_d;
+      wq_q        <= wq_d;
+    end
+  end
+
+  assign mem_wr_req_valid_o = wq_valid_q;
+  assign mem_wr_req_o = wq_q;
+
+  // ===========================================================================
+  // RESPONSES AND METADATA UPDATES
+  // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  evict_job_t rsp_job;
+  evict_job_t upd_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] rsp_count_d, rsp_count_q;
+  logic [2:0] rsp_total;
+  logic rsp_take;
+
+  assign rsp_job = table_q[rsp_ptr_q[IdxWidth-1:0]];
+  assign rsp_total = depth_bursts(msaa, rsp_job.blocks) + 3'(rsp_job.sten);
+  assign mem_wr_rsp_ready_o = 1'b1;
+  assign rsp_take = mem_wr_rsp_valid_i && mem_wr_rsp_ready_o;
+
+  always_comb begin
+    rsp_ptr_d   = rsp_ptr_q;
+    rsp_count_d = rsp_count_q;
+    if (rsp_take) begin
+      if (rsp_count_q + 1'b1 == rsp_total) begin
+        rsp_count_d = '0;
+        rsp_ptr_d   = rsp_ptr_q + 1'b1;
+      end else begin
+        rsp_count_d = rsp_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_count_q <= '0;
+    end else begin
+      rsp_count_q <= rsp_count_d;
+    end
+  end
+
+  assign upd_job = table_q[upd_ptr_q[IdxWidth-1:0]];
+  assign evict_valid_o = (upd_ptr_q != rsp_ptr_q);
+  assign upd_ptr_d = upd_ptr_q + ptr_t'(evict_valid_o && evict_ready_i);
+
+  always_comb begin
+    evict_o = '0;
+    evict_o.op = MUPD_EVICT;
+    evict_o.tile_index = upd_job.tile;
+    evict_o.bounds_valid = 1'b0;
+    evict_o.block_mask = upd_job.blocks;
+    evict_o.state = {MaxBlocks{BLK_RAW}};
+    evict_o.stencil_cleared = !upd_job.sten;
+  end
+
+  // ===========================================================================
+  // CHECKS
+  // ===========================================================================
+  `CZ_ASSERT_HANDSHAKE(wr_req_hs, mem_wr_req_valid_o, mem_wr_req_ready_i, mem_wr_req_o)
+  `CZ_ASSERT_HANDSHAKE(wr_data_hs, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
+  `CZ_ASSERT_HANDSHAKE(evict_hs, evict_valid_o, evict_ready_i, evict_o)
+  `CZ_ASSERT_KNOWN(wr_req_valid_known, mem_wr_req_valid_o)
+  `CZ_ASSERT_KNOWN(wr_valid_known, mem_wr_valid_o)
+  `CZ_ASSERT_KNOWN(evict_valid_known, evict_valid_o)
+  `CZ_ASSERT(wr_req_aligned, mem_wr_req_valid_o |-> mem_wr_req_o.addr[4:0] == '0)
+  `CZ_ASSERT(
+      wr_req_no_4k_cross,
+      mem_wr_req_valid_o |-> ({1'b0, mem_wr_req_o.addr[11:0]} + ({5'd0, mem_wr_req_o.len} + 13'd1) * 13'd32) <= 13'h1000)
+  `CZ_ASSERT(rsp_after_req, rsp_take |-> rsp_ptr_q != req_ptr_q || rsp_count_q < req_burst_q)
+  `CZ_ASSERT(job_writes_something, job_push |-> job_i.blocks != '0 || job_i.sten)
+  `CZ_ASSERT(pointer_order,
+             ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - rsp_ptr_q) <= used)
+  `CZ_COVER(evict_partial, wq_load && req_depth_bursts == 3'd4)
+  `CZ_COVER(evict_stencil, wq_load && req_burst_q >= req_depth_bursts)
+  `CZ_COVER(evict_update_stall, evict_valid_o && !evict_ready_i)
+
+endmodule

@@ -1,0 +1,223 @@
+// Tile cache internal types and bank, lane and burst mapping helpers.
+package cz_tile_pkg;
+  import cz_pkg::*;
+
+  // ===========================================================================
+  // SIZES
+  // ===========================================================================
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned BankRows = 64;
+  localparam int unsigned RowWidth = $clog2(BankRows);
+  localparam int unsigned BankSlices = 4;
+  localparam int unsigned SliceWidth = 256;
+  localparam int unsigned BankWidth = BankSlices * SliceWidth;  // 1,024
+  localparam int unsigned StencilBankWidth = PktSamples * StencilWidth;  // 256
+  localparam int unsigned MaxSlots = 256;
+  localparam int unsigned ChunkSamples = 16;
+  localparam int unsigned ChunkWidth = ChunkSamples * DepthWidth;  // 512
+  localparam int unsigned BeatWidth = AxiDataWidth;
+  localparam int unsigned BeatSamples = BeatWidth / DepthWidth;  // 8
+  localparam int unsigned StencilTileBytes = MaxBlocks * BlockSamples;  // 256
+
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [$clog2(NumBanks)-1:0] bank_t;
+  typedef logic [NumBanks-1:0] bank_mask_t;
+  typedef logic [BankSlices-1:0] slice_mask_t;
+  typedef logic [BankWidth-1:0] bank_word_t;
+  typedef logic [StencilBankWidth-1:0] sten_word_t;
+  typedef logic [ChunkWidth-1:0] chunk_t;
+  typedef logic [MaxBlocks-1:0] block_mask_t;
+
+  // ===========================================================================
+  // JOBS
+  // ===========================================================================
+  typedef struct packed {
+    slot_t slot;
+    tile_index_t tile;
+    block_mask_t read_blocks;
+    block_mask_t clear_blocks;
+    logic sten_read;
+    logic sten_clear;
+    depth_t err_value;  // in-bounds value for failed chunks
+  } fill_job_t;
+
+  typedef struct packed {
+    slot_t slot;
+    tile_index_t tile;
+    block_mask_t blocks;  // dirty depth blocks to write
+    logic sten;  // dirty stencil plane to write
+    logic victim;  // tag stays visible until the update is accepted
+  } evict_job_t;
+
+  // ===========================================================================
+  // SLOT PLACEMENT
+  // ===========================================================================
+  // Slots per mode: 64 at 4x, 128 at 2x, 256 at 1x
+  function automatic logic [SlotWidth:0] num_slots(msaa_e msaa);
+    case (msaa)
+      MSAA_4X: return (SlotWidth + 1)'(64);
+      MSAA_2X: return (SlotWidth + 1)'(128);
+      default: return (SlotWidth + 1)'(256);
+    endcase
+  endfunction
+
+  function automatic row_t slot_row(msaa_e msaa, slot_t slot);
+    case (msaa)
+      MSAA_4X: return slot[5:0];
+      MSAA_2X: return slot[6:1];
+      default: return slot[7:2];
+    endcase
+  endfunction
+
+  // First bank of a slot; the row bits are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t slot_base(msaa_e msaa, slot_t slot);
+    case (msaa)
+      MSAA_4X: return bank_t'(0);
+      MSAA_2X: return {slot[0], 2'b00};
+      default: return {slot[1:0], 1'b0};
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bank_mask_t slot_banks(msaa_e msaa, slot_t slot);
+    case (msaa)
+      MSAA_4X: return 8'hFF;
+      MSAA_2X: return 8'h0F << slot_base(msaa, slot);
+      default: return 8'h03 << slot_base(msaa, slot);
+    endcase
+  endfunction
+
+  function automatic bank_t word_bank(msaa_e msaa, tc_addr_t addr);
+    case (msaa)
+      MSAA_4X: return addr.pkt_slot;
+      MSAA_2X: return slot_base(msaa, addr.slot) | {1'b0, addr.pkt_slot[1:0]};
+      default: return slot_base(msaa, addr.slot) | {2'b00, addr.pkt_slot[0]};
+    endcase
+  endfunction
+
+  function automatic block_mask_t all_blocks(msaa_e msaa);
+    case (msaa)
+      MSAA_4X: return 4'hF;
+      MSAA_2X: return 4'h3;
+      default: return 4'h1;
+    endcase
+  endfunction
+
+  // Slices holding block s in every bank of its slot
+  function automatic slice_mask_t block_slices(msaa_e msaa, logic [1:0] s);
+    case (msaa)
+      MSAA_4X: return slice_mask_t'(1) << s;
+      MSAA_2X: return slice_mask_t'(3) << {s[0], 1'b0};
+      default: return 4'hF;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // LANE ORDER
+  // ===========================================================================
+  // Depth is stored with block s in its own slices, so that a 64-byte chunk
+  // of a block maps to exactly two whole slices and fills need no byte masks.
+  // Returns the stored lane of packet lane 'lane'.
+  function automatic logic [4:0] phys_lane(msaa_e msaa, logic [4:0] lane);
+    case (msaa)
+      MSAA_4X: return {lane[1:0], lane[3], lane[4], lane[2]};
+      MSAA_2X: return {lane[0], lane[2], lane[4:3], lane[1]};
+      default: return {lane[4], lane[1], lane[3:2], lane[0]};
+    endcase
+  endfunction
+
+  // Byte of the tile's stencil plane that holds lane 'lane' of packet slot 'pkt'
+  function automatic logic [7:0] sten_byte(msaa_e msaa, logic [2:0] pkt, logic [4:0] lane);
+    logic [1:0] s;
+    logic [2:0] x;
+    logic [2:0] y;
+    case (msaa)
+      MSAA_4X: begin
+        s = lane[1:0];
+        x = {pkt[0], lane[4], lane[2]};
+        y = {pkt[2:1], lane[3]};
+      end
+      MSAA_2X: begin
+        s = {1'b0, lane[0]};
+        x = {lane[4:3], lane[1]};
+        y = {pkt[1:0], lane[2]};
+      end
+      default: begin
+        s = 2'd0;
+        x = {lane[3:2], lane[0]};
+        y = {pkt[0], lane[4], lane[1]};
+      end
+    endcase
+    return {s, y, x};
+  endfunction
+
+  // ===========================================================================
+  // BURSTS
+  // ===========================================================================
+  // The top and bottom block never decide their own search
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] low_block(block_mask_t blocks);
+    if (blocks[0]) return 2'd0;
+    if (blocks[1]) return 2'd1;
+    if (blocks[2]) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic [1:0] high_block(block_mask_t blocks);
+    if (blocks[3]) return 2'd3;
+    if (blocks[2]) return 2'd2;
+    if (blocks[1]) return 2'd1;
+    return 2'd0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Depth bursts of a tile: whole tile in bursts of 16 beats when every block
+  // moves, else one burst per chunk row spanning the lowest to highest block
+  function automatic logic [2:0] depth_bursts(msaa_e msaa, block_mask_t blocks);
+    if (blocks == '0) return 3'd0;
+    if (blocks == all_blocks(msaa)) return (msaa == MSAA_4X) ? 3'd2 : 3'd1;
+    return 3'd4;
+  endfunction
+
+  function automatic logic [11:0] depth_burst_offset(msaa_e msaa, block_mask_t blocks,
+                                                     logic [1:0] burst);
+    logic [3:0] chunk;
+    if (blocks == all_blocks(msaa)) return {2'b00, burst[0], 9'd0};
+    chunk = ({2'b00, burst} << msaa) + {2'b00, low_block(blocks)};
+    return {2'b00, chunk, 6'd0};
+  endfunction
+
+  function automatic logic [7:0] depth_burst_len(msaa_e msaa, block_mask_t blocks);
+    if (blocks == all_blocks(msaa)) return (msaa == MSAA_1X) ? 8'd7 : 8'd15;
+    return {5'd0, high_block(blocks) - low_block(blocks), 1'b1};
+  endfunction
+
+  function automatic logic [7:0] sten_burst_len(msaa_e msaa);
+    case (msaa)
+      MSAA_4X: return 8'd7;
+      MSAA_2X: return 8'd3;
+      default: return 8'd1;
+    endcase
+  endfunction
+
+  function automatic addr_t depth_tile_addr(addr_t base, tile_index_t tile, msaa_e msaa);
+    return base + (addr_t'(tile) << (4'd8 + 4'(msaa)));
+  endfunction
+
+  function automatic addr_t sten_tile_addr(addr_t base, tile_index_t tile, msaa_e msaa);
+    return base + (addr_t'(tile) << (4'd6 + 4'(msaa)));
+  endfunction
+
+  // In-bounds value for a failed fill, from the entry's upper bound
+  function automatic depth_t fill_err_value(hiz_t zmax, fmt_e fmt);
+    depth_t order;
+    if (fmt == FMT_D24) return {8'h00, zmax};
+    order = hiz_lo(zmax, fmt);
+    // Clamp to the order of -inf and +inf so the value is never a NaN
+    if (order < 32'h007F_FFFF) order = 32'h007F_FFFF;
+    if (order > 32'hFF80_0000) order = 32'hFF80_0000;
+    return order[31] ? {1'b0, order[30:0]} : ~order;
+  endfunction
+
+endpackage
