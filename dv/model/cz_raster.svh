@@ -404,6 +404,89 @@ class cz_raster;
     return lanes;
   endfunction
 
+  // Random lanes drawn from a value list, range fitted to the covered lanes
+  function void value_tile(draw_id_t draw_id, int unsigned layer, int unsigned tile_x,
+                           int unsigned tile_y, depth_t values[$], int unsigned cover_percent = 100,
+                           bit back_facing = 0, bit range_unusable = 0);
+    tile_t   tile;
+    packet_t tile_packets[$];
+    packet_t packet;
+    smask_t  lanes;
+    tile = make_tile(draw_id, layer, tile_x, tile_y, '0, '0, range_unusable, back_facing);
+    for (int unsigned slot = 0; slot < slot_count(); slot++) begin
+      packet = '0;
+      packet.pkt_slot = 3'(slot);
+      lanes = inside_lanes(tile_x, tile_y, slot);
+      for (int unsigned lane = 0; lane < PktSamples; lane++) begin
+        packet.depth[lane] = values[$urandom_range(values.size()-1)];
+        packet.coverage[lane] = lanes[lane] && ($urandom_range(99) < cover_percent);
+      end
+      if (packet.coverage != '0 || cover_percent == 100) tile_packets.push_back(packet);
+    end
+    fit_range(tile, tile_packets);
+    covered_samples += count_lanes(tile_packets);
+    push_tile(tile, tile_packets);
+  endfunction
+
+  // Exact range and full_cover bits of the covered lanes
+  function void fit_range(ref tile_t tile, input packet_t tile_packets[$]);
+    logic [MaxBlocks-1:0][BlockSamples-1:0] block_cover;
+    depth_t value;
+    bit any;
+    int unsigned x;
+    int unsigned y;
+    int unsigned sample;
+    any = 0;
+    block_cover = '0;
+    foreach (tile_packets[p]) begin
+      for (int unsigned lane = 0; lane < PktSamples; lane++) begin
+        if (!tile_packets[p].coverage[lane]) continue;
+        lane_position(msaa, tile_packets[p].pkt_slot, lane, x, y, sample);
+        block_cover[sample][y*8+x] = 1'b1;
+        value = depth_canon(tile_packets[p].depth[lane], fmt);
+        if (!any || depth_order(value, fmt) < depth_order(tile.zmin, fmt)) tile.zmin = value;
+        if (!any || depth_order(value, fmt) > depth_order(tile.zmax, fmt)) tile.zmax = value;
+        any = 1;
+      end
+    end
+    tile.full_cover = '0;
+    for (int s = 0; s < samples; s++) tile.full_cover[s] = &block_cover[s];
+  endfunction
+
+  // Random depth with the special values of the format mixed in
+  function depth_t random_depth();
+    depth_t special_d32f[$] = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h7FC0_0000,
+        32'hFFC0_0001,
+        32'h7F80_0001,
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h3F80_0000,
+        32'hBF80_0000,
+        32'h0000_0001,
+        32'h8000_0001,
+        32'h3F00_0000
+    };
+    depth_t special_d24[$] = '{
+        32'h0000_0000,
+        32'h0080_0000,
+        32'h00FF_FFFF,
+        32'h007F_FFFF,
+        32'hAB80_0000,
+        32'hFF00_0001,
+        32'h0000_0001
+    };
+    if ($urandom_range(3) == 0)
+      return (fmt == FMT_D32F) ? special_d32f[$urandom_range(
+          special_d32f.size()-1
+      )] : special_d24[$urandom_range(
+          special_d24.size()-1
+      )];
+    return encode_depth(real'($urandom_range(1000)) / 1000.0);
+  endfunction
+
   function void end_draw(draw_id_t draw_id);
     tile_t tile;
     tile = '0;

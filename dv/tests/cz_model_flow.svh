@@ -50,8 +50,8 @@ class cz_model_flow;
   task set_surface(int unsigned width, int unsigned height, int unsigned layers, msaa_e msaa,
                    fmt_e fmt);
     bit [31:0] words[$];
-    cz_ref_model::encode_surface(words, layers, msaa, fmt, DepthBase, StencilBase, MetaBase,
-                                 width, height);
+    cz_ref_model::encode_surface(words, layers, msaa, fmt, DepthBase, StencilBase, MetaBase, width,
+                                 height);
     raster.set_surface(fmt, msaa, width, height);
     command(words);
   endtask
@@ -140,8 +140,52 @@ class cz_model_flow;
       model.run_commands();
     end
     if (model.outstanding() != 0)
-      tb_error($sformatf("%s: %0d tiles and %0d results still owed after %0d cycles", model.name,
-                         model.tile_queue.size(), model.expected.size(), waited));
+      tb_error($sformatf(
+               "%s: %0d tiles and %0d results still owed after %0d cycles",
+               model.name,
+               model.tile_queue.size(),
+               model.expected.size(),
+               waited
+               ));
+  endtask
+
+  function longint unsigned answers_taken();
+    return model.tiles_answered[HIZ_REJECT] + model.tiles_answered[HIZ_ACCEPT]
+        + model.tiles_answered[HIZ_FINE];
+  endfunction
+
+  // Cycles of the first and last of the next count answers
+  task time_answers(longint unsigned count, output longint unsigned first,
+                    output longint unsigned last, input longint unsigned max_cycles = 400_000);
+    longint unsigned base;
+    longint unsigned waited;
+    base   = answers_taken();
+    first  = 0;
+    last   = 0;
+    waited = 0;
+    while (answers_taken() < base + count && waited < max_cycles) begin
+      env.wait_cycles(1);
+      waited++;
+      if (first == 0 && answers_taken() > base) first = env.irq.cycles();
+    end
+    last = env.irq.cycles();
+  endtask
+
+  // Cycles of the first and last of the next count results
+  task time_results(longint unsigned count, output longint unsigned first,
+                    output longint unsigned last, input longint unsigned max_cycles = 400_000);
+    longint unsigned base;
+    longint unsigned waited;
+    base   = model.results_checked;
+    first  = 0;
+    last   = 0;
+    waited = 0;
+    while (model.results_checked < base + count && waited < max_cycles) begin
+      env.wait_cycles(1);
+      waited++;
+      if (first == 0 && model.results_checked > base) first = env.irq.cycles();
+    end
+    last = env.irq.cycles();
   endtask
 
   // ===========================================================================
@@ -166,7 +210,7 @@ class cz_model_flow;
     compared = 0;
     for (int unsigned tile = 0; tile < model.layer_tiles(); tile++) begin
       index = layer * model.layer_tiles() + tile;
-      for (int unsigned sample = 0; sample < msaa_samples(model.surface.msaa); sample++) begin
+      for (int unsigned sample = 0; sample < msaa_samples(model.surface.msaa); sample ++) begin
         for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
           key = cz_ref_model::sample_key(index, sample, pixel % 8, pixel / 8);
           if (model.read_depth(key, wanted)) begin
@@ -175,31 +219,55 @@ class cz_model_flow;
             if (seen != wanted)
               image_error($sformatf(
                           "layer %0d tile (%0d,%0d) sample %0d pixel (%0d,%0d): depth %08h, expected %08h",
-                          layer, tile % model.surface.tiles_x, tile / model.surface.tiles_x,
-                          sample, pixel % 8, pixel / 8, seen, wanted));
+                          layer,
+                          tile % model.surface.tiles_x,
+                          tile / model.surface.tiles_x,
+                          sample,
+                          pixel % 8,
+                          pixel / 8,
+                          seen,
+                          wanted
+                          ));
           end
           if (model.read_stencil(key, wanted_stencil)) begin
-            seen_stencil = env.mem.read_byte(
-                model.stencil_address(index, sample, pixel % 8, pixel / 8));
+            seen_stencil =
+                env.mem.read_byte(model.stencil_address(index, sample, pixel % 8, pixel / 8));
             compared++;
             if (seen_stencil != wanted_stencil)
               image_error($sformatf(
                           "layer %0d tile (%0d,%0d) sample %0d pixel (%0d,%0d): stencil %02h, expected %02h",
-                          layer, tile % model.surface.tiles_x, tile / model.surface.tiles_x,
-                          sample, pixel % 8, pixel / 8, seen_stencil, wanted_stencil));
+                          layer,
+                          tile % model.surface.tiles_x,
+                          tile / model.surface.tiles_x,
+                          sample,
+                          pixel % 8,
+                          pixel / 8,
+                          seen_stencil,
+                          wanted_stencil
+                          ));
           end
         end
       end
       problem = model.check_meta(index, env.mem.read_word64(model.meta_address(index)));
       compared++;
       if (problem != "")
-        image_error($sformatf("layer %0d tile (%0d,%0d) metadata %016h: %s", layer,
-                              tile % model.surface.tiles_x, tile / model.surface.tiles_x,
-                              env.mem.read_word64(model.meta_address(index)), problem));
+        image_error($sformatf(
+                    "layer %0d tile (%0d,%0d) metadata %016h: %s",
+                    layer,
+                    tile % model.surface.tiles_x,
+                    tile / model.surface.tiles_x,
+                    env.mem.read_word64(
+                        model.meta_address(index)
+                    ),
+                    problem
+                    ));
     end
     env.check(image_mismatches == mismatches_before, $sformatf(
-              "%s: layer %0d image has %0d mismatches", model.name, layer,
-              image_mismatches - mismatches_before));
+              "%s: layer %0d image has %0d mismatches",
+              model.name,
+              layer,
+              image_mismatches - mismatches_before
+              ));
     $display("%s: layer %0d image checked, %0d values compared, %0d mismatches", model.name, layer,
              compared, image_mismatches - mismatches_before);
   endfunction
@@ -218,8 +286,8 @@ class cz_model_flow;
     model.run_commands();
     model.report();
     env.check(model.errors == 0, $sformatf("%s: %0d model errors", model.name, model.errors));
-    env.check(model.results_checked != 0 || model.tiles_answered[HIZ_REJECT] != 0,
-              $sformatf("%s: no result was checked", model.name));
+    env.check(model.results_checked != 0 || model.tiles_answered[HIZ_REJECT] != 0, $sformatf(
+              "%s: no result was checked", model.name));
   endfunction
 
 endclass
