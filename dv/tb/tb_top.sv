@@ -128,18 +128,43 @@ module tb_top;
       );
   end
 
+  // OUTPUTS QUIET IN RESET
+  // Checked while rst_ni is low and for two cycles after it rises
+  bit   reset_checks_on;
+  logic outputs_quiet;
+  assign outputs_quiet = !(tile_if.tile_ready || packet_if.packet_ready ||
+                           shader_if.return_ready || axi_if.r_ready || axi_if.b_ready ||
+                           tile_if.hiz_valid || packet_if.result_valid ||
+                           shader_if.request_valid || axi_if.ar_valid || axi_if.aw_valid ||
+                           axi_if.w_valid || apb_if.pready || ctrl_if.irq || ctrl_if.qactive);
+
+  reset_quiet :
+  assert property (@(posedge clk) disable iff (!reset_checks_on) (!ctrl_if.rst_n || !$past(
+      ctrl_if.rst_n
+  ) || !$past(
+      ctrl_if.rst_n, 2
+  )) |-> outputs_quiet)
+  else tb_error("a ready, valid, PREADY, irq_o or qactive_o output is high in reset");
+
   // RUN
+  int unsigned seed = 1;
+  bit known_test;
+
   initial begin
-    int unsigned seed = 1;
-    bit known = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no test given, run with +TEST=<name>");
     void'($value$plusargs("SEED=%d", seed));
     env = new(ctrl_if, apb_if, axi_if, tile_if, packet_if, shader_if, seed);
     env.start();
+    fork
+      begin
+        repeat (4) @(posedge clk);
+        reset_checks_on = 1'b1;
+      end
+    join_none
     env.reset(16);
 
-    foreach (test_names[i]) if (test_names[i] == test_name) known = 1'b1;
-    if (!known) $fatal(1, "unknown test %s", test_name);
+    foreach (test_names[i]) if (test_names[i] == test_name) known_test = 1'b1;
+    if (!known_test) $fatal(1, "unknown test %s", test_name);
     $display("TEST %s seed %0d", test_name, seed);
     test_start = 1'b1;
     wait (test_done);
