@@ -1,0 +1,189 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``cz_top`` through the testbench environment and
+check it against one transaction-level reference model. The model and the
+tests are written from the interface specification alone.
+
+Checking
+--------
+
+The reference model (``cz_ref_model``) keeps an exact uncompressed buffer of
+every sample of every layer, edge pixels included, with depth and stencil per
+sample. It takes the same command words that are pushed over APB and the same
+tiles and packets that the drivers send, in program order, and it applies them
+as the answers and results come back.
+
+- Every HiZ answer is checked for safety against the exact buffer. A REJECT is
+  wrong when a covered lane of the tile's packets would pass or a stencil value
+  would change. An ACCEPT is wrong when a covered lane fails the depth compare.
+  FINE is always safe. The answer must also echo the tile's draw, layer and
+  coordinates.
+- Every result is compared with the predicted pass mask of its packet, in
+  packet order, together with its tag.
+- After DECOMPRESS and FLUSH the depth surface, stencil surface and metadata
+  entries of each layer are read from the AXI memory model. Every depth word
+  and stencil byte must equal the model, every block below the sample count
+  must be RAW and the others CLEARED, ``stencil_cleared`` and the spare bits
+  must be zero, and the bounds must bracket the tile.
+- The model also checks the stimulus: every lane of a tile with a usable range
+  must lie inside ``[zmin, zmax]``.
+
+Samples of a block whose fill returned an error are undefined. The model marks
+them, masks their lanes in the pass masks and in the image, and defines them
+again once a lane overwrites them with a known outcome.
+
+Stimulus comes from the rasterizer model (``cz_raster``), which turns triangles
+into tiles and packets with the standard sample positions, the top-left fill
+rule and planar depth, or builds hand-made tiles with chosen depths, coverage,
+ranges and flags. The scene generator (``cz_scene``) builds the two-layer frame
+of the architecture notes at a reduced size.
+
+Every test runs on a fixed seed under the cycle watchdog with assertions on.
+Unless a test measures throughput, every output sees random backpressure
+(70 % ready), inputs have random gaps and the AXI memory has random latency of
+2 to 60 cycles. Throughput windows run with every ready high.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``smoke``
+     - One D24 surface at 1x, clear, one triangle, DECOMPRESS and image
+     - Whole path from tile port to memory
+   * - ``compare_funcs``
+     - Every depth function with depth write on and off, D24 and D32F at 1x,
+       2x and 4x, lanes with signed zeros, NaN, infinities, denormals and D24
+       values with bits [31:24] set, a D32F clear to negative zero
+     - Fine test order and canonicalization
+   * - ``stencil_ops``
+     - Random stencil functions, operations, references and masks on front and
+       back faces, every fourth draw stencil-only with depth write off, clears
+       to 0x01, 0xFE and 0x80
+     - Stencil test and update, corner case: stencil-only writes with depth
+       writes off
+   * - ``bounds_clamp``
+     - Random depth bounds and clamp ranges per draw, D24 at 1x and D32F at 4x,
+       negative zero and infinity as range ends
+     - Bounds test, clamp
+   * - ``random_draws``
+     - Random triangles and random state per draw on 4,096 x 8 (1x, D24, two
+       layers), 1,000 x 37 (4x, D32F, three layers) and 333 x 61 (2x, D24, two
+       layers), image of every layer
+     - Surface size limit, partial edge tiles, layers
+   * - ``cleared_partial_evict``
+     - A cleared tile partly drawn, 511 other tiles drawn to evict it, then a
+       full fine draw on it, at 1x and 4x
+     - Corner case: a cleared block partly drawn, then evicted
+   * - ``clear_inflight``
+     - Every tile written and flushed, then partial draws over tiles that miss
+       with a CLEAR (both planes, depth only, stencil only) pushed right behind
+       each draw, AXI latency 80 to 200 cycles
+     - Corner case: CLEAR while reads to the block are in flight
+   * - ``dr1_accept_writeoff``
+     - Varied contents on one tile, eviction, a write-off LESS draw in front of
+       every sample, then a fine draw and an eviction
+     - Design review row 1
+   * - ``dr2_empty_draws``
+     - Nine draws with only their end-of-draw beats, then FLUSH, whose fence
+       must arrive within 2,000 cycles, then a normal draw
+     - Design review row 2
+   * - ``dr3_one_plane_clear``
+     - Dirty depth and stencil over twice the cache, stencil-only clear and
+       image, then stencil-only draws and a depth-only clear and image
+     - Design review row 3
+   * - ``dr5_clamp_direction``
+     - Clamped LESS write above the clamp range followed by GREATER, and a
+       clamped GREATER write below the range followed by LESS
+     - Design review row 5
+   * - ``dr6_hiz_rate``
+     - Mixed stream under backpressure, then all-reject and alternating
+       reject and pass streams at full speed, at 1x and 4x
+     - Design review row 6, one tile rejected per clock
+   * - ``dr7_fine_rate``
+     - 32 resident 4x tiles, full packets spread over every tile with unusable
+       ranges, stencil off and on
+     - Design review row 7, 32 samples per clock
+   * - ``dr8_miss_stream``
+     - One partial packet per tile over 2,048 written tiles at full speed with
+       a fixed 135-cycle (300 ns) memory latency, outstanding reads and writes
+       sampled every cycle
+     - Design review row 8, AXI outstanding limits
+   * - ``reset_mid_traffic``
+     - Reset 1,500 cycles into a draw over 512 tiles, APB read in the first
+       cycle after reset, then a new frame checked by the model
+     - Reset under traffic
+   * - ``unusable_range``
+     - ALWAYS at 0.9 with an unusable range that claims 0.1 over a tile
+       cleared to 0.5, then LESS at 0.7, which must not be rejected
+     - Unusable range
+   * - ``fill_error``
+     - SLVERR on the next depth fill of a clean, evicted 4x tile, eviction and
+       read back, image with the failed blocks masked, AXI error registers
+     - Read errors, design review row 12
+   * - ``scene_small``
+     - Two 256 x 256 layers at 4x in D32F, cleared to 1.0, LESS with depth
+       write, triangles of side 8 to 128 pixels until three times the layer's
+       samples, shuffled, FLUSH, images of both layers
+     - Bytes per fine-tested sample
+
+Metrics
+-------
+
+Throughput tests print lines of the form ``METRIC name value``. A figure below
+its target does not fail the test, but every functional check in the same test
+still applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Metric
+     - Test
+     - Target
+   * - ``tiles_rejected_per_clock``
+     - ``dr6_hiz_rate`` (1x), also ``_1x`` and ``_4x``
+     - 1.0
+   * - ``samples_per_clock``, ``samples_per_clock_stencil``
+     - ``dr7_fine_rate``
+     - 32
+   * - ``miss_packets_per_clock``
+     - ``dr8_miss_stream``
+     - 1.0
+   * - ``bytes_per_sample``
+     - ``scene_small``, with a read and write figure per stream
+     - at most 1.0
+
+Cover points
+------------
+
+- Every depth function with depth write on and off, in both formats and every
+  MSAA mode.
+- Every stencil operation as fail, depth-fail and pass operation, on both faces.
+- Answers REJECT, ACCEPT and FINE each seen at least once per format.
+- A lane with negative zero, NaN, and each infinity in D32F.
+- A tile with ``range_unusable``.
+- An edge tile with pixels outside the surface.
+- A CLEAR of each plane alone and of both.
+- An eviction of a partly drawn cleared tile.
+- A tile fill answered with SLVERR.
+- A reset with traffic on every port.
+
+Status
+------
+
+The model and rasterizer have a self-test (``tb_model_selftest``), which
+passes. The status of the top-level tests as last run is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Status
+   * - every test above
+     - Not run. ``cz_top`` does not build yet because the metadata cache and
+       the clear engine have not landed.
