@@ -1,0 +1,206 @@
+Top-level testbench
+===================
+
+The top-level testbench drives ``cz_top`` at its ports with behavioral models
+of the devices around it. It is plain SystemVerilog for Verilator: classes,
+mailboxes and tasks in package ``cz_tb_pkg``, interfaces with clocking blocks,
+and one module ``tb_top`` that holds the clock, the interfaces, the design and
+the test selection. The clock runs at 450 MHz (2.222 ns period). Every
+component samples its inputs one step before the rising edge and drives on
+the edge, so a value driven at edge ``n`` is seen by the design at edge
+``n + 1``.
+
+Components
+----------
+
+``tb_top`` creates one ``cz_env``, which holds every component below. A test
+reaches them through the environment (``env.apb``, ``env.mem`` and so on).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Class
+     - Role
+   * - ``cfg``
+     - ``cz_env_cfg``
+     - Knobs, read by the components every cycle
+   * - ``apb``
+     - ``cz_apb_driver``
+     - APB4 requester, one transfer at a time, shared by every caller
+   * - ``mem``
+     - ``cz_axi_mem``
+     - AXI4 subordinate with a sparse byte memory
+   * - ``irq``
+     - ``cz_irq_monitor``
+     - Level and rising edges of ``irq_o``, and the cycle count
+   * - ``driver``
+     - ``cz_tile_driver``
+     - Sends tile beats from ``env.tiles`` and packets from ``env.packets``
+   * - ``monitor``
+     - ``cz_result_monitor``
+     - Takes HiZ answers and results with random ready
+
+The shader port has no model yet. ``sh_ret_valid_i`` is held low,
+``sh_req_ready_i`` high, and a shader request is an error unless
+``env.shader_requests_allowed`` is set. The Q-channel input ``qreq_ni`` is
+high unless a test calls ``env.q_request``.
+
+Knobs
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``seed``
+     - ``+SEED``
+     - Seeds every component's own random stream, fixed at construction
+   * - ``axi_min_latency``, ``axi_max_latency``
+     - 4, 40
+     - Cycles from address to first read beat or from last write beat to response
+   * - ``axi_ready_pct``
+     - 80
+     - Chance in percent that AR, AW and W ready are high in a cycle, and that
+       a due R beat or B response is offered
+   * - ``hiz_ready_pct``, ``result_ready_pct``
+     - 80, 80
+     - Chance that ``hiz_ready_i`` and ``res_ready_i`` are high
+   * - ``input_valid_pct``
+     - 80
+     - Chance that a queued tile or packet is offered in a cycle
+   * - ``watchdog_cycles``
+     - 200,000
+     - The run stops with ``$fatal`` past this cycle count
+   * - ``slverr_per_mille``
+     - 0
+     - Read bursts answered with SLVERR, per thousand
+
+A beat, once offered, stays valid until it is taken, as the port rules
+require.
+
+AXI memory
+----------
+
+The memory is an associative array of bytes keyed by address. A byte never
+written reads as ``mem.fill_byte`` (zero), and such reads are counted in
+``mem.unwritten_reads``. The backdoor is ``read_byte``, ``write_byte``,
+``read_word32``, ``write_word32``, ``read_word64`` and ``write_word64``.
+Read data is taken from memory when the read address is accepted. Write data
+is stored as it is matched to its address, under its strobes.
+
+Each burst gets a random latency. Beats of different IDs interleave, while
+each ID keeps its order. Bytes moved are counted per ID and in total
+(``read_bytes[id]``, ``write_bytes[id]``, ``read_bytes_total``,
+``write_bytes_total``), 32 per beat, which is also how the byte performance
+counters count.
+
+Errors are injected in two ways. The per-mille knob fails random read bursts.
+``fail_next_read(low, high, resp)`` and ``fail_next_write(low, high, resp)``
+fail the next burst whose address lies in ``[low, high)``, with SLVERR unless
+another response is given. A failed read returns random data on every beat,
+and a failed write is not stored.
+
+The memory reports as errors: a burst that is not INCR, not of 32-byte beats,
+not 32-byte aligned, longer than 16 beats or crossing 4 KiB, a WLAST that does
+not match AxLEN, valid or payload changing before ready, more than 64 reads or
+32 writes outstanding, and a read or a write from another ID that meets a
+64-byte line with a write whose response has not been sent. The last check
+can be switched off with ``mem.hazard_check``.
+
+Environment API
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Effect
+   * - ``reset(cycles)``
+     - Holds ``rst_ni`` low, drops every queued input, pending packet list
+       and collected output, and returns on the edge where ``rst_ni`` rises.
+       It can be called at any time, also with traffic in flight
+   * - ``apb.write(addr, data, slverr)``, ``apb.read(addr, data, slverr)``
+     - One APB transfer. The setup phase starts on the current edge when the
+       caller is at one
+   * - ``read_reg``, ``write_reg``, ``expect_reg(addr, expected, mask, what)``
+     - Transfers that count PSLVERR or a mismatch as an error
+   * - ``push_cmd(words)``
+     - Pushes a whole command through CMD_PUSH, reading CMD_SPACE so the FIFO
+       never overflows
+   * - ``words_*`` and ``cmd_*``
+     - Build and push one command each: ``nop``, ``set_surface``, ``clear``,
+       ``set_state``, ``draw_begin``, ``decompress``, ``resummarize``,
+       ``query_begin``, ``query_end``, ``flush``
+   * - ``wait_fence(fence, max_cycles)``
+     - Polls FENCE until it holds ``fence``
+   * - ``add_tile(tile, packets)``, ``end_draw(draw_id)``
+     - Queue a tile with its packets, or an end-of-draw beat
+   * - ``wait_results(count, max_cycles)``
+     - Waits until ``results`` holds ``count`` entries
+   * - ``q_request(accepted, denied)``
+     - Lowers ``qreq_ni`` until the block accepts or denies, then raises it
+       and waits for the channel to return to run
+   * - ``check(condition, message)``, ``wait_cycles(n)``
+     - Counted check, and a wait on clock edges
+
+Tiles and packets
+-----------------
+
+By default the environment keeps the packets of every tile given to
+``add_tile`` until the tile's HiZ answer arrives. ``on_hiz`` then checks that
+the answer names the tile at the head of the list and puts the packets into
+``env.packets``, or drops them on REJECT. Every answer also goes to
+``env.hiz_answers``, and every result to ``env.results``, in arrival order.
+A test that wants to choose its packets itself clears ``env.auto_packets``,
+reads ``env.hiz_answers`` and puts tiles and packets into ``env.tiles`` and
+``env.packets`` directly.
+
+Checks in ``tb_top``
+--------------------
+
+While ``rst_ni`` is low and for two cycles after it rises, every ready and
+valid output, ``apb_pready_o``, ``irq_o`` and ``qactive_o`` must be low. HiZ
+answers and results must stay valid and stable until taken, and the answer
+code must be defined.
+
+Tests
+-----
+
+A test is a task ``test_<name>(cz_env env)`` in ``dv/tests/test_<name>.svh``
+whose file ends with the line ```CZ_TEST(<name>)``. The file is listed in
+``dv/tests/tests.svh`` with an ``include`` line. ``tb_top`` resets the block
+for 16 cycles, runs the test named by ``+TEST``, and prints ``TEST PASSED``
+when the test made at least one check and no error was raised. An unknown
+name stops the run with ``$fatal``.
+
+.. code-block:: sh
+
+   dv/tb/run_test.sh regs          # seed 1
+   dv/tb/run_test.sh cmd_errors 7
+
+The script builds ``build/tb`` with Verilator when a source is newer than the
+binary, runs with ``+verilator+rand+reset+2`` and the seed, and keeps the log
+in ``build/tb/logs/<test>_<seed>.log``. Its exit code is 0 only when the log
+holds ``TEST PASSED`` and no error, assertion failure or fatal message.
+Errors do not stop the run, so one log shows every failing check.
+
+.. list-table:: Directed tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``regs``
+     - Reset value and access type of every register, PSLVERR on undefined
+       offsets and read-only writes, IRQ enable, status and W1C for the fence,
+       AXI error and command error sources, AXI error capture of a failed
+       metadata write, byte counters against the memory model, PERF_CLEAR,
+       reset of every register, and accesses started on the edge where
+       ``rst_ni`` rises
+   * - ``cmd_errors``
+     - Every malformed-command case of the command error table with its code,
+       opcode, count and IRQ_STATUS[2], an unknown opcode followed by a
+       command that still executes, the query result of a slot with no draws,
+       and FIFO overflow behind a FLUSH held by an open draw
