@@ -138,7 +138,7 @@ module cz_cmd_apb
   // and the decoder error is kept as the first.
   always_comb begin
     cmd_info_d = cmd_info_q;
-    if (irq_clear[IrqCmdErr]) cmd_info_d.valid = 1'b0;
+    if (irq_clear[IrqCmdErr]) cmd_info_d = '0;
     if (!cmd_info_d.valid) begin
       if (cmd_err_valid_i) begin
         cmd_info_d = '{valid: 1'b1, opcode: cmd_err_opcode_i, code: cmd_err_code_i};
