@@ -125,14 +125,48 @@ module tb_model_selftest;
     model.take_result(result);
     expect_true(model.errors == 0, "pass masks of the first tile");
     answer.answer = HIZ_ACCEPT;
+    model.max_messages = 0;
     model.take_answer(answer);
     expect_true(model.errors == 1, "unsafe ACCEPT missed");
     model.run_commands();
     expect_true(model.outstanding() == 2, "results of the second tile");
   endtask
 
+  // SCENE SIZE
+  task automatic check_scene();
+    cz_scene scene;
+    cz_raster raster;
+    cz_ref_model model;
+    longint unsigned covered;
+    packet_t tile_packets[$];
+    int unsigned next_packet;
+    void'($urandom(1313));
+    scene = new(256, 256, 2, MSAA_4X, FMT_D32F);
+    scene.generate_scene();
+    raster = new(FMT_D32F, MSAA_4X, 256, 256);
+    covered = 0;
+    foreach (scene.triangles[i]) covered += raster.draw_triangle(scene.triangles[i], 1);
+    expect_true(covered == scene.covered[0] + scene.covered[1], "scene coverage recount");
+    expect_true(scene.covered[0] >= 3 * 256 * 256 * 4, "layer 0 overdraw");
+    model = new("scene");
+    model.surface.fmt = FMT_D32F;
+    next_packet = 0;
+    foreach (raster.tiles[i]) begin
+      tile_packets.delete();
+      do begin
+        tile_packets.push_back(raster.packets[next_packet]);
+        next_packet++;
+      end while (!tile_packets[$].last);
+      model.check_stimulus(raster.tiles[i], tile_packets);
+    end
+    expect_true(model.errors == 0, "scene tile ranges");
+    $display("scene: %0d triangles, %0d tiles, %0d packets, %0d covered samples",
+             scene.triangles.size(), raster.tiles.size(), raster.packets.size(), covered);
+  endtask
+
   initial begin
     failures = 0;
+    check_scene();
     check_lanes();
     check_floats();
     check_shared_edges();

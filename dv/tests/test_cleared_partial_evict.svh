@@ -1,8 +1,8 @@
 // Tiles of one surface at one depth, except the skipped tile
 task automatic cover_other_tiles(cz_model_flow flow, draw_id_t draw_id, int unsigned skip_x,
                                  int unsigned skip_y, depth_t value);
-  for (int unsigned tile_y = 0; tile_y < flow.model.surface.tiles_y; tile_y++)
-    for (int unsigned tile_x = 0; tile_x < flow.model.surface.tiles_x; tile_x++)
+  for (int unsigned tile_y = 0; tile_y < (flow.raster.height + 7) / 8; tile_y++)
+    for (int unsigned tile_x = 0; tile_x < (flow.raster.width + 7) / 8; tile_x++)
       if (tile_x != skip_x || tile_y != skip_y)
         flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y, value);
 endtask
@@ -23,7 +23,6 @@ task automatic test_cleared_partial_evict(cz_env env);
     if (mode == 0) flow.set_surface(256, 128, 1, MSAA_1X, FMT_D24);
     else flow.set_surface(128, 64, 1, MSAA_4X, FMT_D32F);
     flow.clear(1, 1, flow.raster.encode_depth(1.0), 0);
-    flow.model.run_commands();
     flow.set_state(cz_ref_model::make_state(flow.raster.fmt, CMP_LESS));
     values.delete();
     repeat (16)

@@ -11,7 +11,6 @@ task automatic test_dr1_accept_writeoff(cz_env env);
   // 512 tiles of 256 bytes, twice the tile cache
   flow.set_surface(256, 128, 1, MSAA_1X, FMT_D24);
   flow.clear(1, 1, flow.raster.encode_depth(0.5), 0);
-  flow.model.run_commands();
   flow.set_state(cz_ref_model::make_state(FMT_D24, CMP_LESS));
   values.delete();
   repeat (16) values.push_back(flow.raster.encode_depth(0.3 + real'($urandom_range(200)) / 1000.0));
