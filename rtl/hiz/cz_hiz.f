@@ -1,0 +1,3 @@
+rtl/hiz/cz_hiz_test.sv
+rtl/hiz/cz_hiz_commit.sv
+rtl/hiz/cz_hiz.sv
