@@ -1,0 +1,412 @@
+// Metadata cache tag pipeline: tag read, hit check, line allocation and line state.
+module cz_meta_tag
+  import cz_pkg::*;
+  import cz_meta_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic  in_valid_i,
+    output logic  in_ready_o,
+    input  meta_slot_t in_i,
+
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output exec_slot_t out_o,
+
+    output logic        alloc_valid_o,
+    input  logic        alloc_ready_i,
+    input  miss_id_t    alloc_id_i,
+    output miss_alloc_t alloc_o,
+
+    input logic install_valid_i,  // fill written, line usable
+    input set_t install_set_i,
+    input way_t install_way_i,
+    input logic install_dirty_i,
+
+    input logic write_valid_i,  // entry updated
+    input set_t write_set_i,
+    input way_t write_way_i,
+
+    input logic clean_valid_i,  // line written back by the walk
+    input set_t clean_set_i,
+    input way_t clean_way_i,
+    input logic invalidate_i,
+
+    input  logic                          tag_read_i,  // walk tag read, data next cycle
+    input  set_t                          tag_read_set_i,
+    output tag_t [MetaWays-1:0]           tag_read_o,
+    output logic [MetaSets-1:0][MetaWays-1:0] valid_o,
+    output logic [MetaSets-1:0][MetaWays-1:0] dirty_o,
+
+    output logic idle_o
+);
+  `include "cz_assert.svh"
+
+  localparam int unsigned NumOps = 2;  // lookup copy and update copy of the tags
+  localparam int unsigned OpLk = 0;
+  localparam int unsigned OpUpd = 1;
+
+  // ===========================================================================
+  // LINE STATE
+  // ===========================================================================
+  logic [MetaSets-1:0][MetaWays-1:0] valid_q, valid_d;
+  logic [MetaSets-1:0][MetaWays-1:0] pending_q, pending_d;
+  logic [MetaSets-1:0][MetaWays-1:0] dirty_q, dirty_d;
+  logic [MetaSets-1:0][2:0] plru_q, plru_d;
+
+  assign valid_o = valid_q;
+  assign dirty_o = dirty_q;
+
+  // ===========================================================================
+  // TAG ARRAYS
+  // ===========================================================================
+  // Two copies so that the lookup and the update of one slot read in the same
+  // cycle. Every allocation writes both.
+  logic tag_re;
+  set_t [NumOps-1:0] tag_raddr;
+  tag_t [NumOps-1:0][MetaWays-1:0] tag_rdata;
+  logic [MetaWays-1:0] tag_we;
+  set_t tag_waddr;
+  tag_t tag_wdata;
+  logic in_take;
+
+  always_comb begin
+    tag_raddr[OpLk]  = set_of(in_i.lk.tile_index);
+    tag_raddr[OpUpd] = set_of(in_i.upd.tile_index);
+    if (tag_read_i) tag_raddr[OpLk] = tag_read_set_i;
+  end
+  assign tag_re = in_take || tag_read_i;
+  assign tag_read_o = tag_rdata[OpLk];
+
+  for (genvar o = 0; o < NumOps; o++) begin : g_copy
+    for (genvar w = 0; w < MetaWays; w++) begin : g_way
+      cz_ram_1r1w #(
+          .Depth(MetaSets),
+          .Width(TagWidth)
+      ) u_tag_ram (
+          .clk_i  (clk_i),
+          .re_i   (tag_re),
+          .raddr_i(tag_raddr[o]),
+          .rdata_o(tag_rdata[o][w]),
+          .we_i   (tag_we[w]),
+          .waddr_i(tag_waddr),
+          .wdata_i(tag_wdata)
+      );
+    end
+  end
+
+  // ===========================================================================
+  // READ STAGE
+  // ===========================================================================
+  // The array does not see an allocation written in the cycle it is read, and
+  // its output is held while this stage waits, so allocations are kept in an
+  // override per way until the slot moves on.
+  logic rd_valid_q;
+  meta_slot_t rd_q;
+  logic [NumOps-1:0][MetaWays-1:0] ovr_valid_q, ovr_valid_d;
+  tag_t [NumOps-1:0][MetaWays-1:0] ovr_tag_q, ovr_tag_d;
+  tag_t [NumOps-1:0][MetaWays-1:0] rd_tags;
+  logic rd_move;
+
+  logic alloc_fire;
+  set_t alloc_set;
+  way_t alloc_way;
+  tag_t alloc_tag;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t op_set(meta_slot_t s, int unsigned op);
+    return (op == OpLk) ? set_of(s.lk.tile_index) : set_of(s.upd.tile_index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int o = 0; o < NumOps; o++) begin
+      for (int w = 0; w < MetaWays; w++) begin
+        rd_tags[o][w] = ovr_valid_q[o][w] ? ovr_tag_q[o][w] : tag_rdata[o][w];
+      end
+    end
+  end
+
+  always_comb begin
+    ovr_valid_d = ovr_valid_q;
+    ovr_tag_d   = ovr_tag_q;
+    if (in_take) ovr_valid_d = '0;
+    for (int o = 0; o < NumOps; o++) begin
+      if (alloc_fire && ((in_take && op_set(in_i, o) == alloc_set) ||
+                         (!in_take && op_set(rd_q, o) == alloc_set))) begin
+        ovr_valid_d[o][alloc_way] = 1'b1;
+        ovr_tag_d[o][alloc_way]   = alloc_tag;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CHECK STAGE
+  // ===========================================================================
+  logic ck_valid_q;
+  meta_slot_t ck_q;
+  tag_t [NumOps-1:0][MetaWays-1:0] ck_tags_q, ck_tags_d;
+  logic [NumOps-1:0] ck_done_q, ck_done_d;  // allocated in an earlier cycle
+  way_t [NumOps-1:0] ck_way_q, ck_way_d;
+  miss_id_t [NumOps-1:0] ck_id_q, ck_id_d;
+
+  logic [NumOps-1:0] op_valid;
+  set_t [NumOps-1:0] op_set_v;
+  tag_t [NumOps-1:0] op_tag;
+  logic [NumOps-1:0][MetaWays-1:0] op_hit;
+  logic [NumOps-1:0] op_hit_any;
+  way_t [NumOps-1:0] op_hit_way;
+  logic [NumOps-1:0] op_need;
+  logic [NumOps-1:0] op_resolved;
+  way_t [NumOps-1:0] op_way;
+  logic [NumOps-1:0] op_alloc;
+  miss_id_t [NumOps-1:0] op_id;
+
+  logic alloc_op;  // operation allocating this cycle
+  logic alloc_want;
+  logic [MetaWays-1:0] victim_ok;
+  logic victim_found;
+  way_t victim_way;
+  logic ck_move;
+
+  always_comb begin
+    op_valid[OpLk] = ck_q.lk_valid && !ck_q.lk.tile.end_of_draw;
+    op_valid[OpUpd] = ck_q.upd_valid;
+    op_set_v[OpLk] = set_of(ck_q.lk.tile_index);
+    op_set_v[OpUpd] = set_of(ck_q.upd.tile_index);
+    op_tag[OpLk] = tag_of(ck_q.lk.tile_index);
+    op_tag[OpUpd] = tag_of(ck_q.upd.tile_index);
+
+    for (int o = 0; o < NumOps; o++) begin
+      op_hit_way[o] = '0;
+      for (int w = 0; w < MetaWays; w++) begin
+        op_hit[o][w] = valid_q[op_set_v[o]][w] && (ck_tags_q[o][w] == op_tag[o]);
+        if (op_hit[o][w]) op_hit_way[o] = way_t'(w);
+      end
+      op_hit_any[o] = |op_hit[o];
+      op_need[o] = ck_valid_q && op_valid[o] && !ck_done_q[o];
+    end
+
+    // One allocation per cycle, lookup first
+    alloc_want = 1'b0;
+    alloc_op   = 1'b0;
+    if (op_need[OpLk] && !op_hit_any[OpLk]) begin
+      alloc_want = 1'b1;
+      alloc_op   = 1'b0;
+    end else if (op_need[OpUpd] && !op_hit_any[OpUpd]) begin
+      alloc_want = 1'b1;
+      alloc_op   = 1'b1;
+    end
+
+    // Victim: not pending and not the line the other operation uses
+    for (int w = 0; w < MetaWays; w++) begin
+      victim_ok[w] = !pending_q[op_set_v[alloc_op]][w];
+    end
+    if (op_valid[!alloc_op] && op_set_v[!alloc_op] == op_set_v[alloc_op]) begin
+      if (ck_done_q[!alloc_op]) victim_ok[ck_way_q[!alloc_op]] = 1'b0;
+      else if (op_hit_any[!alloc_op]) victim_ok[op_hit_way[!alloc_op]] = 1'b0;
+    end
+    victim_found = |victim_ok;
+    victim_way = '0;
+    begin
+      logic [2:0] tree;
+      way_t plru_way;
+      logic picked;
+      tree = plru_q[op_set_v[alloc_op]];
+      plru_way = tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
+      picked = 1'b0;
+      for (int w = 0; w < MetaWays; w++) begin
+        if (!picked && victim_ok[w] && !valid_q[op_set_v[alloc_op]][w]) begin
+          victim_way = way_t'(w);
+          picked = 1'b1;
+        end
+      end
+      if (!picked && victim_ok[plru_way]) begin
+        victim_way = plru_way;
+        picked = 1'b1;
+      end
+      for (int w = 0; w < MetaWays; w++) begin
+        if (!picked && victim_ok[w]) begin
+          victim_way = way_t'(w);
+          picked = 1'b1;
+        end
+      end
+    end
+
+    alloc_valid_o = alloc_want && victim_found;
+    alloc_fire = alloc_valid_o && alloc_ready_i;
+    alloc_set = op_set_v[alloc_op];
+    alloc_way = victim_way;
+    alloc_tag = op_tag[alloc_op];
+    alloc_o.line = alloc_op ? line_of(ck_q.upd.tile_index) : line_of(ck_q.lk.tile_index);
+    alloc_o.set = alloc_set;
+    alloc_o.way = victim_way;
+    alloc_o.victim_valid = valid_q[alloc_set][victim_way];
+    alloc_o.victim_line = {ck_tags_q[alloc_op][victim_way], alloc_set};
+
+    // Resolution of both operations
+    for (int o = 0; o < NumOps; o++) begin
+      op_way[o] = ck_done_q[o] ? ck_way_q[o] : op_hit_way[o];
+      op_alloc[o] = ck_done_q[o];
+      op_id[o] = ck_id_q[o];
+      op_resolved[o] = !op_need[o] || op_hit_any[o];
+      if (alloc_fire && alloc_op == o[0]) begin
+        op_way[o] = victim_way;
+        op_alloc[o] = 1'b1;
+        op_id[o] = alloc_id_i;
+        op_resolved[o] = 1'b1;
+      end
+    end
+  end
+
+  // Exec slot
+  always_comb begin
+    out_valid_o = ck_valid_q && op_resolved[OpLk] && op_resolved[OpUpd];
+    out_o.lk_valid = ck_q.lk_valid;
+    out_o.lk = ck_q.lk;
+    out_o.lk_loc.read = op_valid[OpLk];
+    out_o.lk_loc.set = op_set_v[OpLk];
+    out_o.lk_loc.way = op_way[OpLk];
+    out_o.lk_loc.pos = pos_of(ck_q.lk.tile_index);
+    out_o.lk_loc.alloc = op_alloc[OpLk];
+    out_o.lk_loc.miss_id = op_id[OpLk];
+    out_o.upd_valid = ck_q.upd_valid;
+    out_o.upd = ck_q.upd;
+    out_o.upd_loc.read = op_valid[OpUpd];
+    out_o.upd_loc.set = op_set_v[OpUpd];
+    out_o.upd_loc.way = op_way[OpUpd];
+    out_o.upd_loc.pos = pos_of(ck_q.upd.tile_index);
+    out_o.upd_loc.alloc = op_alloc[OpUpd];
+    out_o.upd_loc.miss_id = op_id[OpUpd];
+  end
+
+  assign ck_move = !ck_valid_q || (out_valid_o && out_ready_i);
+  assign rd_move = !rd_valid_q || ck_move;
+  assign in_ready_o = rd_move && !tag_read_i;
+  assign in_take = in_valid_i && in_ready_o;
+
+  // Check stage tags follow allocations while the slot waits
+  always_comb begin
+    ck_tags_d = ck_tags_q;
+    ck_done_d = ck_done_q;
+    ck_way_d  = ck_way_q;
+    ck_id_d   = ck_id_q;
+    if (ck_move) begin
+      ck_tags_d = rd_tags;
+      ck_done_d = '0;
+    end else begin
+      for (int o = 0; o < NumOps; o++) begin
+        if (alloc_fire && alloc_op == o[0]) begin
+          ck_done_d[o] = 1'b1;
+          ck_way_d[o]  = victim_way;
+          ck_id_d[o]   = alloc_id_i;
+        end
+      end
+    end
+    for (int o = 0; o < NumOps; o++) begin
+      if (alloc_fire && ((ck_move && op_set(rd_q, o) == alloc_set) ||
+                         (!ck_move && op_set_v[o] == alloc_set))) begin
+        ck_tags_d[o][alloc_way] = alloc_tag;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // LINE STATE UPDATE
+  // ===========================================================================
+  function automatic logic [2:0] plru_touch(logic [2:0] tree, way_t way);
+    logic [2:0] t;
+    t = tree;
+    t[0] = !way[1];
+    if (!way[1]) t[1] = !way[0];
+    else t[2] = !way[0];
+    return t;
+  endfunction
+
+  always_comb begin
+    valid_d   = valid_q;
+    pending_d = pending_q;
+    dirty_d   = dirty_q;
+    plru_d    = plru_q;
+
+    if (alloc_fire) begin
+      valid_d[alloc_set][alloc_way]   = 1'b1;
+      pending_d[alloc_set][alloc_way] = 1'b1;
+      plru_d[alloc_set] = plru_touch(plru_q[alloc_set], alloc_way);
+    end
+    if (out_valid_o && out_ready_i) begin
+      for (int o = 0; o < NumOps; o++) begin
+        if (op_valid[o]) plru_d[op_set_v[o]] = plru_touch(plru_d[op_set_v[o]], op_way[o]);
+      end
+    end
+    if (install_valid_i) begin
+      pending_d[install_set_i][install_way_i] = 1'b0;
+      dirty_d[install_set_i][install_way_i]   = install_dirty_i;
+    end
+    if (write_valid_i) dirty_d[write_set_i][write_way_i] = 1'b1;
+    if (clean_valid_i) dirty_d[clean_set_i][clean_way_i] = 1'b0;
+    if (invalidate_i) begin
+      valid_d   = '0;
+      pending_d = '0;
+      dirty_d   = '0;
+    end
+  end
+
+  always_comb begin
+    tag_we = '0;
+    tag_waddr = alloc_set;
+    tag_wdata = alloc_tag;
+    if (alloc_fire) tag_we[alloc_way] = 1'b1;
+  end
+
+  // ===========================================================================
+  // REGISTERS
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      pending_q <= '0;
+      dirty_q <= '0;
+      plru_q <= '0;
+      rd_valid_q <= 1'b0;
+      ck_valid_q <= 1'b0;
+      ovr_valid_q <= '0;
+      ck_done_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      pending_q <= pending_d;
+      dirty_q <= dirty_d;
+      plru_q <= plru_d;
+      ovr_valid_q <= ovr_valid_d;
+      ck_done_q <= ck_done_d;
+      if (rd_move) rd_valid_q <= in_take;
+      if (ck_move) ck_valid_q <= rd_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) rd_q <= in_i;
+    if (ck_move) ck_q <= rd_q;
+    ovr_tag_q <= ovr_tag_d;
+    ck_tags_q <= ck_tags_d;
+    ck_way_q  <= ck_way_d;
+    ck_id_q   <= ck_id_d;
+  end
+
+  assign idle_o = !rd_valid_q && !ck_valid_q;
+
+  // ===========================================================================
+  // CHECKS
+  // ===========================================================================
+  `CZ_ASSERT_HANDSHAKE(out_hs, out_valid_o, out_ready_i, out_o)
+  `CZ_ASSERT_HANDSHAKE(alloc_hs, alloc_valid_o, alloc_ready_i, alloc_o)
+  `CZ_ASSERT(hit_onehot_lk, ck_valid_q |-> $onehot0(op_hit[OpLk]))
+  `CZ_ASSERT(hit_onehot_upd, ck_valid_q |-> $onehot0(op_hit[OpUpd]))
+  `CZ_ASSERT(alloc_victim_not_pending, alloc_fire |-> !pending_q[alloc_set][alloc_way])
+  `CZ_ASSERT(install_of_pending, install_valid_i |-> pending_q[install_set_i][install_way_i])
+  `CZ_ASSERT(walk_only_when_empty, tag_read_i |-> !rd_valid_q && !ck_valid_q && !in_valid_i)
+  `CZ_COVER(alloc_two_in_slot, alloc_fire && alloc_op && ck_done_q[OpLk])
+  `CZ_COVER(alloc_stall_no_victim, alloc_want && !victim_found)
+
+endmodule
