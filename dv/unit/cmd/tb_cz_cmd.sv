@@ -152,6 +152,15 @@ module tb_cz_cmd;
   int unsigned clr_count;
   int unsigned resets_done;
   logic [15:0] m_pwr;
+  int release_delay_max;
+  int unsigned max_live;
+  int unsigned wait_free_ctx;
+  int unsigned wait_query_slot;
+  int unsigned wait_same_draw;
+  logic [7:0] last_op;
+  cmd_err_e last_code;
+  logic [15:0] single_codes;  // error codes checked one command at a time
+  logic [15:0] single_ops;  // opcodes executed without error one at a time
 
   // CHECK HELPERS
   function automatic void fail(string msg);
@@ -320,6 +329,8 @@ module tb_cz_cmd;
       op = 8'($urandom_range(int'(OP_FLUSH) + 1, 255));
       words.push_back({op, 24'($urandom)});
       expect_error(op, CERR_OPCODE);
+      last_op   = op;
+      last_code = CERR_OPCODE;
       return;
     end else if (pick < 10) op = OP_NOP;
     else if (pick < 16) op = OP_SET_DEPTH_SURFACE;
@@ -452,6 +463,8 @@ module tb_cz_cmd;
     else if (field) code = CERR_FIELD;
     else if (unsupported) code = CERR_UNSUPPORTED;
     else code = CERR_NONE;
+    last_op   = op;
+    last_code = code;
     if (code != CERR_NONE) begin
       expect_error(op, code);
       return;
@@ -714,6 +727,15 @@ module tb_cz_cmd;
         end else retire_wait[c] = 0;
       end
 
+      // Scenario coverage, read from the decoder only for the report
+      if ($countones(live) > max_live) max_live = $countones(live);
+      if (dut.u_decode.state_q == dut.u_decode.DEC_WAIT) begin
+        if (dut.u_decode.opcode == OP_DRAW_BEGIN && !dut.free_valid) wait_free_ctx++;
+        if (dut.u_decode.opcode == OP_DRAW_BEGIN && dut.u_decode.same_draw_open) wait_same_draw++;
+        if (dut.u_decode.opcode == OP_QUERY_BEGIN && dut.query_pending[dut.u_decode.slot])
+          wait_query_slot++;
+      end
+
       // Context allocation
       for (int c = 0; c < NumCtx; c++) begin
         if (ctx_o[c].valid && !prev_valid[c]) begin
@@ -820,7 +842,8 @@ module tb_cz_cmd;
           tile_commit_valid_i <= 1'b1;
           tile_commit_ctx_i   <= f.ctx;
           outstanding[f.ctx]++;
-          rel_pool.push_back('{ctx: f.ctx, ready_at: cycle + $urandom_range(2, 40)});
+          rel_pool.push_back('{ctx: f.ctx, ready_at: cycle + $urandom_range(2, release_delay_max)
+                             });
         end
       end
 
@@ -830,8 +853,9 @@ module tb_cz_cmd;
         int k;
         k = $urandom_range(0, rel_pool.size() - 1);
         if (rel_pool[k].ready_at <= cycle) begin
-          int unsigned passed;
-          passed = $urandom_range(0, 256);
+          longint unsigned passed;
+          // Rare huge counts stand in for long draws and reach the upper half.
+          passed = ($urandom_range(0, 49) == 0) ? {$urandom, 6'h0} : $urandom_range(0, 256);
           release_valid_i <= 1'b1;
           release_i <= '{slot: 8'($urandom), ctx: rel_pool[k].ctx};
           outstanding[rel_pool[k].ctx]--;
@@ -1076,6 +1100,46 @@ module tb_cz_cmd;
     if (tile_wait_cycles - wait_start < 20) fail("tile did not wait for its DRAW_BEGIN");
   endtask
 
+  function automatic void model_query_begin(logic [2:0] slot, ref logic [31:0] words[$]);
+    m_qactive[slot] = 1'b1;
+    m_qdone[slot]   = 1'b0;
+    m_qdraws[slot].delete();
+    words.push_back({OP_QUERY_BEGIN, 21'h0, slot});
+  endfunction
+
+  function automatic void model_query_end(logic [2:0] slot, ref logic [31:0] words[$]);
+    qexp_t q;
+    q.addr  = {8'h5A, 21'($urandom), 8'(draw_seq), 3'b000};
+    q.draws = m_qdraws[slot];
+    qexp_q.push_back(q);
+    m_qactive[slot] = 1'b0;
+    m_qdone[slot]   = 1'b1;
+    words.push_back({OP_QUERY_END, q.addr[39:32], 13'h0, slot});
+    words.push_back(q.addr[31:0]);
+  endfunction
+
+  // More draws than contexts with slow releases, so DRAW_BEGIN waits, and a
+  // QUERY_BEGIN right behind the QUERY_END of its slot waits for the result.
+  task automatic directed_all_contexts();
+    logic [31:0] words[$];
+    int slot;
+    slot = -1;
+    for (int s = NumQuerySlots - 1; s >= 0; s--) if (!m_qactive[s]) slot = s;
+    if (slot < 0) fail("no free query slot");
+    release_delay_max = 300;
+    model_query_begin(3'(slot), words);
+    for (int d = 0; d < NumCtx + 3; d++) begin
+      add_draw(draw_id_t'(100 + d));
+      words.push_back({OP_DRAW_BEGIN, 16'h0, 8'(100 + d)});
+    end
+    model_query_end(3'(slot), words);
+    model_query_begin(3'(slot), words);
+    model_query_end(3'(slot), words);
+    push_words(words);
+    sync_and_check();
+    release_delay_max = 40;
+  endtask
+
   // With the decoder held by quiesce the FIFO count is exact.
   task automatic directed_overflow();
     logic [31:0] data;
@@ -1151,6 +1215,11 @@ module tb_cz_cmd;
     resets_done = 0;
     tile_wait_cycles = 0;
     clr_delay_max = 30;
+    release_delay_max = 40;
+    max_live = 0;
+    wait_free_ctx = 0;
+    wait_query_slot = 0;
+    wait_same_draw = 0;
     perf_on = 1'b0;
     m_pwr = 16'($urandom);
     pwr_status_i = m_pwr;
@@ -1176,16 +1245,26 @@ module tb_cz_cmd;
     rst_ni <= 1'b1;
     @(posedge clk_i);
 
-    // Commands that need a surface before any surface exists
-    run_batch(30);
-    sync_and_check();
-    perf_on = 1'b1;
+    // One command at a time, so the error info of each is checked
+    single_codes = '0;
+    single_ops   = '0;
+    for (int n = 0; n < 160; n++) begin
+      run_batch(1);
+      if (last_code == CERR_NONE) single_ops[last_op[3:0]] = 1'b1;
+      else single_codes[last_code] = 1'b1;
+      sync_and_check();
+      if (n == 20) perf_on = 1'b1;
+    end
+    if (single_codes[5:1] != 5'b11111 || single_ops[9:0] != 10'h3BF)
+      fail($sformatf("single commands cover codes %b, opcodes %b", single_codes, single_ops));
 
     for (int b = 0; b < NumBatches; b++) begin
+      release_delay_max = (b % 3 == 2) ? 400 : 40;
       run_batch($urandom_range(20, 80));
       sync_and_check();
       if (b == 3) directed_tile_wait();
       if (b == 6) directed_overflow();
+      if (b == 8) directed_all_contexts();
       if (b == 10 || b == 17) begin
         reset_in_traffic();
         perf_on = 1'b1;
@@ -1194,7 +1273,11 @@ module tb_cz_cmd;
       end
     end
 
-    if (err_cmds == 0 || queries_written == 0 || clr_count == 0 || resets_done == 0)
+    $display(
+        "max contexts in use %0d, wait cycles: free context %0d, same draw id %0d, query slot %0d, tile %0d",
+        max_live, wait_free_ctx, wait_same_draw, wait_query_slot, tile_wait_cycles);
+    if (err_cmds == 0 || queries_written == 0 || clr_count == 0 || resets_done == 0
+        || max_live != NumCtx || wait_free_ctx == 0 || wait_query_slot == 0 || wait_same_draw == 0)
       fail("scenario not reached");
     $display(
         "commands %0d, command errors %0d, tiles %0d, clears %0d, query writes %0d, resets %0d, checks %0d, cycles %0d",
