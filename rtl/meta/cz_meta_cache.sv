@@ -249,7 +249,7 @@ module cz_meta_cache
   // MISS QUEUE AND MEMORY STREAM
   // ===========================================================================
   logic wb_valid;
-  wb_t wb;
+  wb_t  wb;
 
   // The walk runs only on an idle cache, so the two sources never push together
   assign wb_valid = exec_wb_valid || maint_wb_valid;

@@ -37,7 +37,7 @@ module cz_meta_exec
     output wb_t  wb_o,
     input  logic wb_credit_i,
 
-    input  logic       line_read_i,  // walk read of a whole line, data next cycle
+    input  logic       line_read_i,      // walk read of a whole line, data next cycle
     input  set_t       line_read_set_i,
     input  way_t       line_read_way_i,
     output line_data_t line_read_data_o,
@@ -179,8 +179,7 @@ module cz_meta_exec
   assign query_id_o = install_loc.miss_id;
   assign victim_dirty = dirty_i[install_loc.set][install_loc.way];
   assign pipe_empty = !e1_valid_q && !e2_valid_q;
-  assign install_go = need_install && query_ready_i && pipe_empty &&
-      (!victim_dirty || wb_credit_i);
+  assign install_go = need_install && query_ready_i && pipe_empty && (!victim_dirty || wb_credit_i);
 
   // Lookups in flight each hold a place in the output queue
   assign out_credit = (32'(out_count) + 32'(e1_valid_q && e1_q.lk_valid) +
@@ -282,8 +281,8 @@ module cz_meta_exec
 
   // The entry written by the stage ahead lands one cycle too late for this
   // read, and the one before it in the same cycle, so both are forwarded.
-  assign lk_fwd1_d = e2_valid_q && e2_q.upd_valid && (e2_q.upd_addr == e1_q.lk_addr);
-  assign lk_fwd2_d = w1_valid_q && (w1_addr_q == e1_q.lk_addr);
+  assign lk_fwd1_d  = e2_valid_q && e2_q.upd_valid && (e2_q.upd_addr == e1_q.lk_addr);
+  assign lk_fwd2_d  = w1_valid_q && (w1_addr_q == e1_q.lk_addr);
   assign upd_fwd1_d = e2_valid_q && e2_q.upd_valid && (e2_q.upd_addr == e1_q.upd_addr);
   assign upd_fwd2_d = w1_valid_q && (w1_addr_q == e1_q.upd_addr);
 
@@ -386,13 +385,13 @@ module cz_meta_exec
       lk_data_q <= ram_rdata[e1_q.lk_addr.way][e1_q.lk_addr.pos];
       upd_data_q <= ram_rdata[e1_q.upd_addr.way][e1_q.upd_addr.pos];
     end
-    lk_fwd1_q <= lk_fwd1_d;
-    lk_fwd2_q <= lk_fwd2_d;
+    lk_fwd1_q  <= lk_fwd1_d;
+    lk_fwd2_q  <= lk_fwd2_d;
     upd_fwd1_q <= upd_fwd1_d;
     upd_fwd2_q <= upd_fwd2_d;
-    w1_addr_q <= w1_d.addr;
-    w1_data_q <= w1_d.data;
-    w2_data_q <= w1_data_q;
+    w1_addr_q  <= w1_d.addr;
+    w1_data_q  <= w1_d.data;
+    w2_data_q  <= w1_data_q;
     if (install_go) begin
       victim_addr_q <= line_addr(meta_base_i, query_victim_i);
       victim_way_q  <= install_loc.way;
@@ -410,9 +409,9 @@ module cz_meta_exec
   `CZ_ASSERT(out_never_overflows, out_push |-> out_push_ready)
   `CZ_ASSERT(install_not_with_update, install_write |-> !update_write)
   `CZ_ASSERT(walk_read_when_idle, line_read_i |-> !head_valid && pipe_empty && !victim_valid_q)
-  `CZ_ASSERT(read_port_single_use, issue_go && issue_lk && head.lk_loc.read && issue_upd &&
-             head.lk_loc.way == head.upd_loc.way && head.lk_loc.pos == head.upd_loc.pos |->
-             head.lk_loc.set == head.upd_loc.set)
+  `CZ_ASSERT(
+      read_port_single_use,
+      issue_go && issue_lk && head.lk_loc.read && issue_upd && head.lk_loc.way == head.upd_loc.way && head.lk_loc.pos == head.upd_loc.pos |-> head.lk_loc.set == head.upd_loc.set)
   `CZ_ASSERT_KNOWN(lk_valid_known, lk_valid_o)
   `CZ_COVER(read_conflict_split, issue_go && conflict)
   `CZ_COVER(forward_from_previous, e2_valid_q && (lk_fwd1_q || upd_fwd1_q))

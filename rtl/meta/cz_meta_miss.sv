@@ -15,7 +15,7 @@ module cz_meta_miss
     input  miss_alloc_t alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  miss_id_t   query_id_i,  // line the exec stage wants to install
+    input  miss_id_t   query_id_i,     // line the exec stage wants to install
     output logic       query_ready_o,
     output logic       query_err_o,
     output line_data_t query_data_o,
@@ -27,7 +27,7 @@ module cz_meta_miss
 
     input  logic wb_valid_i,
     input  wb_t  wb_i,
-    output logic wb_credit_o,  // room for a push issued now and one issued last cycle
+    output logic wb_credit_o, // room for a push issued now and one issued last cycle
 
     output logic     mem_rd_req_valid_o,
     input  logic     mem_rd_req_ready_i,
@@ -129,7 +129,7 @@ module cz_meta_miss
   // ===========================================================================
   // ENTRY STATE
   // ===========================================================================
-  logic rsp_take;
+  logic   rsp_take;
   track_t track_head;
 
   assign free_take = used_q[free_ptr_q] && installed_q[free_ptr_q] &&
@@ -278,9 +278,9 @@ module cz_meta_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_sent_q <= 1'b0;
+      req_sent_q  <= 1'b0;
       data_sent_q <= 1'b0;
-      wr_beat_q <= '0;
+      wr_beat_q   <= '0;
     end else begin
       if (wb_pop) begin
         req_sent_q  <= 1'b0;

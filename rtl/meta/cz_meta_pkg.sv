@@ -49,9 +49,9 @@ package cz_meta_pkg;
 
   typedef struct packed {
     line_t line;
-    set_t set;
-    way_t way;
-    logic victim_valid;
+    set_t  set;
+    way_t  way;
+    logic  victim_valid;
     line_t victim_line;
   } miss_alloc_t;
 

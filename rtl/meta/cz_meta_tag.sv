@@ -6,9 +6,9 @@ module cz_meta_tag
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic  in_valid_i,
-    output logic  in_ready_o,
-    input  meta_slot_t in_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input meta_slot_t in_i,
 
     output logic       out_valid_o,
     input  logic       out_ready_i,
@@ -33,9 +33,9 @@ module cz_meta_tag
     input way_t clean_way_i,
     input logic invalidate_i,
 
-    input  logic                          tag_read_i,  // walk tag read, data next cycle
-    input  set_t                          tag_read_set_i,
-    output tag_t [MetaWays-1:0]           tag_read_o,
+    input  logic                              tag_read_i,      // walk tag read, data next cycle
+    input  set_t                              tag_read_set_i,
+    output tag_t [MetaWays-1:0]               tag_read_o,
     output logic [MetaSets-1:0][MetaWays-1:0] valid_o,
     output logic [MetaSets-1:0][MetaWays-1:0] dirty_o,
 
@@ -133,8 +133,11 @@ module cz_meta_tag
     ovr_tag_d   = ovr_tag_q;
     if (in_take) ovr_valid_d = '0;
     for (int o = 0; o < NumOps; o++) begin
-      if (alloc_fire && ((in_take && op_set(in_i, o) == alloc_set) ||
-                         (!in_take && op_set(rd_q, o) == alloc_set))) begin
+      if (alloc_fire && ((in_take && op_set(
+              in_i, o
+          ) == alloc_set) || (!in_take && op_set(
+              rd_q, o
+          ) == alloc_set))) begin
         ovr_valid_d[o][alloc_way] = 1'b1;
         ovr_tag_d[o][alloc_way]   = alloc_tag;
       end
@@ -208,7 +211,7 @@ module cz_meta_tag
       else if (op_hit_any[!alloc_op]) victim_ok[op_hit_way[!alloc_op]] = 1'b0;
     end
     victim_found = |victim_ok;
-    victim_way = '0;
+    victim_way   = '0;
     begin
       logic [2:0] tree;
       way_t plru_way;
@@ -305,8 +308,9 @@ module cz_meta_tag
       end
     end
     for (int o = 0; o < NumOps; o++) begin
-      if (alloc_fire && ((ck_move && op_set(rd_q, o) == alloc_set) ||
-                         (!ck_move && op_set_v[o] == alloc_set))) begin
+      if (alloc_fire && ((ck_move && op_set(
+              rd_q, o
+          ) == alloc_set) || (!ck_move && op_set_v[o] == alloc_set))) begin
         ck_tags_d[o][alloc_way] = alloc_tag;
       end
     end
@@ -331,7 +335,7 @@ module cz_meta_tag
     plru_d    = plru_q;
 
     if (alloc_fire) begin
-      valid_d[alloc_set][alloc_way]   = 1'b1;
+      valid_d[alloc_set][alloc_way] = 1'b1;
       pending_d[alloc_set][alloc_way] = 1'b1;
       plru_d[alloc_set] = plru_touch(plru_q[alloc_set], alloc_way);
     end
@@ -400,7 +404,9 @@ module cz_meta_tag
   // CHECKS
   // ===========================================================================
   `CZ_ASSERT_HANDSHAKE(out_hs, out_valid_o, out_ready_i, out_o)
-  `CZ_ASSERT_HANDSHAKE(alloc_hs, alloc_valid_o, alloc_ready_i, alloc_o)
+  // The victim can still change while the miss queue is full, because
+  // installs free pending ways, so only the request is held.
+  `CZ_ASSERT(alloc_hold, alloc_valid_o && !alloc_ready_i |=> alloc_valid_o)
   `CZ_ASSERT(hit_onehot_lk, ck_valid_q |-> $onehot0(op_hit[OpLk]))
   `CZ_ASSERT(hit_onehot_upd, ck_valid_q |-> $onehot0(op_hit[OpUpd]))
   `CZ_ASSERT(alloc_victim_not_pending, alloc_fire |-> !pending_q[alloc_set][alloc_way])

@@ -1,0 +1,563 @@
+// Unit testbench of the metadata cache against a reference entry array and memory model.
+module tb_cz_meta_cache;
+  import cz_pkg::*;
+
+  localparam int unsigned Watchdog = 20000;
+  localparam logic [39:0] MetaBase = 40'h12_3450_0000;
+  localparam int NumSets = 3;  // sets the test lines fall into
+  localparam int NumTags = 7;  // lines per set, more than the ways
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  surface_t surface;
+  logic lk_in_valid, lk_in_ready;
+  tile_ctx_t lk_in;
+  logic lk_out_valid, lk_out_ready;
+  tile_meta_t lk_out;
+  logic [2:0] upd_valid, upd_ready;
+  meta_upd_t upd[3];
+  logic maint_valid, maint_ready, maint_done;
+  maint_op_e maint_op;
+  logic rd_req_valid, rd_req_ready;
+  mem_req_t rd_req;
+  logic rd_valid, rd_ready;
+  mem_rdata_t rd_data;
+  logic wr_req_valid, wr_req_ready;
+  mem_req_t wr_req;
+  logic wr_valid, wr_ready;
+  mem_wdata_t wr_data;
+  logic wr_rsp_valid, wr_rsp_ready;
+  mem_wrsp_t wr_rsp;
+  logic idle;
+
+  cz_meta_cache dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .lk_valid_i        (lk_in_valid),
+      .lk_ready_o        (lk_in_ready),
+      .lk_i              (lk_in),
+      .lk_valid_o        (lk_out_valid),
+      .lk_ready_i        (lk_out_ready),
+      .lk_o              (lk_out),
+      .widen_valid_i     (upd_valid[0]),
+      .widen_ready_o     (upd_ready[0]),
+      .widen_i           (upd[0]),
+      .evict_valid_i     (upd_valid[1]),
+      .evict_ready_o     (upd_ready[1]),
+      .evict_i           (upd[1]),
+      .clrupd_valid_i    (upd_valid[2]),
+      .clrupd_ready_o    (upd_ready[2]),
+      .clrupd_i          (upd[2]),
+      .maint_valid_i     (maint_valid),
+      .maint_ready_o     (maint_ready),
+      .maint_i           (maint_op),
+      .maint_done_o      (maint_done),
+      .mem_rd_req_valid_o(rd_req_valid),
+      .mem_rd_req_ready_i(rd_req_ready),
+      .mem_rd_req_o      (rd_req),
+      .mem_rd_valid_i    (rd_valid),
+      .mem_rd_ready_o    (rd_ready),
+      .mem_rd_i          (rd_data),
+      .mem_wr_req_valid_o(wr_req_valid),
+      .mem_wr_req_ready_i(wr_req_ready),
+      .mem_wr_req_o      (wr_req),
+      .mem_wr_valid_o    (wr_valid),
+      .mem_wr_ready_i    (wr_ready),
+      .mem_wr_o          (wr_data),
+      .mem_wr_rsp_valid_i(wr_rsp_valid),
+      .mem_wr_rsp_ready_o(wr_rsp_ready),
+      .mem_wr_rsp_i      (wr_rsp),
+      .idle_o            (idle)
+  );
+
+  // ===========================================================================
+  // REFERENCE
+  // ===========================================================================
+  typedef logic [63:0] entry_bits_t;
+
+  entry_bits_t mem_image[longint];  // by 8-byte word address
+  entry_bits_t ref_entry[int];  // by tile index
+  logic err_plan[int];  // by line: the first fill after an invalidation fails
+  logic first_fill[int];  // memory side
+  logic touched[int];  // reference side
+
+  function automatic entry_bits_t error_entry();
+    entry_bits_t e;
+    e = '0;
+    e[23:0] = 24'h000000;
+    e[47:24] = 24'hFFFFFF;
+    e[55:48] = 8'h00;  // every block cleared
+    e[56] = 1'b1;  // stencil cleared
+    return e;
+  endfunction
+
+  function automatic entry_bits_t apply_update(entry_bits_t e, meta_upd_t u);
+    entry_bits_t r;
+    r = e;
+    case (u.op)
+      MUPD_WIDEN: begin
+        if (u.zmin < e[23:0]) r[23:0] = u.zmin;
+        if (u.zmax > e[47:24]) r[47:24] = u.zmax;
+      end
+      MUPD_EVICT: begin
+        for (int s = 0; s < 4; s++) if (u.block_mask[s]) r[48+2*s+:2] = u.state[s];
+        if (u.bounds_valid) begin
+          r[23:0]  = u.zmin;
+          r[47:24] = u.zmax;
+        end
+      end
+      MUPD_WRITE: begin
+        r[23:0] = u.zmin;
+        r[47:24] = u.zmax;
+        r[55:48] = u.state;
+        r[56] = u.stencil_cleared;
+      end
+      MUPD_CLR_DEPTH: begin
+        r[55:48] = 8'h00;
+        r[23:0]  = u.zmin;
+        r[47:24] = u.zmax;
+      end
+      MUPD_CLR_STENC: r[56] = 1'b1;
+      default: ;
+    endcase
+    r[63:57] = '0;
+    return r;
+  endfunction
+
+  function automatic longint word_addr(int tile);
+    return longint'(MetaBase) + longint'(tile) * 8;
+  endfunction
+
+  function automatic int line_of_tile(int tile);
+    return tile >> 3;
+  endfunction
+
+  function automatic entry_bits_t mem_entry(int tile);
+    if (!mem_image.exists(word_addr(tile))) begin
+      entry_bits_t v;
+      v = {$urandom(), $urandom()};
+      mem_image[word_addr(tile)] = v;
+    end
+    return mem_image[word_addr(tile)];
+  endfunction
+
+  int test_tiles[$];
+
+  // The first operation on a line after an invalidation is the one that fills it
+  function automatic void touch(int tile);
+    int l;
+    l = line_of_tile(tile);
+    if (touched.exists(l) && !touched[l]) begin
+      touched[l] = 1'b1;
+      if (err_plan[l]) for (int p = 0; p < 8; p++) ref_entry[(l<<3)|p] = error_entry();
+    end
+  endfunction
+
+  // Reference follows memory after an invalidation, with planned fill errors
+  task automatic rebase(int error_pct);
+    foreach (test_tiles[k]) begin
+      int t, l;
+      t = test_tiles[k];
+      l = line_of_tile(t);
+      if ((t & 7) == 0) begin
+        err_plan[l]   = ($urandom_range(0, 99) < error_pct);
+        first_fill[l] = 1'b1;
+        touched[l]    = 1'b0;
+      end
+      ref_entry[t] = {7'b0, mem_entry(t) [56:0]};
+    end
+  endtask
+
+  // ===========================================================================
+  // MEMORY MODEL
+  // ===========================================================================
+  typedef struct {
+    longint addr;
+    longint due;
+    logic err;
+    int err_beat;
+  } rd_job_t;
+
+  typedef struct {
+    longint addr;
+    logic [255:0] data[2];
+  } wr_job_t;
+
+  rd_job_t rd_q[$];
+  longint wr_job_addr_q[$];
+
+  function automatic entry_bits_t mem_entry_at(longint a);
+    if (!mem_image.exists(a)) mem_image[a] = {$urandom(), $urandom()};
+    return mem_image[a];
+  endfunction
+
+  longint wr_addr_q[$];
+  logic [255:0] wr_beats_q[$];
+  longint rsp_due_q[$];
+  int outstanding_wr[longint];  // by line address
+  int rd_beat;
+  int rd_ready_pct, wr_ready_pct, rsp_pct, rd_lat_max;
+  int fills, fill_errors, writebacks, max_fills_in_flight;
+
+  // ===========================================================================
+  // STIMULUS STATE
+  // ===========================================================================
+  typedef struct {
+    tile_ctx_t   tc;
+    entry_bits_t entry;
+  } exp_t;
+
+  exp_t exp_q[$];
+  longint cycle, last_progress;
+  int mode;  // 0 random, 1 rate stream, 2 quiet
+  int lk_pct, upd_pct, out_ready_pct;
+  int lookups_done, updates_done, maint_count[3];
+  int rate_lookups, rate_updates;
+  longint rate_start;
+  logic maint_pending;
+  int rate_tiles[$];
+
+  task automatic fail(string msg);
+    $display("[%0t] MISMATCH: %s", $time, msg);
+    $fatal(1, "tb_cz_meta_cache failed");
+  endtask
+
+  function automatic int pick_tile();
+    if (mode == 1) return rate_tiles[$urandom_range(0, rate_tiles.size()-1)];
+    return test_tiles[$urandom_range(0, test_tiles.size()-1)];
+  endfunction
+
+  function automatic meta_upd_t random_update(int port);
+    meta_upd_t u;
+    u = '0;
+    u.tile_index = tile_index_t'(pick_tile());
+    u.zmin = 24'($urandom());
+    u.zmax = 24'($urandom());
+    u.bounds_valid = 1'($urandom());
+    u.block_mask = 4'($urandom());
+    u.state = 8'($urandom());
+    u.stencil_cleared = 1'($urandom());
+    case (port)
+      0: u.op = MUPD_WIDEN;
+      1: u.op = ($urandom_range(0, 3) == 0) ? MUPD_WRITE : MUPD_EVICT;
+      default: u.op = ($urandom_range(0, 1) != 0) ? MUPD_CLR_DEPTH : MUPD_CLR_STENC;
+    endcase
+    if (mode == 1) u.op = MUPD_WIDEN;
+    return u;
+  endfunction
+
+  function automatic tile_ctx_t random_lookup();
+    tile_ctx_t t;
+    t = '0;
+    t.tile.draw_id = 8'($urandom());
+    t.tile.end_of_draw = (mode == 0) && ($urandom_range(0, 29) == 0);
+    t.tile.layer = 8'($urandom());
+    t.tile.tile_x = 9'($urandom());
+    t.tile.tile_y = 9'($urandom());
+    t.tile.zmin = $urandom();
+    t.tile.zmax = $urandom();
+    t.ctx = ctx_t'($urandom());
+    t.tile_index = tile_index_t'(pick_tile());
+    return t;
+  endfunction
+
+  // ===========================================================================
+  // CLOCKED MODEL
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Lookup accepted, then the update of the same cycle
+      if (lk_in_valid && lk_in_ready) begin
+        exp_t e;
+        if (!lk_in.tile.end_of_draw) touch(int'(lk_in.tile_index));
+        e.tc = lk_in;
+        e.entry = lk_in.tile.end_of_draw ? '0 : ref_entry[int'(lk_in.tile_index)];
+        exp_q.push_back(e);
+        lk_in_valid <= 1'b0;
+        if (mode == 1 && cycle >= rate_start) rate_lookups++;
+      end
+      if ($countones(upd_valid & upd_ready) > 1) fail("two updates accepted in one cycle");
+      for (int p = 0; p < 3; p++) begin
+        if (upd_valid[p] && upd_ready[p]) begin
+          touch(int'(upd[p].tile_index));
+          ref_entry[int'(upd[p].tile_index)] =
+              apply_update(ref_entry[int'(upd[p].tile_index)], upd[p]);
+          upd_valid[p] <= 1'b0;
+          updates_done++;
+          if (mode == 1 && cycle >= rate_start) rate_updates++;
+          last_progress <= cycle;
+        end
+      end
+
+      // Lookup result
+      if (lk_out_valid && lk_out_ready) begin
+        exp_t e;
+        if (exp_q.size() == 0) fail("unexpected lookup result");
+        e = exp_q.pop_front();
+        if (lk_out.tc !== e.tc) fail("lookup order");
+        if (64'(lk_out.entry) !== e.entry)
+          fail($sformatf("tile %0d entry got %h exp %h", e.tc.tile_index, lk_out.entry, e.entry));
+        lookups_done++;
+        last_progress <= cycle;
+      end
+
+      // Maintenance
+      if (maint_valid && maint_ready) begin
+        maint_valid <= 1'b0;
+        maint_count[maint_op]++;
+      end
+      if (maint_done) begin
+        if (rsp_due_q.size() != 0 || wr_addr_q.size() != 0)
+          fail("maintenance done with writes outstanding");
+        if (maint_op != MAINT_INVALIDATE) begin
+          foreach (test_tiles[k]) begin
+            int t;
+            t = test_tiles[k];
+            if ({7'b0, mem_entry(t) [56:0]} !== ref_entry[t])
+              fail($sformatf("memory image tile %0d: %h exp %h", t, mem_entry(t), ref_entry[t]));
+          end
+        end
+        if (maint_op != MAINT_FLUSH) rebase(mode == 0 ? 15 : 0);
+        maint_pending <= 1'b0;
+        last_progress <= cycle;
+      end
+
+      // Memory: read requests
+      if (rd_req_valid && rd_req_ready) begin
+        rd_job_t j;
+        int l;
+        if (rd_req.len != 8'd1 || rd_req.addr[5:0] != 0) fail("read request shape");
+        if (outstanding_wr.exists(longint'(rd_req.addr)))
+          fail("fill of a line with a write-back in flight");
+        l = int'((longint'(rd_req.addr) - longint'(MetaBase)) >> 6);
+        j.addr = longint'(rd_req.addr);
+        j.due = cycle + longint'($urandom_range(2, rd_lat_max));
+        j.err = 1'b0;
+        if (first_fill.exists(l) && first_fill[l]) begin
+          j.err = err_plan[l];
+          first_fill[l] = 1'b0;
+        end
+        j.err_beat = $urandom_range(0, 1);
+        rd_q.push_back(j);
+        fills++;
+        if (j.err) fill_errors++;
+        if (rd_q.size() > max_fills_in_flight) max_fills_in_flight = rd_q.size();
+      end
+
+      // Memory: read data
+      if (rd_valid && rd_ready) begin
+        rd_beat++;
+        if (rd_beat == 2) begin
+          void'(rd_q.pop_front());
+          rd_beat = 0;
+        end
+      end
+      if (!rd_valid || rd_ready) begin
+        rd_valid <= 1'b0;
+        if (rd_q.size() > 0 && rd_q[0].due <= cycle && ($urandom_range(0, 99) < 80)) begin
+          rd_job_t j;
+          j = rd_q[0];
+          rd_valid <= 1'b1;
+          for (int k = 0; k < 4; k++) begin
+            rd_data.data[64*k+:64] <= mem_entry_at(j.addr + 32 * rd_beat + 8 * k);
+          end
+          rd_data.last <= (rd_beat == 1);
+          rd_data.err  <= j.err && (j.err_beat == rd_beat);
+        end
+      end
+
+      // Memory: write requests and data
+      if (wr_req_valid && wr_req_ready) begin
+        if (wr_req.len != 8'd1 || wr_req.addr[5:0] != 0) fail("write request shape");
+        wr_addr_q.push_back(longint'(wr_req.addr));
+        if (outstanding_wr.exists(longint'(wr_req.addr))) outstanding_wr[longint'(wr_req.addr)]++;
+        else outstanding_wr[longint'(wr_req.addr)] = 1;
+      end
+      if (wr_valid && wr_ready) begin
+        if (wr_data.strb !== '1) fail("partial write strobe");
+        if (wr_data.last !== (wr_beats_q.size() % 2 == 1)) fail("write last flag");
+        wr_beats_q.push_back(wr_data.data);
+      end
+      if (wr_addr_q.size() > 0 && wr_beats_q.size() >= 2) begin
+        longint a;
+        a = wr_addr_q.pop_front();
+        for (int b = 0; b < 2; b++) begin
+          logic [255:0] d;
+          d = wr_beats_q.pop_front();
+          for (int k = 0; k < 4; k++) mem_image[a+32*b+8*k] = d[64*k+:64];
+        end
+        rsp_due_q.push_back(cycle + longint'($urandom_range(1, 20)));
+        wr_job_addr_q.push_back(a);
+        writebacks++;
+      end
+
+      // Memory: write responses
+      if (wr_rsp_valid && wr_rsp_ready) begin
+        longint a;
+        void'(rsp_due_q.pop_front());
+        a = wr_job_addr_q.pop_front();
+        outstanding_wr[a]--;
+        if (outstanding_wr[a] == 0) outstanding_wr.delete(a);
+      end
+      if (!wr_rsp_valid || wr_rsp_ready) begin
+        wr_rsp_valid <= 1'b0;
+        if (rsp_due_q.size() > 0 && rsp_due_q[0] <= cycle && ($urandom_range(
+                0, 99
+            ) < rsp_pct)) begin
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.err   <= ($urandom_range(0, 19) == 0);
+        end
+      end
+
+      rd_req_ready <= ($urandom_range(0, 99) < rd_ready_pct);
+      wr_req_ready <= ($urandom_range(0, 99) < wr_ready_pct);
+      wr_ready <= ($urandom_range(0, 99) < wr_ready_pct);
+      lk_out_ready <= ($urandom_range(0, 99) < out_ready_pct);
+
+      // Stimulus
+      if (mode != 2) begin
+        if ((!lk_in_valid || lk_in_ready) && ($urandom_range(0, 99) < lk_pct)) begin
+          lk_in_valid <= 1'b1;
+          lk_in <= random_lookup();
+        end
+        for (int p = 0; p < 3; p++) begin
+          if ((!upd_valid[p] || upd_ready[p]) && (mode == 0 || p == 0) && ($urandom_range(
+                  0, 99
+              ) < upd_pct)) begin
+            upd_valid[p] <= 1'b1;
+            upd[p] <= random_update(p);
+          end
+        end
+        if (mode == 0 && !maint_pending && $urandom_range(0, 599) == 0) begin
+          maint_valid <= 1'b1;
+          maint_op <= maint_op_e'($urandom_range(0, 2));
+          maint_pending <= 1'b1;
+        end
+      end
+
+      if (cycle - last_progress > longint'(Watchdog)) fail("watchdog: no progress");
+    end
+  end
+
+
+  // ===========================================================================
+  // SEQUENCE
+  // ===========================================================================
+  task automatic drain();
+    mode = 2;
+    wait (!lk_in_valid && upd_valid == '0 && !maint_valid && !maint_pending);
+    wait (exp_q.size() == 0);
+    repeat (10) @(posedge clk);
+    wait (idle);
+  endtask
+
+  task automatic maintain(maint_op_e op);
+    @(posedge clk);
+    maint_valid <= 1'b1;
+    maint_op <= op;
+    maint_pending <= 1'b1;
+    @(posedge clk);
+    wait (!maint_pending);
+    @(posedge clk);
+  endtask
+
+  initial begin
+    real rate;
+    surface = '0;
+    surface.meta_base = MetaBase;
+    lk_in_valid = 1'b0;
+    lk_in = '0;
+    upd_valid = '0;
+    upd = '{default: '0};
+    maint_valid = 1'b0;
+    maint_op = MAINT_FLUSH;
+    maint_pending = 1'b0;
+    rd_req_ready = 1'b0;
+    rd_valid = 1'b0;
+    rd_data = '0;
+    wr_req_ready = 1'b0;
+    wr_ready = 1'b0;
+    wr_rsp_valid = 1'b0;
+    wr_rsp = '0;
+    lk_out_ready = 1'b0;
+    rd_beat = 0;
+    mode = 2;
+    last_progress = 0;
+    fills = 0;
+    fill_errors = 0;
+    writebacks = 0;
+    max_fills_in_flight = 0;
+    lookups_done = 0;
+    updates_done = 0;
+    maint_count = '{0, 0, 0};
+    rate_lookups = 0;
+    rate_updates = 0;
+    rate_start = 0;
+    void'($urandom(32'd4711));
+
+    // Lines in few sets, so that they conflict and evict
+    for (int s = 0; s < NumSets; s++) begin
+      for (int t = 0; t < NumTags; t++) begin
+        for (int p = 0; p < 8; p++) test_tiles.push_back((t << 10) | ((s * 37) << 3) | p);
+      end
+    end
+    rebase(15);
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Random traffic with maintenance in between
+    rd_ready_pct = 70;
+    wr_ready_pct = 60;
+    rsp_pct = 70;
+    rd_lat_max = 40;
+    lk_pct = 80;
+    upd_pct = 40;
+    out_ready_pct = 70;
+    mode = 0;
+    repeat (30000) @(posedge clk);
+    drain();
+    maintain(MAINT_FLUSH);
+
+    // Stream of one lookup and one widen per clock on resident lines
+    for (int s = 0; s < 2; s++) begin
+      for (int t = 0; t < 4; t++) begin
+        for (int p = 0; p < 8; p++) rate_tiles.push_back((t << 10) | ((s * 37) << 3) | p);
+      end
+    end
+    maintain(MAINT_FLUSH_INV);
+    lk_pct = 100;
+    upd_pct = 100;
+    out_ready_pct = 100;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    rd_lat_max = 10;
+    mode = 1;
+    rate_start = cycle + 200;
+    repeat (2200) @(posedge clk);
+    rate = real'(rate_lookups) / 2000.0;
+    $display("rate stream: %0d lookups and %0d widenings in 2000 cycles (%.3f per clock)",
+             rate_lookups, rate_updates, rate);
+    drain();
+    if (rate_lookups < 1900 || rate_updates < 1900) fail("lookup plus widen stream too slow");
+
+    // Final write-back and image check
+    maintain(MAINT_FLUSH_INV);
+    $display("%0d lookups, %0d updates, maintenance flush %0d invalidate %0d both %0d",
+             lookups_done, updates_done, maint_count[0], maint_count[1], maint_count[2]);
+    $display("%0d fills (%0d with error, up to %0d in flight), %0d write-backs", fills,
+             fill_errors, max_fills_in_flight, writebacks);
+    if (fill_errors == 0 || max_fills_in_flight < 2 || maint_count[1] == 0)
+      fail("stimulus did not reach errors, overlapping fills or invalidation");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
