@@ -1,0 +1,6 @@
+rtl/clear/cz_clear_pkg.sv
+rtl/clear/cz_clear_mul.sv
+rtl/clear/cz_clear_wr.sv
+rtl/clear/cz_clear_walk.sv
+rtl/clear/cz_clear.sv
+dv/unit/clear/tb_cz_clear.sv

@@ -1,0 +1,393 @@
+// Decompress walk over the metadata lines of one layer.
+module cz_clear_walk
+  import cz_pkg::*;
+  import cz_clear_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                           start_i,
+    // Only bases, MSAA and clear values are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  surface_t                       surface_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [ TileCountWidth-1:0] first_tile_i,
+    input  logic     [LayerTilesWidth-1:0] tile_count_i,
+    output logic                           busy_o,
+
+    output logic       mem_rd_req_valid_o,
+    input  logic       mem_rd_req_ready_i,
+    output mem_req_t   mem_rd_req_o,
+    input  logic       mem_rd_valid_i,
+    output logic       mem_rd_ready_o,
+    // Beats are counted, so the last flag is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_rdata_t mem_rd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic    wr_valid_o,
+    input  logic    wr_ready_i,
+    output wr_cmd_t wr_o
+);
+  `include "cz_assert.svh"
+
+  localparam int unsigned BufferBeats = 32;
+  localparam int unsigned CreditWidth = $clog2(BufferBeats + 1);
+  localparam int unsigned BeatIndexWidth = TileCountWidth - 2;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_SETUP,
+    WALK_BASES,
+    WALK_RUN
+  } walk_state_e;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic err;
+  } meta_beat_t;
+
+  // ===========================================================================
+  // SETUP
+  // ===========================================================================
+  walk_state_e state_d, state_q;
+  logic [TileCountWidth-1:0] last_tile_d, last_tile_q;
+  logic [BeatIndexWidth-1:0] beats_d, beats_q;
+  logic [1:0] first_entry_d, first_entry_q;
+  logic [1:0] last_entry_d, last_entry_q;
+  addr_t rd_addr_d, rd_addr_q;
+  logic [BeatIndexWidth-1:0] rd_left_d, rd_left_q;
+  logic [BeatIndexWidth-1:0] proc_left_d, proc_left_q;
+  logic proc_first_d, proc_first_q;
+  addr_t meta_addr_d, meta_addr_q;
+  addr_t depth_addr_d, depth_addr_q;  // depth of the head beat's first tile
+  addr_t stencil_addr_d, stencil_addr_q;
+  logic [CreditWidth-1:0] credits_d, credits_q;
+  logic [BeatIndexWidth-1:0] first_beat;
+  logic [BeatIndexWidth-1:0] last_beat;
+  logic [$clog2(MaxMsaa)-1:0] msaa;
+  logic rd_fire;
+  logic load;
+  logic work_busy;
+  logic work_done;
+
+  logic [4:0] row_shift, tile_shift, beat_shift;
+
+  assign msaa = surface_i.msaa;
+  assign row_shift = 5'd6 + 5'(msaa);
+  assign tile_shift = 5'd8 + 5'(msaa);
+  assign beat_shift = 5'd10 + 5'(msaa);
+  assign first_beat = first_tile_i[TileCountWidth-1:2];
+  assign last_beat = last_tile_q[TileCountWidth-1:2];
+
+  // ===========================================================================
+  // READS OF THE METADATA LINES
+  // ===========================================================================
+  logic [BurstCountBits-1:0] rd_beats;
+  logic [3:0] to_boundary;
+
+  // Bursts stop at 512-byte boundaries, so they never cross 4 KiB
+  assign to_boundary = 4'd15 - rd_addr_q[8:5];
+  assign rd_beats = (rd_left_q > BeatIndexWidth'(to_boundary)) ? BurstCountBits'(to_boundary) + 1'b1
+      : BurstCountBits'(rd_left_q);
+
+  assign mem_rd_req_valid_o = (state_q == WALK_RUN) && (rd_left_q != '0)
+      && (credits_q >= CreditWidth'(rd_beats));
+  assign mem_rd_req_o.addr = rd_addr_q;
+  assign mem_rd_req_o.len = 8'(rd_beats - 1'b1);
+  assign rd_fire = mem_rd_req_valid_o && mem_rd_req_ready_i;
+
+  // ===========================================================================
+  // BEAT BUFFER
+  // ===========================================================================
+  logic head_valid;
+  meta_beat_t head;
+  logic buffer_ready;
+  // FIFO fill level is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(BufferBeats+1)-1:0] buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mem_rd_ready_o = 1'b1;
+
+  cz_fifo #(
+      .Width($bits(meta_beat_t)),
+      .Depth(BufferBeats)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(mem_rd_valid_i),
+      .push_ready_o(buffer_ready),
+      .push_data_i ({mem_rd_i.data, mem_rd_i.err}),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (load),
+      .pop_data_o  (head),
+      .count_o     (buffer_count)
+  );
+
+  // ===========================================================================
+  // DECODE OF THE HEAD BEAT
+  // ===========================================================================
+  logic [EntriesPerBeat-1:0] in_layer;
+  logic [EntriesPerBeat-1:0] depth_need;
+  logic [EntriesPerBeat-1:0] stencil_need;
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] cleared;
+  meta_entry_t [EntriesPerBeat-1:0] entry_old, entry_new;
+  logic [EntriesPerBeat-1:0] changed;
+  logic [MaxBlocks-1:0] present;
+
+  always_comb begin
+    for (int s = 0; s < MaxBlocks; s++) present[s] = (s < (1 << msaa));
+  end
+
+  // A beat that came back with an error is taken as a failed fill would be:
+  // every block cleared, cleared stencil, bounds over the whole range.
+  always_comb begin
+    for (int e = 0; e < EntriesPerBeat; e++) begin
+      entry_old[e] = head.data[e*64+:64];
+      if (head.err) begin
+        entry_old[e] = '0;
+        entry_old[e].stencil_cleared = 1'b1;
+        entry_old[e].zmax = '1;
+      end
+      in_layer[e] = !(proc_first_q && (2'(e) < first_entry_q))
+          && !((proc_left_q == BeatIndexWidth'(1)) && (2'(e) > last_entry_q));
+      for (int s = 0; s < MaxBlocks; s++) begin
+        cleared[e][s] = present[s] && (entry_old[e].state[s] == BLK_CLEARED);
+      end
+      depth_need[e] = in_layer[e] && (|cleared[e]);
+      stencil_need[e] = in_layer[e] && entry_old[e].stencil_cleared;
+      entry_new[e] = entry_old[e];
+      for (int s = 0; s < MaxBlocks; s++) begin
+        if (cleared[e][s]) entry_new[e].state[s] = BLK_RAW;
+      end
+      entry_new[e].stencil_cleared = 1'b0;
+      if (!in_layer[e]) entry_new[e] = entry_old[e];
+      changed[e] = in_layer[e] && (depth_need[e] || stencil_need[e] || head.err);
+    end
+  end
+
+  // ===========================================================================
+  // WORK ON ONE BEAT
+  // ===========================================================================
+  logic work_valid_d, work_valid_q;
+  logic [EntriesPerBeat-1:0] work_depth_d, work_depth_q;
+  logic [EntriesPerBeat-1:0] work_stencil_d, work_stencil_q;
+  logic work_meta_d, work_meta_q;
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_cleared_d, work_cleared_q;
+  logic [EntriesPerBeat-1:0] work_changed_d, work_changed_q;
+  meta_entry_t [EntriesPerBeat-1:0] work_entry_d, work_entry_q;
+  addr_t work_meta_addr_d, work_meta_addr_q;
+  addr_t work_depth_addr_d, work_depth_addr_q;
+  addr_t work_stencil_addr_d, work_stencil_addr_q;
+  logic [1:0] row_d, row_q;
+  logic [1:0] depth_entry;
+  logic [1:0] stencil_entry;
+  logic wr_fire;
+  logic [AxiStrbWidth-1:0] meta_strb;
+
+  // Lowest pending entry
+  always_comb begin
+    depth_entry   = '0;
+    stencil_entry = '0;
+    for (int e = EntriesPerBeat - 1; e >= 0; e--) begin
+      if (work_depth_q[e]) depth_entry = 2'(e);
+      if (work_stencil_q[e]) stencil_entry = 2'(e);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < EntriesPerBeat; e++) begin
+      meta_strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{work_changed_q[e]}};
+    end
+  end
+
+  // Depth rows first, then stencil, then the metadata beat, so that each
+  // group is contiguous and merges into long bursts downstream.
+  always_comb begin
+    wr_o = '0;
+    wr_o.chunk_mask = '1;
+    wr_o.last_strb = '1;
+    wr_o.req.len = 8'((2 << msaa) - 1);
+    if (work_depth_q != '0) begin
+      wr_o.req.addr = work_depth_addr_q | (addr_t'(depth_entry) << tile_shift)
+          | (addr_t'(row_q) << row_shift);
+      wr_o.data = {(AxiDataWidth / DepthWidth) {surface_i.depth_clear}};
+      wr_o.chunk_mask = work_cleared_q[depth_entry];
+    end else if (work_stencil_q != '0) begin
+      wr_o.req.addr = work_stencil_addr_q | (addr_t'(stencil_entry) << row_shift);
+      wr_o.data = {(AxiDataWidth / StencilWidth) {surface_i.stencil_clear}};
+    end else begin
+      wr_o.req.addr = work_meta_addr_q;
+      wr_o.req.len = '0;
+      wr_o.data = work_entry_q;
+      wr_o.last_strb = meta_strb;
+    end
+  end
+
+  assign wr_valid_o = work_valid_q;
+  assign wr_fire = wr_valid_o && wr_ready_i;
+  assign work_done = wr_fire && (work_depth_q == '0) && (work_stencil_q == '0);
+  assign work_busy = work_valid_q && !work_done;
+  assign load = (state_q == WALK_RUN) && head_valid && !work_busy;
+
+  always_comb begin
+    work_valid_d = work_valid_q && !work_done;
+    work_depth_d = work_depth_q;
+    work_stencil_d = work_stencil_q;
+    work_meta_d = work_meta_q;
+    work_cleared_d = work_cleared_q;
+    work_changed_d = work_changed_q;
+    work_entry_d = work_entry_q;
+    work_meta_addr_d = work_meta_addr_q;
+    work_depth_addr_d = work_depth_addr_q;
+    work_stencil_addr_d = work_stencil_addr_q;
+    row_d = row_q;
+    if (wr_fire) begin
+      if (work_depth_q != '0) begin
+        row_d = row_q + 1'b1;
+        if (row_q == 2'd3) work_depth_d[depth_entry] = 1'b0;
+      end else if (work_stencil_q != '0) begin
+        work_stencil_d[stencil_entry] = 1'b0;
+      end
+    end
+    if (load) begin
+      work_valid_d = |changed;
+      work_depth_d = depth_need;
+      work_stencil_d = stencil_need;
+      work_meta_d = |changed;
+      work_cleared_d = cleared;
+      work_changed_d = changed;
+      work_entry_d = entry_new;
+      work_meta_addr_d = meta_addr_q;
+      work_depth_addr_d = depth_addr_q;
+      work_stencil_addr_d = stencil_addr_q;
+      row_d = '0;
+    end
+  end
+
+  // ===========================================================================
+  // SEQUENCE
+  // ===========================================================================
+  always_comb begin
+    state_d = state_q;
+    last_tile_d = last_tile_q;
+    beats_d = beats_q;
+    first_entry_d = first_entry_q;
+    last_entry_d = last_entry_q;
+    rd_addr_d = rd_addr_q;
+    rd_left_d = rd_left_q;
+    proc_left_d = proc_left_q;
+    proc_first_d = proc_first_q;
+    meta_addr_d = meta_addr_q;
+    depth_addr_d = depth_addr_q;
+    stencil_addr_d = stencil_addr_q;
+    credits_d = credits_q + CreditWidth'(load)
+        - (rd_fire ? CreditWidth'(rd_beats) : CreditWidth'(0));
+    unique case (state_q)
+      WALK_IDLE: begin
+        if (start_i) begin
+          state_d = WALK_SETUP;
+          last_tile_d = first_tile_i + TileCountWidth'(tile_count_i) - 1'b1;
+          first_entry_d = first_tile_i[1:0];
+        end
+      end
+      WALK_SETUP: begin
+        state_d = WALK_BASES;
+        beats_d = last_beat - first_beat + 1'b1;
+        last_entry_d = last_tile_q[1:0];
+      end
+      WALK_BASES: begin
+        state_d = WALK_RUN;
+        rd_left_d = beats_q;
+        proc_left_d = beats_q;
+        proc_first_d = 1'b1;
+        rd_addr_d = surface_i.meta_base + (addr_t'(first_beat) << 5);
+        meta_addr_d = surface_i.meta_base + (addr_t'(first_beat) << 5);
+        depth_addr_d = surface_i.depth_base + (addr_t'(first_beat) << beat_shift);
+        stencil_addr_d = surface_i.stencil_base + (addr_t'(first_beat) << tile_shift);
+      end
+      WALK_RUN: begin
+        if (rd_fire) begin
+          rd_addr_d = rd_addr_q + (addr_t'(rd_beats) << 5);
+          rd_left_d = rd_left_q - BeatIndexWidth'(rd_beats);
+        end
+        if (load) begin
+          proc_left_d = proc_left_q - 1'b1;
+          proc_first_d = 1'b0;
+          meta_addr_d = meta_addr_q + addr_t'(AxiBeatBytes);
+          depth_addr_d = depth_addr_q + (addr_t'(1) << beat_shift);
+          stencil_addr_d = stencil_addr_q + (addr_t'(1) << tile_shift);
+        end
+        if (proc_left_q == '0 && !work_valid_q) state_d = WALK_IDLE;
+      end
+      default: state_d = WALK_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WALK_IDLE;
+      last_tile_q <= '0;
+      beats_q <= '0;
+      first_entry_q <= '0;
+      last_entry_q <= '0;
+      rd_addr_q <= '0;
+      rd_left_q <= '0;
+      proc_left_q <= '0;
+      proc_first_q <= 1'b0;
+      meta_addr_q <= '0;
+      depth_addr_q <= '0;
+      stencil_addr_q <= '0;
+      credits_q <= CreditWidth'(BufferBeats);
+      work_valid_q <= 1'b0;
+      work_depth_q <= '0;
+      work_stencil_q <= '0;
+      work_meta_q <= 1'b0;
+      row_q <= '0;
+    end else begin
+      state_q <= state_d;
+      last_tile_q <= last_tile_d;
+      beats_q <= beats_d;
+      first_entry_q <= first_entry_d;
+      last_entry_q <= last_entry_d;
+      rd_addr_q <= rd_addr_d;
+      rd_left_q <= rd_left_d;
+      proc_left_q <= proc_left_d;
+      proc_first_q <= proc_first_d;
+      meta_addr_q <= meta_addr_d;
+      depth_addr_q <= depth_addr_d;
+      stencil_addr_q <= stencil_addr_d;
+      credits_q <= credits_d;
+      work_valid_q <= work_valid_d;
+      work_depth_q <= work_depth_d;
+      work_stencil_q <= work_stencil_d;
+      work_meta_q <= work_meta_d;
+      row_q <= row_d;
+    end
+  end
+
+  // Work payload carries no reset; it is read only while work_valid_q is set
+  always_ff @(posedge clk_i) begin
+    work_cleared_q <= work_cleared_d;
+    work_changed_q <= work_changed_d;
+    work_entry_q <= work_entry_d;
+    work_meta_addr_q <= work_meta_addr_d;
+    work_depth_addr_q <= work_depth_addr_d;
+    work_stencil_addr_q <= work_stencil_addr_d;
+  end
+
+  assign busy_o = (state_q != WALK_IDLE);
+
+  // CHECKS
+  `CZ_ASSERT(walk_buffer_room, mem_rd_valid_i |-> buffer_ready)
+  `CZ_ASSERT(walk_credit_range, credits_q <= CreditWidth'(BufferBeats))
+  `CZ_ASSERT(walk_meta_last,
+             work_valid_q && work_depth_q == '0 && work_stencil_q == '0 |-> work_meta_q)
+  `CZ_ASSERT(walk_load_in_run, load |-> proc_left_q != '0)
+  `CZ_ASSERT_HANDSHAKE(walk_rd_req, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o)
+  `CZ_ASSERT_HANDSHAKE(walk_wr, wr_valid_o, wr_ready_i, wr_o)
+  `CZ_COVER(walk_read_error, load && head.err)
+
+endmodule
