@@ -2,4 +2,4 @@
 // The assertion macros use the asynchronous reset in disable iff
 lint_off -rule SYNCASYNCNET
 // Package constants are shared by units that each use a subset
-lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/cz_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/cz_pkg.sv"

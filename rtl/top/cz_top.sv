@@ -488,6 +488,9 @@ module cz_top
   assign sh_req_o = '0;
   assign sh_ret_ready_o = 1'b0;
 
+  logic unused_shader;
+  assign unused_shader = sh_req_ready_i ^ (|sh_ret_i);
+
   // Q-CHANNEL
   // Without a power controller every request is denied once it is seen.
   logic qreq_sync_n;
