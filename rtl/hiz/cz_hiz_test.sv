@@ -455,7 +455,10 @@ module cz_hiz_test
         fwd_count_d[j] = ref_count_t'(snoop_refs) + 1'b1;
       end
 
-      fwd_valid_d[j] = (fwd_count_d[j] != '0);
+      // An entry also stays while a waiting lookup of its index is presented,
+      // because that lookup's entry was read before this widening reached the cache.
+      fwd_valid_d[j] = (fwd_count_d[j] != '0) || (lk_valid_i && !in_take && in_hit[j] &&
+                                                   !lk_i.tc.tile.end_of_draw);
     end
   end
 

@@ -26,6 +26,8 @@ module cz_meta_merge
           entry_o.zmin = upd_i.zmin;
           entry_o.zmax = upd_i.zmax;
         end
+        // A written-back stencil plane clears the flag, an untouched one keeps it
+        entry_o.stencil_cleared = entry_i.stencil_cleared && upd_i.stencil_cleared;
       end
       MUPD_WRITE: begin
         entry_o.stencil_cleared = upd_i.stencil_cleared;

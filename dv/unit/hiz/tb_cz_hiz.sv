@@ -62,8 +62,8 @@ module tb_cz_hiz;
       .idle_o                 (idle)
   );
 
-  // The cache model reads an entry at the lookup handshake, so a widening it
-  // takes while a lookup of that index waits is folded into the waiting entry.
+  // The cache model reads an entry when it first presents the lookup, and a
+  // widening it takes while the lookup waits is not in that entry.
   assign widen_ready = widen_ready_rand;
 
   // ===========================================================================
@@ -488,12 +488,6 @@ module tb_cz_hiz;
         if (widen.zmin < m.zmin) m.zmin = widen.zmin;
         if (widen.zmax > m.zmax) m.zmax = widen.zmax;
         meta_ref[int'(widen.tile_index)] = m;
-        if (lk_valid && !lk_ready && !lk.tc.tile.end_of_draw &&
-            lk.tc.tile_index == widen.tile_index) begin
-          lk.entry <= m;
-          sent_q[$].snap = m;
-          sent_q[$].snap_ord = widen_count;
-        end
         checked_widen++;
         last_progress <= cycle;
       end

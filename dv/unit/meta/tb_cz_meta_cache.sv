@@ -108,6 +108,7 @@ module tb_cz_meta_cache;
           r[23:0]  = u.zmin;
           r[47:24] = u.zmax;
         end
+        r[56] = e[56] & u.stencil_cleared;
       end
       MUPD_WRITE: begin
         r[23:0] = u.zmin;

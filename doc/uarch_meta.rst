@@ -1,0 +1,131 @@
+Metadata cache microarchitecture
+================================
+
+The metadata cache (``cz_meta_cache``) holds 32 KiB of metadata entries in 128
+sets of four ways. A line is 64 bytes, the entries of eight consecutive tile
+indices. The data array is 32 ``cz_ram_1r1w`` macros of 128x64, one per way
+and entry position, so a lookup reads one macro and an update writes one macro
+in the same clock, and an install writes the eight macros of one way at once.
+Tags sit in ``cz_ram_1r1w`` macros of 128x16, one per way. We keep two copies
+of the tags, one read by lookups and one by updates, and every allocation
+writes both. Valid, pending and dirty bits and a three-bit pseudo-LRU tree per
+set are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``cz_meta_cache``
+     - update arbiter, slot accept, wiring
+   * - ``cz_meta_tag``
+     - tag arrays, hit check, victim choice, line state flops
+   * - ``cz_meta_exec``
+     - slot queue, data array, install, read, forward, merge, result queue
+   * - ``cz_meta_merge``
+     - field update of one entry
+   * - ``cz_meta_miss``
+     - miss queue, fill requests and data, write-back queue, write responses
+   * - ``cz_meta_maint``
+     - flush and invalidate walk
+
+Slots and ordering
+------------------
+
+Each clock the cache accepts at most one lookup and one update. The three
+update ports are served round robin. What is accepted in one clock forms a
+slot, and the lookup of a slot is ordered before its update. Slots run in
+acceptance order through the whole unit, so an update is seen by every lookup
+accepted in a later clock, and updates apply in handshake order. An
+end-of-draw beat takes a slot but no tag check or read, and leaves with a zero
+entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Accept
+     - tag arrays read at the lookup set and the update set
+   * - Read
+     - tag array output registered, allocations of this and later cycles kept as per-way overrides
+   * - Check
+     - hit check against valid flops, one allocation per clock, slot pushed to the slot queue
+   * - Issue
+     - head slot installs its line or issues its entry reads
+   * - E1
+     - array output registered, forward matches computed
+   * - E2
+     - forward, merge, entry write, result pushed to the result queue
+
+A slot whose lookup and update both miss on different lines stays in the check
+stage for a second clock. The slot queue holds eight slots and the result queue
+four. Issue waits unless the result queue has room for every lookup in E1 and
+E2, so nothing after issue ever stalls. An entry written in E2 reaches the
+array one clock after a read could use it, so E2 forwards the writes of the two
+previous clocks.
+
+The lookup and the update of one slot read different macros unless they use
+the same way and position in different sets. That slot then issues its lookup
+and its update in two clocks. It is the only case in which an update takes a
+lookup cycle on resident lines. We measured 0.985 lookups plus 0.985 widenings
+per clock on a random stream over eight resident lines in two sets.
+
+Misses and fills
+----------------
+
+A miss allocates a way in the check stage. The victim is the first invalid
+way, else the pseudo-LRU way, else any way that is neither pending nor used by
+the other operation of the slot. The tag is written at once and the line is
+marked valid and pending, so later slots hit on it and wait behind the slot
+that allocated it. The miss queue has eight entries and sends fill reads in
+order, with several outstanding. A lookup behind a missing line waits only
+because results leave in order. Fills of later lines go on meanwhile.
+
+The allocating slot installs the line when it reaches the head of the slot
+queue, its fill data has arrived and E1 and E2 are empty. In that clock the
+eight macros of the way are written with the fill, and, when the victim is
+dirty, read for the write-back. Waiting for an empty pipe keeps a late update
+of the victim from being lost and keeps the install write away from an update
+write. Every slot that used the victim is older and has already read it.
+
+A fill of a line waits while an older miss entry has that line as its victim
+and the victim's write-back has not been answered. The fill therefore never
+reads memory that is about to be replaced, independent of the AXI master's
+own address check.
+
+A fill whose data beat carries ``err`` installs eight error entries (every
+block CLEARED, ``stencil_cleared`` = 1, bounds 000000..FFFFFF) and marks the
+line dirty. Spare bits are cleared on every fill and every update.
+
+Maintenance
+-----------
+
+Maintenance is accepted only when the cache holds no slot, miss or
+write-back, and no lookup or update is accepted while a request is pending or
+the walk runs. INVALIDATE clears every valid, pending and dirty bit in one
+clock. FLUSH and FLUSH_INV visit the 512 lines one per clock and write back
+each dirty one, then wait for every write response. FLUSH_INV then clears all
+lines. ``maint_done_o`` pulses after that.
+
+Decisions where the contract is silent
+--------------------------------------
+
+- A lookup and an update accepted in the same clock are ordered lookup first.
+- MUPD_EVICT applies ``stencil_cleared`` as an AND, so a tile cache eviction
+  that wrote the stencil plane clears the flag and one that did not keeps it.
+- MUPD_WRITE takes ``stencil_cleared``, states and bounds from the update and
+  clears the spare bits.
+- Write response errors are ignored here. The AXI master reports them.
+
+Verification
+------------
+
+``dv/unit/meta/tb_cz_meta_cache.sv`` drives lookups and all five update
+operations on the three ports over 21 lines that fall into three sets, with
+end-of-draw beats and random maintenance in between. The memory model has
+random latency, backpressure, write response errors and read errors planned
+for the first fill of a line after an invalidation. A reference array of
+entries predicts every lookup result, and the memory image is compared with
+it after every FLUSH and FLUSH_INV. A second phase streams one lookup and one
+widening per clock on resident lines and measures the rate.
