@@ -5,7 +5,7 @@ module tb_cz_axi_mst;
   localparam int unsigned Seed = 7;
   localparam longint MaxCycles = 600000;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
-  localparam longint unsigned RegionBase = 64'h80_0000_0000 >> 1;  // 0x40_0000_0000
+  localparam longint unsigned RegionBase = 64'h40_0000_0000;
   localparam int unsigned RandomPages = 8;
   localparam longint unsigned PoisonPage = (RegionBase >> 12) + RandomPages - 1;
   localparam longint unsigned StreamBase = RegionBase + 64'h10_0000;
@@ -627,7 +627,7 @@ module tb_cz_axi_mst;
     end
   endtask
 
-  // Only the written data request fired, so the pop must wait a cycle
+  // Error pulses against the expected reports
   task automatic check_errors();
     if (err_valid) begin
       bit found = 1'b0;
