@@ -39,10 +39,9 @@ module cz_ds
 );
   `include "cz_assert.svh"
 
-  // Stages from read issue: three read stages (canonicalize, clamp compare,
-  // clamp select), forward, test, write. The result queue holds one entry per
-  // stage plus the one in the port, so issue never waits on a full queue when
-  // results are taken every cycle.
+  // PIPELINE SIZES
+  // The result queue has two entries beyond the stages in flight, so reads
+  // keep issuing every cycle while results are taken.
   localparam int unsigned PipeStages = TcReadLatency + 3;
   localparam int unsigned ResultDepth = PipeStages + 2;
   localparam int unsigned CreditWidth = $clog2(ResultDepth + 1);
@@ -268,6 +267,9 @@ module cz_ds
   end
 
   // FORWARDING
+  // Requests on the word of an older request in flight take its result by
+  // forwarding and never stall. The tile cache is taken to return every write
+  // presented at least two cycles before the read.
   logic ts_valid_q;
   ctrl_t ts_ctrl_q;
   test_state_t ts_state_q;

@@ -114,7 +114,6 @@ module cz_ds_lane
   assign write_d = depth_we || stencil_we;
 
   // RESULT REGISTER
-  // Loaded only with a request, so no reset is needed.
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       depth_q   <= depth_d;
@@ -131,7 +130,7 @@ module cz_ds_lane
 
   // CHECKS
   `CZ_ASSERT(lane_pass_covered, valid_i && pass_d |-> covered_i)
-  `CZ_ASSERT(lane_idle_keeps, valid_i && !covered_i |-> !write_d)
+  `CZ_ASSERT(lane_uncovered_keeps, valid_i && !covered_i |-> !write_d)
   `CZ_ASSERT(lane_bounds_fail_keeps, valid_i && !bounds_pass |-> !write_d && !pass_d)
   `CZ_ASSERT_KNOWN(lane_result_known, valid_i ? {pass_d, write_d} : 2'b00)
   `CZ_COVER(lane_stencil_wrap,

@@ -92,7 +92,7 @@ module cz_pkt_join
 
   assign idle_o = (job_count == '0) && (out_count == '0);
 
-  // Tile position and surface are kept for checks only
+  // Tile position is not needed past the queue
   logic unused_inputs;
   assign unused_inputs = ^{surface_i, job_head.layer, job_head.tile_x, job_head.tile_y};
 
