@@ -163,6 +163,8 @@ module cz_meta_cache
   tag_t [MetaWays-1:0] tag_read_data;
   logic [MetaSets-1:0][MetaWays-1:0] line_valid, line_dirty;
   logic tag_idle, exec_idle, miss_idle;
+  logic [1:0] pend_valid;
+  meta_upd_t [1:0] pend;
 
   cz_meta_tag u_tag (
       .clk_i          (clk_i),
@@ -193,6 +195,8 @@ module cz_meta_cache
       .tag_read_o     (tag_read_data),
       .valid_o        (line_valid),
       .dirty_o        (line_dirty),
+      .pend_valid_o   (pend_valid),
+      .pend_o         (pend),
       .idle_o         (tag_idle)
   );
 
@@ -217,6 +221,8 @@ module cz_meta_cache
       .in_valid_i      (exec_in_valid),
       .in_ready_o      (exec_in_ready),
       .in_i            (exec_in),
+      .pend_valid_i    (pend_valid),
+      .pend_i          (pend),
       .lk_valid_o      (lk_valid_o),
       .lk_ready_i      (lk_ready_i),
       .lk_o            (lk_o),

@@ -11,6 +11,9 @@ module cz_meta_exec
     output logic       in_ready_o,
     input  exec_slot_t in_i,
 
+    input logic      [1:0] pend_valid_i,  // updates still in the tag pipeline
+    input meta_upd_t [1:0] pend_i,
+
     output logic       lk_valid_o,
     input  logic       lk_ready_i,
     output tile_meta_t lk_o,
@@ -124,25 +127,45 @@ module cz_meta_exec
   // ===========================================================================
   // SLOT QUEUE
   // ===========================================================================
-  logic head_valid, head_pop;
+  // Kept in flops with the updates visible, because a result is not shown
+  // while an update of its tile waits here.
+  typedef logic [$clog2(SlotDepth)-1:0] slot_ptr_t;
+
+  exec_slot_t [SlotDepth-1:0] slot_mem_q;
+  logic [SlotDepth-1:0] slot_used_q, slot_used_d;
+  slot_ptr_t slot_wr_q, slot_rd_q;
+  logic head_valid, head_pop, slot_push;
   exec_slot_t head;
   logic [SlotCountWidth-1:0] slot_count;
 
-  cz_fifo #(
-      .Width($bits(exec_slot_t)),
-      .Depth(SlotDepth)
-  ) u_slot_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(in_valid_i),
-      .push_ready_o(in_ready_o),
-      .push_data_i (in_i),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (slot_count)
-  );
+  assign in_ready_o = !slot_used_q[slot_wr_q];
+  assign slot_push = in_valid_i && in_ready_o;
+  assign head_valid = slot_used_q[slot_rd_q];
+  assign head = slot_mem_q[slot_rd_q];
+
+  always_comb begin
+    slot_used_d = slot_used_q;
+    if (slot_push) slot_used_d[slot_wr_q] = 1'b1;
+    if (head_pop) slot_used_d[slot_rd_q] = 1'b0;
+    slot_count = '0;
+    for (int e = 0; e < SlotDepth; e++) slot_count += SlotCountWidth'(slot_used_q[e]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_used_q <= '0;
+      slot_wr_q   <= '0;
+      slot_rd_q   <= '0;
+    end else begin
+      slot_used_q <= slot_used_d;
+      if (slot_push) slot_wr_q <= slot_wr_q + 1'b1;
+      if (head_pop) slot_rd_q <= slot_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_push) slot_mem_q[slot_wr_q] <= in_i;
+  end
 
   // ===========================================================================
   // HEAD: INSTALL OR ISSUE
@@ -320,28 +343,127 @@ module cz_meta_exec
   assign w1_d.data = upd_new;
 
   assign out_push = e2_valid_q && e2_q.lk_valid;
+  // An update of the same slot and tile is shown too, as it was accepted
+  // before the result can be presented.
   always_comb begin
     out_d.tc = e2_q.lk;
-    out_d.entry = e2_q.lk_read ? lk_entry : '0;
+    out_d.entry = '0;
+    if (e2_q.lk_read) begin
+      out_d.entry = lk_entry;
+      if (update_write && e2_q.upd.tile_index == e2_q.lk.tile_index) out_d.entry = upd_new;
+    end
   end
 
-  logic out_push_ready;
+  // ===========================================================================
+  // RESULT QUEUE
+  // ===========================================================================
+  // Results wait here in flops and take every update executed after their
+  // read. A result whose tile still has an update in flight when it is first
+  // presented shows the whole range as bounds, so the bounds it shows always
+  // cover every update accepted before that cycle. HiZ relies on this to
+  // bracket widenings that reach the cache while a lookup waits.
+  typedef logic [$clog2(OutDepth)-1:0] out_ptr_t;
 
-  cz_fifo #(
-      .Width($bits(tile_meta_t)),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(out_push),
-      .push_ready_o(out_push_ready),
-      .push_data_i (out_d),
-      .pop_valid_o (lk_valid_o),
-      .pop_ready_i (lk_ready_i),
-      .pop_data_o  (lk_o),
-      .count_o     (out_count)
-  );
+  tile_meta_t [OutDepth-1:0] res_q, res_d;
+  logic [OutDepth-1:0] res_used_q, res_used_d;
+  out_ptr_t res_wr_q, res_rd_q;
+  logic presented_q, presented_d;
+  tile_meta_t res_head, res_shown;
+  logic res_pop;
+  meta_entry_t [OutDepth-1:0] res_patched;
+  logic pend_hit;
+
+  assign res_head = res_q[res_rd_q];
+
+  for (genvar e = 0; e < OutDepth; e++) begin : g_patch
+    cz_meta_merge u_patch (
+        .entry_i(res_q[e].entry),
+        .upd_i  (e2_q.upd),
+        .entry_o(res_patched[e])
+    );
+  end
+
+  // Updates accepted but not yet executed, matched against the head tile
+  always_comb begin
+    pend_hit = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (pend_valid_i[k] && pend_i[k].tile_index == res_head.tc.tile_index) pend_hit = 1'b1;
+    end
+    for (int e = 0; e < SlotDepth; e++) begin
+      if (slot_used_q[e] && slot_mem_q[e].upd_valid &&
+          slot_mem_q[e].upd.tile_index == res_head.tc.tile_index)
+        pend_hit = 1'b1;
+    end
+    if (e1_valid_q && e1_q.upd_valid && e1_q.upd.tile_index == res_head.tc.tile_index)
+      pend_hit = 1'b1;
+    if (update_write && e2_q.upd.tile_index == res_head.tc.tile_index) pend_hit = 1'b1;
+    if (res_head.tc.tile.end_of_draw) pend_hit = 1'b0;
+  end
+
+  always_comb begin
+    res_shown = res_head;
+    if (!presented_q && pend_hit) begin
+      res_shown.entry.zmin = '0;
+      res_shown.entry.zmax = '1;
+    end
+  end
+
+  assign lk_valid_o = res_used_q[res_rd_q];
+  assign lk_o = res_shown;
+  assign res_pop = lk_valid_o && lk_ready_i;
+
+  always_comb begin
+    res_d = res_q;
+    res_used_d = res_used_q;
+    presented_d = presented_q;
+
+    // Patch every waiting result except the one on the port
+    for (int e = 0; e < OutDepth; e++) begin
+      if (update_write && res_used_q[e] && !res_q[e].tc.tile.end_of_draw &&
+          res_q[e].tc.tile_index == e2_q.upd.tile_index &&
+          !(out_ptr_t'(e) == res_rd_q && lk_valid_o)) begin
+        res_d[e].entry = res_patched[e];
+      end
+    end
+
+    // The shown payload is kept until taken
+    if (lk_valid_o && !lk_ready_i) begin
+      res_d[res_rd_q] = res_shown;
+      presented_d = 1'b1;
+    end
+    if (res_pop) begin
+      res_used_d[res_rd_q] = 1'b0;
+      presented_d = 1'b0;
+    end
+
+    if (out_push) begin
+      res_d[res_wr_q] = out_d;
+      res_used_d[res_wr_q] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    out_count = '0;
+    for (int e = 0; e < OutDepth; e++) out_count += OutCountWidth'(res_used_q[e]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_used_q <= '0;
+      res_wr_q <= '0;
+      res_rd_q <= '0;
+      presented_q <= 1'b0;
+    end else begin
+      res_used_q  <= res_used_d;
+      presented_q <= presented_d;
+      if (out_push) res_wr_q <= res_wr_q + 1'b1;
+      if (res_pop) res_rd_q <= res_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    res_q <= res_d;
+  end
 
   // ===========================================================================
   // WRITE-BACK OF VICTIMS AND WALK READS
@@ -406,7 +528,9 @@ module cz_meta_exec
   // CHECKS
   // ===========================================================================
   `CZ_ASSERT_HANDSHAKE(lk_hs, lk_valid_o, lk_ready_i, lk_o)
-  `CZ_ASSERT(out_never_overflows, out_push |-> out_push_ready)
+  `CZ_ASSERT(out_never_overflows, out_push |-> !res_used_q[res_wr_q])
+  `CZ_ASSERT(shown_result_frozen, presented_q |-> lk_valid_o)
+  `CZ_COVER(result_shown_wide, lk_valid_o && !presented_q && pend_hit)
   `CZ_ASSERT(install_not_with_update, install_write |-> !update_write)
   `CZ_ASSERT(walk_read_when_idle, line_read_i |-> !head_valid && pipe_empty && !victim_valid_q)
   `CZ_ASSERT(

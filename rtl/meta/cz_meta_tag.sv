@@ -39,6 +39,9 @@ module cz_meta_tag
     output logic [MetaSets-1:0][MetaWays-1:0] valid_o,
     output logic [MetaSets-1:0][MetaWays-1:0] dirty_o,
 
+    output logic      [1:0] pend_valid_o,  // updates held in the read and check stages
+    output meta_upd_t [1:0] pend_o,
+
     output logic idle_o
 );
   `include "cz_assert.svh"
@@ -399,6 +402,11 @@ module cz_meta_tag
   end
 
   assign idle_o = !rd_valid_q && !ck_valid_q;
+
+  assign pend_valid_o[0] = rd_valid_q && rd_q.upd_valid;
+  assign pend_o[0] = rd_q.upd;
+  assign pend_valid_o[1] = ck_valid_q && ck_q.upd_valid;
+  assign pend_o[1] = ck_q.upd;
 
   // ===========================================================================
   // CHECKS
