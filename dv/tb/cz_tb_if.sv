@@ -3,7 +3,7 @@
 interface cz_ctrl_if (
     input logic clk
 );
-  logic rst_n;
+  logic rst_n = 1'b0;  // low from time zero so no flop starts outside reset
   logic irq;
   logic qreq_n;
   logic qaccept_n;
