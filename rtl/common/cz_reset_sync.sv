@@ -16,8 +16,9 @@ module cz_reset_sync #(
     else stage_q <= {stage_q[Stages-2:0], 1'b1};
   end
 
-  // Scan bypass keeps the reset controllable from the pin
-  assign rst_no = test_mode_i ? rst_ni : stage_q[Stages-1];
+  // The pin gates the output too, so reset reaches the block at once even when
+  // the pin starts low without an edge. Scan bypass keeps it controllable.
+  assign rst_no = test_mode_i ? rst_ni : (rst_ni && stage_q[Stages-1]);
 
   `CZ_ASSERT_INIT(reset_sync_two_stages, Stages >= 2)
 
