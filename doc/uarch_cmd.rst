@@ -54,7 +54,9 @@ Tile path
 A tile is taken when exactly one valid, open context carries its draw id, the
 port is not quiesced and the output FIFO has a credit. The ready is built from
 registered context state and a credit counter, so it never depends on
-``tile_ready_i`` in the same clock. Behind the port the tile passes three
+``tile_ready_i`` in the same clock. It does depend on ``tile_i.draw_id`` in the
+same clock (eight 8-bit compares), because a tile of a draw that has not begun
+must see a low ready. Behind the port the tile passes three
 register stages (port, multiply, sum) into an eight-entry FIFO. The multiply
 stage forms ``layer * (tiles_x * tiles_y)`` and ``tile_y * tiles_x``, with the
 layer stride registered from the surface. The sum stage adds them and

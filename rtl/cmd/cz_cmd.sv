@@ -322,7 +322,7 @@ module cz_cmd
   assign idle_o = !cmd_pending_o && !ctx_busy && tile_idle && query_idle;
   assign busy = !idle_o;
 
-  // PSTRB and PPROT are not decoded; every write writes the whole register.
+  // PSTRB and PPROT are not decoded, because every write writes the whole register.
   logic unused_apb;
   assign unused_apb = ^{apb_pstrb_i, apb_pprot_i};
 

@@ -1,4 +1,3 @@
-// Unit testbench of the command front end.
 module tb_cz_cmd;
   import cz_pkg::*;
 
