@@ -151,6 +151,6 @@ response delay and errors) surround the unit.
      - ID read in the first clock after reset, reset values
 
 With the fixed seed the test runs about 66,000 clocks and passes. It sends
-1,546 commands, of which 345 are malformed, 1,809 tiles, 318 clear requests
+1,546 random commands, of which 345 are malformed, 1,809 tiles, 318 clear requests
 and 77 query writes, with two resets, and performs 14,761 checks. It was run
 with Verilator 5.052 only. Coverage was not measured.
