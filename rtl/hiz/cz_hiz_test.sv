@@ -426,6 +426,8 @@ module cz_hiz_test
     end
   end
 
+  logic [FwdEntries-1:0] fwd_count_nonzero;
+
   always_comb begin
     fwd_valid_d = fwd_valid_q;
     fwd_index_d = fwd_index_q;
@@ -457,6 +459,7 @@ module cz_hiz_test
 
       // An entry also stays while a waiting lookup of its index is presented,
       // because that lookup's entry was read before this widening reached the cache.
+      fwd_count_nonzero[j] = (fwd_count_d[j] != '0);
       fwd_valid_d[j] = (fwd_count_d[j] != '0) || (lk_valid_i && !in_take && in_hit[j] &&
                                                    !lk_i.tc.tile.end_of_draw);
     end
@@ -552,5 +555,6 @@ module cz_hiz_test
   `CZ_COVER(fwd_prev_used, advance && bound_valid_q && answer_prev_incl_q)
   `CZ_COVER(fwd_table_full, answer_block)
   `CZ_COVER(fwd_snoop, alloc_now && snoop_refs != '0)
+  `CZ_COVER(fwd_kept_for_waiting_lookup, |(fwd_valid_d & ~fwd_count_nonzero))
 
 endmodule

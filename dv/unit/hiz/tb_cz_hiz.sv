@@ -236,6 +236,7 @@ module tb_cz_hiz;
   int phase_index_span;
   int seq_next;
   int rsv_ready_pct, rsvd_lat_max, out_ready_pct;
+  int issue_pct;
 
   function automatic logic [31:0] pick_depth(logic fl);
     logic [31:0] base;
@@ -454,6 +455,7 @@ module tb_cz_hiz;
   longint first_answer_cycle, last_answer_cycle;
   int phase_answers;
   int tightened;
+  int kept_for_waiting;
 
   // An index with nothing in flight may be tightened, as an eviction does
   function automatic logic index_busy(int index);
@@ -617,6 +619,8 @@ module tb_cz_hiz;
         if (int'(answer_evt) != a) fail("answer event value");
       end
 
+      if (|(dut.u_test.fwd_valid_d & ~dut.u_test.fwd_count_nonzero)) kept_for_waiting++;
+
       // Tightening
       if (phase_reject_only == 0 && $urandom_range(0, 7) == 0) begin
         int index;
@@ -634,8 +638,8 @@ module tb_cz_hiz;
         last_progress <= cycle;
       end
       if ((!lk_valid || lk_ready) && tiles_to_send > 0 && (phase_reject_only != 0 || $urandom_range(
-              0, 9
-          ) != 0)) begin
+              0, 99
+          ) < issue_pct)) begin
         tile_rec_t t;
         t.seq = seq_next;
         t.tc  = random_tile();
@@ -680,6 +684,7 @@ module tb_cz_hiz;
     rsv_ready_pct = ready_pct;
     out_ready_pct = ready_pct;
     rsvd_lat_max = lat_max;
+    issue_pct = (span == 2) ? 15 : 90;
     for (int k = 0; k < 4; k++) begin
       cluster[k] = (fmt == FMT_D32F) ? 32'h4000_0000 + ($urandom() & 32'h7FFF_FFFF) :
           ($urandom() & 32'hFF_FFFF);
@@ -729,6 +734,7 @@ module tb_cz_hiz;
     widen_count = 0;
     tiles_to_send = 0;
     tightened = 0;
+    kept_for_waiting = 0;
     last_progress = 0;
     phase_reject_only = 0;
     phase_index_span = IndexPool;
@@ -743,6 +749,7 @@ module tb_cz_hiz;
     run_phase("random D32F 1x", FMT_D32F, MSAA_1X, 0, 3000, IndexPool, 70, 12, rate);
     run_phase("random D32F 2x one index", FMT_D32F, MSAA_2X, 0, 1500, 1, 60, 30, rate);
     run_phase("random D24 2x backpressure", FMT_D24, MSAA_2X, 0, 1500, 3, 30, 40, rate);
+    run_phase("sparse D32F 4x two indices", FMT_D32F, MSAA_4X, 0, 30000, 2, 35, 20, rate);
     run_phase("reject stream D24", FMT_D24, MSAA_4X, 1, 500, 64, 100, 0, rate);
     if (rate < 1.0) fail("reject stream below one tile per clock");
     run_phase("reject stream D32F one index", FMT_D32F, MSAA_4X, 1, 500, 1, 100, 0, rate);
@@ -752,6 +759,7 @@ module tb_cz_hiz;
 
     $display("checked %0d answers, %0d widenings, %0d jobs, %0d events, %0d tightenings",
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
+    $display("%0d cycles kept an entry for a waiting lookup", kept_for_waiting);
     $display("TEST PASSED");
     $finish;
   end
