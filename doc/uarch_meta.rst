@@ -60,7 +60,7 @@ entry.
 
 A slot whose lookup and update both miss on different lines stays in the check
 stage for a second clock. The slot queue holds eight slots and the result queue
-four. Issue waits unless the result queue has room for every lookup in E1 and
+four, both in flops. Issue waits unless the result queue has room for every lookup in E1 and
 E2, so nothing after issue ever stalls. An entry written in E2 reaches the
 array one clock after a read could use it, so E2 forwards the writes of the two
 previous clocks.
@@ -70,6 +70,22 @@ the same way and position in different sets. That slot then issues its lookup
 and its update in two clocks. It is the only case in which an update takes a
 lookup cycle on resident lines. We measured 0.985 lookups plus 0.985 widenings
 per clock on a random stream over eight resident lines in two sets.
+
+Results
+-------
+
+A result waits in the result queue and takes every update that executes after
+its own read, so it follows the entry until it is presented. An update of the
+same slot and tile is included too. When the head result is first presented
+while an update of its tile is still between accept and E2, its bounds are
+shown as 000000..FFFFFF and its other fields as they stand. The shown payload
+is then held until it is taken. The bounds a lookup shows therefore cover
+every update accepted before the clock in which it is first presented, which
+is more than the contract asks. HiZ needs it, because a widening taken after
+a lookup was read but before that lookup is tested would otherwise be in
+neither the entry nor the HiZ forwarding table. We measured 386 of 3,924
+random-phase lookups shown with the whole range, on a tile set far smaller
+than a real scene's.
 
 Misses and fills
 ----------------
@@ -111,7 +127,8 @@ lines. ``maint_done_o`` pulses after that.
 Decisions where the contract is silent
 --------------------------------------
 
-- A lookup and an update accepted in the same clock are ordered lookup first.
+- A lookup and an update accepted in the same clock are ordered lookup first
+  in the array. The result shows the update too when both use one tile.
 - MUPD_EVICT applies ``stencil_cleared`` as an AND, so a tile cache eviction
   that wrote the stencil plane clears the flag and one that did not keeps it.
 - MUPD_WRITE takes ``stencil_cleared``, states and bounds from the update and
@@ -126,6 +143,9 @@ operations on the three ports over 21 lines that fall into three sets, with
 end-of-draw beats and random maintenance in between. The memory model has
 random latency, backpressure, write response errors and read errors planned
 for the first fill of a line after an invalidation. A reference array of
-entries predicts every lookup result, and the memory image is compared with
-it after every FLUSH and FLUSH_INV. A second phase streams one lookup and one
+entries predicts every lookup result. A result must equal the reference as of
+the clock it is first presented, or show the whole range with the other
+fields of one of the values its tile took between its accept and that clock.
+The memory image is compared with the reference after every FLUSH and
+FLUSH_INV. A second phase streams one lookup and one
 widening per clock on resident lines and measures the rate.
