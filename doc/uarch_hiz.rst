@@ -94,8 +94,8 @@ own compare code. It runs random ranges, entries and contexts for all eight
 functions in D24 and D32F with clamp, stencil guard, late Z, exported depth and
 unusable ranges, a modelled reservation stage with random latency, and random
 backpressure on every output. The cache model presents each lookup with the
-entry as it was when first presented and folds widenings in when it takes
-them. A sparse phase on two indices makes widenings arrive while a lookup
+entry as it stood when the lookup was first presented, and applies each
+widening to its own entries when it takes it. A sparse phase on two indices makes widenings arrive while a lookup
 waits. The reject and accept streams must run at one tile per clock.
 
 .. list-table::
