@@ -83,6 +83,34 @@ module cz_top
       .rst_no     (rst_n)
   );
 
+
+  // PORT GATING
+  // Ports take and offer nothing until the synchronized reset has been released.
+  logic
+      apb_pready,
+      irq,
+      tile_ready,
+      hiz_valid,
+      pkt_ready,
+      res_valid,
+      axi_ar_valid,
+      axi_r_ready,
+      axi_aw_valid,
+      axi_w_valid,
+      axi_b_ready;
+
+  assign apb_pready_o = rst_n && apb_pready;
+  assign irq_o = rst_n && irq;
+  assign tile_ready_o = rst_n && tile_ready;
+  assign hiz_valid_o = rst_n && hiz_valid;
+  assign pkt_ready_o = rst_n && pkt_ready;
+  assign res_valid_o = rst_n && res_valid;
+  assign axi_ar_valid_o = rst_n && axi_ar_valid;
+  assign axi_r_ready_o = rst_n && axi_r_ready;
+  assign axi_aw_valid_o = rst_n && axi_aw_valid;
+  assign axi_w_valid_o = rst_n && axi_w_valid;
+  assign axi_b_ready_o = rst_n && axi_b_ready;
+
   // SHARED STATE
   surface_t surface;
   draw_ctx_t [NumCtx-1:0] ctx;
@@ -168,12 +196,12 @@ module cz_top
       .apb_pwdata_i       (apb_pwdata_i),
       .apb_pstrb_i        (apb_pstrb_i),
       .apb_pprot_i        (apb_pprot_i),
-      .apb_pready_o       (apb_pready_o),
+      .apb_pready_o       (apb_pready),
       .apb_prdata_o       (apb_prdata_o),
       .apb_pslverr_o      (apb_pslverr_o),
-      .irq_o              (irq_o),
+      .irq_o              (irq),
       .tile_valid_i       (tile_valid_i),
-      .tile_ready_o       (tile_ready_o),
+      .tile_ready_o       (tile_ready),
       .tile_i             (tile_i),
       .tile_valid_o       (tile_ctx_valid),
       .tile_ready_i       (tile_ctx_ready),
@@ -276,7 +304,7 @@ module cz_top
       .rsvd_valid_i           (rsvd_valid),
       .rsvd_ready_o           (rsvd_ready),
       .rsvd_i                 (rsvd),
-      .hiz_valid_o            (hiz_valid_o),
+      .hiz_valid_o            (hiz_valid),
       .hiz_ready_i            (hiz_ready_i),
       .hiz_o                  (hiz_o),
       .widen_valid_o          (widen_valid),
@@ -351,7 +379,7 @@ module cz_top
       .job_ready_o(job_ready),
       .job_i      (job),
       .pkt_valid_i(pkt_valid_i),
-      .pkt_ready_o(pkt_ready_o),
+      .pkt_ready_o(pkt_ready),
       .pkt_i      (pkt_i),
       .req_valid_o(ds_req_valid),
       .req_ready_i(ds_req_ready),
@@ -377,7 +405,7 @@ module cz_top
       .tc_wr_addr_o      (tc_wr_addr),
       .tc_wr_data_o      (tc_wr_data),
       .tc_wr_stencil_o   (tc_wr_stencil),
-      .res_valid_o       (res_valid_o),
+      .res_valid_o       (res_valid),
       .res_ready_i       (res_ready_i),
       .res_o             (res_o),
       .release_valid_o   (release_valid),
@@ -446,20 +474,20 @@ module cz_top
       .wr_rsp_valid_o (wr_rsp_valid),
       .wr_rsp_ready_i (wr_rsp_ready),
       .wr_rsp_o       (wr_rsp),
-      .axi_ar_valid_o (axi_ar_valid_o),
+      .axi_ar_valid_o (axi_ar_valid),
       .axi_ar_ready_i (axi_ar_ready_i),
       .axi_ar_o       (axi_ar_o),
       .axi_r_valid_i  (axi_r_valid_i),
-      .axi_r_ready_o  (axi_r_ready_o),
+      .axi_r_ready_o  (axi_r_ready),
       .axi_r_i        (axi_r_i),
-      .axi_aw_valid_o (axi_aw_valid_o),
+      .axi_aw_valid_o (axi_aw_valid),
       .axi_aw_ready_i (axi_aw_ready_i),
       .axi_aw_o       (axi_aw_o),
-      .axi_w_valid_o  (axi_w_valid_o),
+      .axi_w_valid_o  (axi_w_valid),
       .axi_w_ready_i  (axi_w_ready_i),
       .axi_w_o        (axi_w_o),
       .axi_b_valid_i  (axi_b_valid_i),
-      .axi_b_ready_o  (axi_b_ready_o),
+      .axi_b_ready_o  (axi_b_ready),
       .axi_b_i        (axi_b_i),
       .axi_err_valid_o(axi_err_valid),
       .axi_err_o      (axi_err),
@@ -471,15 +499,15 @@ module cz_top
   // PERFORMANCE EVENTS
   always_comb begin
     perf_evt = '0;
-    perf_evt.tile_in = tile_valid_i && tile_ready_o && !tile_i.end_of_draw;
+    perf_evt.tile_in = tile_valid_i && tile_ready && !tile_i.end_of_draw;
     perf_evt.tile_reject = tile_answer_evt_valid && (tile_answer_evt == HIZ_REJECT);
     perf_evt.tile_accept = tile_answer_evt_valid && (tile_answer_evt == HIZ_ACCEPT);
     perf_evt.tile_fine = tile_answer_evt_valid && (tile_answer_evt == HIZ_FINE);
-    perf_evt.packet = pkt_valid_i && pkt_ready_o;
+    perf_evt.packet = pkt_valid_i && pkt_ready;
     perf_evt.samples_tested = samples_tested;
     perf_evt.samples_passed = samples_passed;
     perf_evt.quad_late = 1'b0;
-    perf_evt.stall = pkt_valid_i && !pkt_ready_o;
+    perf_evt.stall = pkt_valid_i && !pkt_ready;
   end
 
   // LATE Z
@@ -524,7 +552,7 @@ module cz_top
 
   // CHECKS
   `CZ_ASSERT(top_no_shader_request, !sh_req_valid_o)
-  `CZ_ASSERT_KNOWN(top_irq_known, irq_o)
+  `CZ_ASSERT_KNOWN(top_irq_known, irq)
   `CZ_ASSERT(top_qaccept_idle, qaccept_no)
 
 endmodule
