@@ -285,6 +285,9 @@ module cz_meta_tag
     out_o.upd_loc.pos = pos_of(ck_q.upd.tile_index);
     out_o.upd_loc.alloc = op_alloc[OpUpd];
     out_o.upd_loc.miss_id = op_id[OpUpd];
+    // Locations of absent operations and end-of-draw beats are held at zero
+    if (!op_valid[OpLk]) out_o.lk_loc = '0;
+    if (!op_valid[OpUpd]) out_o.upd_loc = '0;
   end
 
   assign ck_move = !ck_valid_q || (out_valid_o && out_ready_i);

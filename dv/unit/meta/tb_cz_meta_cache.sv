@@ -470,6 +470,7 @@ module tb_cz_meta_cache;
         end
       end
 
+      if (cycle - last_progress > longint'(Watchdog)) fail("watchdog: no progress");
     end
   end
 
@@ -552,7 +553,9 @@ module tb_cz_meta_cache;
     upd_pct = 40;
     out_ready_pct = 70;
     mode = 0;
-    repeat (30000) @(posedge clk);
+    repeat (15000) @(posedge clk);
+    out_ready_pct = 25;
+    repeat (15000) @(posedge clk);
     drain();
     maintain(MAINT_FLUSH);
 
