@@ -1,0 +1,1208 @@
+// Unit testbench of the tile cache against memory, metadata and datapath models.
+`timescale 1ns / 1ps
+
+module tb_cz_tile_cache;
+  import cz_pkg::*;
+
+  localparam int MaxTiles = 512;
+  localparam int MaxActive = 40;
+  localparam int WatchdogCycles = 20000;
+  localparam longint DepthBase0 = 64'h10_0000_0000;
+  localparam longint StenBase0 = 64'h20_0000_0000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  surface_t surface;
+
+  logic rsv_valid, rsv_ready;
+  rsv_req_t rsv;
+  logic rsvd_valid, rsvd_ready;
+  rsv_done_t rsvd;
+  logic rd_valid, rd_ready;
+  tc_addr_t rd_addr;
+  logic rd_data_valid;
+  tc_word_t rd_data;
+  logic wr_valid;
+  tc_addr_t wr_addr;
+  tc_word_t wr_data;
+  logic wr_stencil;
+  logic release_valid;
+  slot_t release_slot;
+  logic evict_valid, evict_ready;
+  meta_upd_t evict;
+  logic maint_valid, maint_ready;
+  tc_maint_t maint;
+  logic maint_done;
+  logic mem_rd_req_valid, mem_rd_req_ready;
+  mem_req_t mem_rd_req;
+  logic mem_rd_valid, mem_rd_ready;
+  mem_rdata_t mem_rd;
+  logic mem_wr_req_valid, mem_wr_req_ready;
+  mem_req_t mem_wr_req;
+  logic mem_wr_valid, mem_wr_ready;
+  mem_wdata_t mem_wr;
+  logic mem_wr_rsp_valid, mem_wr_rsp_ready;
+  mem_wrsp_t mem_wr_rsp;
+  logic [7:0] bank_ce;
+  logic idle;
+
+  always #5 clk = ~clk;
+
+  cz_tile_cache dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .surface_i         (surface),
+      .rsv_valid_i       (rsv_valid),
+      .rsv_ready_o       (rsv_ready),
+      .rsv_i             (rsv),
+      .rsvd_valid_o      (rsvd_valid),
+      .rsvd_ready_i      (rsvd_ready),
+      .rsvd_o            (rsvd),
+      .rd_valid_i        (rd_valid),
+      .rd_ready_o        (rd_ready),
+      .rd_addr_i         (rd_addr),
+      .rd_data_valid_o   (rd_data_valid),
+      .rd_data_o         (rd_data),
+      .wr_valid_i        (wr_valid),
+      .wr_addr_i         (wr_addr),
+      .wr_data_i         (wr_data),
+      .wr_stencil_i      (wr_stencil),
+      .release_valid_i   (release_valid),
+      .release_slot_i    (release_slot),
+      .evict_valid_o     (evict_valid),
+      .evict_ready_i     (evict_ready),
+      .evict_o           (evict),
+      .maint_valid_i     (maint_valid),
+      .maint_ready_o     (maint_ready),
+      .maint_i           (maint),
+      .maint_done_o      (maint_done),
+      .mem_rd_req_valid_o(mem_rd_req_valid),
+      .mem_rd_req_ready_i(mem_rd_req_ready),
+      .mem_rd_req_o      (mem_rd_req),
+      .mem_rd_valid_i    (mem_rd_valid),
+      .mem_rd_ready_o    (mem_rd_ready),
+      .mem_rd_i          (mem_rd),
+      .mem_wr_req_valid_o(mem_wr_req_valid),
+      .mem_wr_req_ready_i(mem_wr_req_ready),
+      .mem_wr_req_o      (mem_wr_req),
+      .mem_wr_valid_o    (mem_wr_valid),
+      .mem_wr_ready_i    (mem_wr_ready),
+      .mem_wr_o          (mem_wr),
+      .mem_wr_rsp_valid_i(mem_wr_rsp_valid),
+      .mem_wr_rsp_ready_o(mem_wr_rsp_ready),
+      .mem_wr_rsp_i      (mem_wr_rsp),
+      .bank_ce_o         (bank_ce),
+      .idle_o            (idle)
+  );
+
+  // ===========================================================================
+  // TEST STATE
+  // ===========================================================================
+  int cyc = 0;
+  // Loop bounds kept in variables so the simulator does not unroll the models
+  int n4 = 4;
+  int n32 = 32;
+  int n64 = 64;
+  int last_progress = 0;
+  int errors = 0;
+  int checks = 0;
+
+  // Surface
+  int m = 4;
+  int lg = 2;
+  int slots = 64;
+  int tiles = 80;
+  bit d32f = 1'b1;
+  longint dbase, sbase;
+  logic [31:0] dclear;
+  logic [7:0] sclear;
+
+  // Reference image and metadata
+  logic [31:0] ref_d[MaxTiles][4][64];
+  logic [7:0] ref_s[MaxTiles][4][64];
+  bit def_d[MaxTiles][4][64];
+  bit def_s[MaxTiles][4][64];
+  bit [1:0] mstate[MaxTiles][4];
+  bit mscl[MaxTiles];
+  bit err_blk[MaxTiles][4];
+  bit err_sten[MaxTiles];
+  logic [7:0] mem[longint];
+
+  // Knobs
+  int p_reject = 10;
+  int p_eod = 5;
+  int p_stencil = 50;
+  int p_nofill = 15;
+  int p_err = 2;
+  int p_nowrite = 25;
+  int rd_lat_min = 5;
+  int rd_lat_max = 60;
+  int rdy_pct = 85;
+  int hot = 0;
+  int pk_min = 1;
+  int pk_extra = 0;
+  bit gen_on = 1'b0;
+  int gen_left = 0;
+  bit seq_tiles = 1'b0;
+  int seq_next = 0;
+  int trace_until = 0;
+  bit in_order = 1'b0;
+  longint ev_wait = 0;
+  longint ev_fwd = 0;
+  longint ev_second = 0;
+  longint ev_upgrade = 0;
+  longint ev_dirty_victim = 0;
+  longint ev_hit = 0;
+  longint ev_partial = 0;
+  longint ev_history = 0;
+  longint ev_gather_wait = 0;
+  longint ev_buffer_stall = 0;
+  bit rsv_taken = 1'b0;
+
+  // Counters
+  longint n_reads = 0;
+  longint n_fill_beats = 0;
+  longint n_wb_beats = 0;
+  longint n_evicts = 0;
+  longint n_rsv = 0;
+  longint n_errs = 0;
+  longint n_nofill = 0;
+  longint n_maint = 0;
+
+  // ===========================================================================
+  // HELPERS
+  // ===========================================================================
+  function automatic void fail(string msg);
+    errors++;
+    $fatal(1, "[%0d] %s", cyc, msg);
+  endfunction
+
+  // Tile pixel and sample of lane i in packet slot p, from the packet layout
+  function automatic void lane_pos(int p, int i, output int x, output int y, output int s);
+    int q, r, piq, lx, ly;
+    q   = i / (4 * m);
+    r   = i % (4 * m);
+    piq = r / m;
+    s   = r % m;
+    if (m == 4) begin
+      lx = 2 * q + piq % 2;
+      ly = piq / 2;
+      x  = 4 * (p % 2) + lx;
+      y  = 2 * (p / 2) + ly;
+    end else if (m == 2) begin
+      x = 2 * q + piq % 2;
+      y = 2 * p + piq / 2;
+    end else begin
+      x = 2 * (q % 4) + piq % 2;
+      y = 4 * p + 2 * (q / 4) + piq / 2;
+    end
+  endfunction
+
+  function automatic longint depth_addr(int t, int s, int x, int y);
+    int k;
+    k = y / 2;
+    return dbase + longint'(t) * m * 256 + (k * m + s) * 64 + ((y % 2) * 8 + x) * 4;
+  endfunction
+
+  function automatic longint sten_addr(int t, int s, int x, int y);
+    return sbase + longint'(t) * m * 64 + s * 64 + y * 8 + x;
+  endfunction
+
+  function automatic logic [7:0] mem_byte(longint a);
+    if (!mem.exists(a)) mem[a] = 8'($urandom);
+    return mem[a];
+  endfunction
+
+  function automatic logic [31:0] mem_word(longint a);
+    return {mem_byte(a + 3), mem_byte(a + 2), mem_byte(a + 1), mem_byte(a)};
+  endfunction
+
+  function automatic void mem_set_word(longint a, logic [31:0] v);
+    for (int b = 0; b < n4; b++) mem[a+b] = v[8*b+:8];
+  endfunction
+
+  function automatic logic [31:0] rand_depth();
+    if (d32f) return {1'b0, 8'($urandom_range(0, 254)), 23'($urandom)};
+    return {8'h00, 24'($urandom)};
+  endfunction
+
+  function automatic int num_slots_of(int mm);
+    return 64 * (4 / mm);
+  endfunction
+
+  // ===========================================================================
+  // PHASE SETUP
+  // ===========================================================================
+  function automatic void setup_surface(int mm, bit is_f, int n_tiles, int phase);
+    m = mm;
+    lg = (mm == 4) ? 2 : (mm == 2) ? 1 : 0;
+    slots = num_slots_of(mm);
+    tiles = n_tiles;
+    d32f = is_f;
+    dbase = DepthBase0 + longint'(phase) * 64'h1000_0000;
+    sbase = StenBase0 + longint'(phase) * 64'h1000_0000;
+    dclear = rand_depth();
+    sclear = 8'($urandom);
+    surface = '0;
+    surface.valid = 1'b1;
+    surface.depth_base = addr_t'(dbase);
+    surface.stencil_base = addr_t'(sbase);
+    surface.fmt = is_f ? FMT_D32F : FMT_D24;
+    surface.msaa = msaa_e'(lg);
+    surface.depth_clear = dclear;
+    surface.stencil_clear = sclear;
+    for (int t = 0; t < tiles; t++) begin
+      mscl[t] = ($urandom_range(0, 1) == 1);
+      err_sten[t] = 1'b0;
+      for (int s = 0; s < n4; s++) begin
+        mstate[t][s]  = ($urandom_range(0, 2) == 0) ? BLK_CLEARED : BLK_RAW;
+        err_blk[t][s] = 1'b0;
+        for (int i = 0; i < n64; i++) begin
+          int x, y;
+          x = i % 8;
+          y = i / 8;
+          def_d[t][s][i] = 1'b1;
+          def_s[t][s][i] = 1'b1;
+          if (s < m && mstate[t][s] == BLK_RAW) begin
+            ref_d[t][s][i] = rand_depth();
+            mem_set_word(depth_addr(t, s, x, y), ref_d[t][s][i]);
+          end else begin
+            ref_d[t][s][i] = dclear;
+          end
+          if (s < m && !mscl[t]) begin
+            ref_s[t][s][i] = 8'($urandom);
+            mem[sten_addr(t, s, x, y)] = ref_s[t][s][i];
+          end else begin
+            ref_s[t][s][i] = sclear;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // RESERVATIONS AND DATAPATH
+  // ===========================================================================
+  class rsv_c;
+    int tile;
+    int slot;
+    bit sten;
+    bit [3:0] nofill;
+    int pkts[$];
+    int outstanding;
+  endclass
+
+  typedef struct {
+    int tile;
+    bit pass;
+    bit sten;
+    bit [3:0] nofill;
+  } exp_rsv_t;
+
+  class rd_c;
+    rsv_c r;
+    int   pkt;
+    int   issue;
+  endclass
+
+  class wr_c;
+    rsv_c r;
+    int pkt;
+    tc_word_t data;
+  endclass
+
+  exp_rsv_t exp_q[$];
+  rsv_c active[$];
+  rd_c rd_q[$];
+  rd_c rd_hold;
+  wr_c wr_next[$];
+  int rel_q[$];
+  int inflight[int];
+  int pinned_tile[int];  // slot -> tile
+  int pin_count[int];  // slot -> references seen by the testbench
+
+  function automatic rsv_req_t make_rsv(output exp_rsv_t e);
+    rsv_req_t q;
+    int t;
+    q = '0;
+    if (seq_tiles) begin
+      t = seq_next;
+      seq_next = (seq_next + 1) % tiles;
+    end else if (hot > 0 && $urandom_range(0, 99) < 50) begin
+      t = $urandom_range(0, hot - 1);
+    end else begin
+      t = $urandom_range(0, tiles - 1);
+    end
+    q.tc.tile_index = tile_index_t'(t);
+    q.tc.tile.layer = '0;
+    q.answer = HIZ_FINE;
+    e.tile = t;
+    e.pass = 1'b0;
+    e.nofill = '0;
+    e.sten = 1'b0;
+    if ($urandom_range(0, 99) < p_eod) begin
+      q.tc.tile.end_of_draw = 1'b1;
+      e.pass = 1'b1;
+    end else if ($urandom_range(0, 99) < p_reject) begin
+      q.answer = HIZ_REJECT;
+      e.pass   = 1'b1;
+    end
+    q.entry.zmin = '0;
+    q.entry.zmax = 24'($urandom);
+    q.entry.stencil_cleared = mscl[t];
+    for (int s = 0; s < n4; s++) q.entry.state[s] = mstate[t][s];
+    q.use_stencil = ($urandom_range(0, 99) < p_stencil);
+    e.sten = q.use_stencil;
+    if (!e.pass && $urandom_range(0, 99) < p_nofill) begin
+      // Only a prefix of blocks skips its fill, so read spans have no holes
+      int j;
+      j = $urandom_range(0, m - 1);
+      for (int s = 0; s <= j; s++) e.nofill[s] = 1'b1;
+      q.answer = HIZ_ACCEPT;
+    end
+    q.no_fill = e.nofill;
+    return q;
+  endfunction
+
+  function automatic void on_rsvd();
+    exp_rsv_t e;
+    rsv_c r;
+    int b;
+    if (exp_q.size() == 0) fail("unexpected rsvd");
+    e = exp_q.pop_front();
+    if (rsvd.req.tc.tile_index != tile_index_t'(e.tile)) fail("rsvd out of order");
+    if (e.pass) return;
+    if (int'(rsvd.slot) >= slots) fail($sformatf("slot %0d out of range", rsvd.slot));
+    if (pin_count.exists(int'(rsvd.slot)) && pin_count[int'(rsvd.slot)] > 0) begin
+      if (pinned_tile[int'(rsvd.slot)] != e.tile)
+        fail($sformatf(
+             "slot %0d given to tile %0d while pinned by %0d",
+             rsvd.slot,
+             e.tile,
+             pinned_tile[int'(rsvd.slot)]
+             ));
+    end
+    foreach (pinned_tile[sl]) begin
+      if (pin_count[sl] > 0 && pinned_tile[sl] == e.tile && sl != int'(rsvd.slot))
+        fail($sformatf("tile %0d in two slots", e.tile));
+    end
+    pinned_tile[int'(rsvd.slot)] = e.tile;
+    if (!pin_count.exists(int'(rsvd.slot))) pin_count[int'(rsvd.slot)] = 0;
+    pin_count[int'(rsvd.slot)]++;
+
+    r = new;
+    r.tile = e.tile;
+    r.slot = int'(rsvd.slot);
+    r.sten = e.sten;
+    r.nofill = e.nofill;
+    r.outstanding = 0;
+    b = 2 * m;
+    if (e.nofill != '0) begin
+      int order[$];
+      n_nofill++;
+      for (int p = 0; p < b; p++) order.push_back(p);
+      order.shuffle();
+      foreach (order[i]) r.pkts.push_back(order[i]);
+      for (int s = 0; s < m; s++) begin
+        if (e.nofill[s]) for (int i = 0; i < n64; i++) def_d[e.tile][s][i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < pk_min + $urandom_range(0, pk_extra); i++)
+    r.pkts.push_back($urandom_range(0, b - 1));
+    active.push_back(r);
+  endfunction
+
+  // Choose the next read among active reservations
+  function automatic void pick_read();
+    int n;
+    int start;
+    n = active.size();
+    if (n == 0) return;
+    start = in_order ? 0 : $urandom_range(0, n - 1);
+    for (int k = 0; k < n; k++) begin
+      rsv_c r;
+      int   key;
+      r = active[(start+k)%n];
+      if (r.pkts.size() == 0) continue;
+      key = r.slot * 8 + r.pkts[0];
+      if (inflight.exists(key) && inflight[key] > 0) continue;
+      rd_hold = new;
+      rd_hold.r = r;
+      rd_hold.pkt = r.pkts.pop_front();
+      r.outstanding++;
+      inflight[key] = 1;
+      return;
+    end
+  endfunction
+
+  function automatic void check_read(rd_c rd);
+    rsv_c r;
+    tc_word_t w;
+    bit write;
+    r = rd.r;
+    if (cyc != rd.issue + TcReadLatency)
+      fail($sformatf("read data after %0d cycles", cyc - rd.issue));
+    w = rd_data;
+    write = ($urandom_range(0, 99) >= p_nowrite);
+    for (int i = 0; i < n32; i++) begin
+      int x, y, s, idx;
+      lane_pos(rd.pkt, i, x, y, s);
+      idx = y * 8 + x;
+      if (def_d[r.tile][s][idx]) begin
+        checks++;
+        if (rd_data.depth[i] !== ref_d[r.tile][s][idx])
+          fail($sformatf(
+               "tile %0d slot %0d pkt %0d lane %0d depth %h expected %h",
+               r.tile,
+               r.slot,
+               rd.pkt,
+               i,
+               rd_data.depth[i],
+               ref_d[r.tile][s][idx]
+               ));
+      end else begin
+        write = 1'b1;
+      end
+      if (r.sten) begin
+        if (def_s[r.tile][s][idx]) begin
+          checks++;
+          if (rd_data.stencil[i] !== ref_s[r.tile][s][idx])
+            fail($sformatf(
+                 "tile %0d pkt %0d lane %0d stencil %h expected %h",
+                 r.tile,
+                 rd.pkt,
+                 i,
+                 rd_data.stencil[i],
+                 ref_s[r.tile][s][idx]
+                 ));
+        end else begin
+          write = 1'b1;
+        end
+      end
+    end
+    if (!write) begin
+      inflight[r.slot*8+rd.pkt] = 0;
+      r.outstanding--;
+      maybe_release(r);
+      return;
+    end
+    for (int i = 0; i < n32; i++) begin
+      int x, y, s, idx;
+      lane_pos(rd.pkt, i, x, y, s);
+      idx = y * 8 + x;
+      if (!def_d[r.tile][s][idx] || $urandom_range(0, 1) == 1) w.depth[i] = rand_depth();
+      if (r.sten && (!def_s[r.tile][s][idx] || $urandom_range(0, 1) == 1))
+        w.stencil[i] = 8'($urandom);
+    end
+    begin
+      wr_c wc;
+      wc = new;
+      wc.r = r;
+      wc.pkt = rd.pkt;
+      wc.data = w;
+      wr_next.push_back(wc);
+    end
+  endfunction
+
+  function automatic void maybe_release(rsv_c r);
+    if (r.pkts.size() != 0 || r.outstanding != 0) return;
+    foreach (active[i]) begin
+      if (active[i] == r) begin
+        active.delete(i);
+        break;
+      end
+    end
+    rel_q.push_back(r.slot);
+  endfunction
+
+  // Write presented this cycle: the reference follows it at once
+  function automatic void apply_write(wr_c wc);
+    rsv_c r;
+    r = wc.r;
+    for (int i = 0; i < n32; i++) begin
+      int x, y, s, idx;
+      lane_pos(wc.pkt, i, x, y, s);
+      idx = y * 8 + x;
+      ref_d[r.tile][s][idx] = wc.data.depth[i];
+      def_d[r.tile][s][idx] = 1'b1;
+      if (r.sten) begin
+        ref_s[r.tile][s][idx] = wc.data.stencil[i];
+        def_s[r.tile][s][idx] = 1'b1;
+      end
+    end
+    inflight[r.slot*8+wc.pkt] = 0;
+    r.outstanding--;
+    maybe_release(r);
+  endfunction
+
+  // ===========================================================================
+  // MEMORY MODEL
+  // ===========================================================================
+  typedef struct {
+    longint addr;
+    int len;
+    int due;
+    bit err;
+  } mreq_t;
+
+  mreq_t rreq_q[$];
+  int rbeat = 0;
+  mreq_t wreq_q[$];
+  mem_wdata_t wbeat_q[$];
+  int wbeat_n = 0;
+  int wrsp_q[$];
+
+  // A failed fill beat leaves its block undefined and must dirty it
+  function automatic void note_read_error(longint a);
+    if (a >= dbase && a < dbase + longint'(tiles) * m * 256) begin
+      longint off;
+      int t, c, s;
+      off = a - dbase;
+      t   = int'(off / (m * 256));
+      c   = int'((off % (m * 256)) / 64);
+      s   = c % m;
+      if (mstate[t][s] == BLK_RAW) begin
+        err_blk[t][s] = 1'b1;
+        for (int i = 0; i < n64; i++) def_d[t][s][i] = 1'b0;
+      end
+    end else if (a >= sbase && a < sbase + longint'(tiles) * m * 64) begin
+      int t;
+      t = int'((a - sbase) / (m * 64));
+      err_sten[t] = 1'b1;
+      for (int s = 0; s < n4; s++) for (int i = 0; i < n64; i++) def_s[t][s][i] = 1'b0;
+    end else begin
+      fail($sformatf("read outside the surface at %h", a));
+    end
+  endfunction
+
+  function automatic mem_rdata_t read_beat(mreq_t q, int b);
+    mem_rdata_t d;
+    longint a;
+    a = q.addr + 32 * b;
+    d.last = (b == q.len);
+    d.err = q.err;
+    for (int i = 0; i < n32; i++) d.data[8*i+:8] = q.err ? 8'($urandom) : mem_byte(a + i);
+    return d;
+  endfunction
+
+  function automatic void write_beats();
+    while (wreq_q.size() > 0 && wbeat_q.size() > 0) begin
+      mem_wdata_t d;
+      longint a;
+      d = wbeat_q.pop_front();
+      a = wreq_q[0].addr + 32 * wbeat_n;
+      for (int i = 0; i < n32; i++) if (d.strb[i]) mem[a+i] = d.data[8*i+:8];
+      if (d.last != (wbeat_n == wreq_q[0].len)) fail("write last flag misplaced");
+      n_wb_beats++;
+      if (wbeat_n == wreq_q[0].len) begin
+        void'(wreq_q.pop_front());
+        wbeat_n = 0;
+        wrsp_q.push_back(cyc + $urandom_range(3, 30));
+      end else begin
+        wbeat_n++;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // METADATA MODEL
+  // ===========================================================================
+  function automatic void on_evict();
+    int t;
+    t = int'(evict.tile_index);
+    n_evicts++;
+    if (evict.op != MUPD_EVICT || evict.bounds_valid) fail("bad metadata update");
+    if (t >= tiles) fail("update for an unknown tile");
+    foreach (pinned_tile[sl]) begin
+      if (pin_count[sl] > 0 && pinned_tile[sl] == t) fail("update for a pinned tile");
+    end
+    for (int s = 0; s < m; s++) begin
+      if (evict.block_mask[s]) begin
+        if (evict.state[s] != BLK_RAW) fail("update state not RAW");
+        mstate[t][s] = BLK_RAW;
+        for (int i = 0; i < n64; i++) begin
+          if (def_d[t][s][i]) begin
+            checks++;
+            if (mem_word(depth_addr(t, s, i % 8, i / 8)) !== ref_d[t][s][i])
+              fail($sformatf(
+                   "tile %0d block %0d sample %0d written %h expected %h",
+                   t,
+                   s,
+                   i,
+                   mem_word(
+                       depth_addr(t, s, i % 8, i / 8)
+                   ),
+                   ref_d[t][s][i]
+                   ));
+          end
+        end
+      end
+    end
+    if (!evict.stencil_cleared) begin
+      mscl[t] = 1'b0;
+      for (int s = 0; s < m; s++) begin
+        for (int i = 0; i < n64; i++) begin
+          if (def_s[t][s][i]) begin
+            checks++;
+            if (mem_byte(sten_addr(t, s, i % 8, i / 8)) !== ref_s[t][s][i])
+              fail($sformatf("tile %0d stencil %0d/%0d written wrong", t, s, i));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Memory and metadata must hold the reference after a write-back of everything
+  function automatic void check_image(bit depth, bit sten);
+    for (int t = 0; t < tiles; t++) begin
+      for (int s = 0; s < m; s++) begin
+        if (depth && err_blk[t][s] && mstate[t][s] != BLK_RAW)
+          fail($sformatf("failed fill of tile %0d block %0d not written back", t, s));
+        for (int i = 0; i < n64; i++) begin
+          logic [31:0] v;
+          if (depth && def_d[t][s][i]) begin
+            v = (mstate[t][s] == BLK_RAW) ? mem_word(depth_addr(t, s, i % 8, i / 8)) : dclear;
+            checks++;
+            if (v !== ref_d[t][s][i])
+              fail($sformatf(
+                   "image tile %0d block %0d sample %0d is %h expected %h",
+                   t,
+                   s,
+                   i,
+                   v,
+                   ref_d[t][s][i]
+                   ));
+          end
+          if (sten && def_s[t][s][i]) begin
+            logic [7:0] sv;
+            sv = mscl[t] ? sclear : mem_byte(sten_addr(t, s, i % 8, i / 8));
+            checks++;
+            if (sv !== ref_s[t][s][i])
+              fail($sformatf(
+                   "image tile %0d stencil %0d/%0d is %h expected %h", t, s, i, sv, ref_s[t][s][i]
+                   ));
+          end
+        end
+      end
+      if (sten && err_sten[t] && mscl[t]) fail("failed stencil fill not written back");
+    end
+  endfunction
+
+  // What the clear engine does after an invalidate
+  function automatic void emulate_clear(bit depth, bit sten);
+    if (depth) dclear = rand_depth();
+    if (sten) sclear = 8'($urandom);
+    surface.depth_clear   = dclear;
+    surface.stencil_clear = sclear;
+    for (int t = 0; t < tiles; t++) begin
+      if (sten) begin
+        mscl[t] = 1'b1;
+        err_sten[t] = 1'b0;
+      end
+      for (int s = 0; s < n4; s++) begin
+        if (depth) begin
+          mstate[t][s]  = BLK_CLEARED;
+          err_blk[t][s] = 1'b0;
+        end
+        for (int i = 0; i < n64; i++) begin
+          if (depth) begin
+            ref_d[t][s][i] = dclear;
+            def_d[t][s][i] = 1'b1;
+          end
+          if (sten) begin
+            ref_s[t][s][i] = sclear;
+            def_s[t][s][i] = 1'b1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // CYCLE LOOP
+  // ===========================================================================
+  // Inputs change after the falling edge and handshakes are sampled just
+  // before the rising edge, so the models never race the design.
+  bit maint_req = 1'b0;
+  tc_maint_t maint_op;
+  bit maint_busy = 1'b0;
+  bit maint_finished = 1'b0;
+  longint rate_reads = 0;
+  bit rate_count = 1'b0;
+  longint beats_seen = 0;
+  int evict_delay = 0;
+
+  function automatic void drive();
+    // Datapath write from the read returned last cycle
+    wr_valid = 1'b0;
+    wr_addr = '0;
+    wr_data = '0;
+    wr_stencil = 1'b0;
+    if (wr_next.size() > 0) begin
+      wr_c wc;
+      wc = wr_next.pop_front();
+      wr_valid = 1'b1;
+      wr_addr.slot = slot_t'(wc.r.slot);
+      wr_addr.pkt_slot = 3'(wc.pkt);
+      wr_data = wc.data;
+      wr_stencil = wc.r.sten;
+      apply_write(wc);
+    end
+
+    // Release, at most one per cycle
+    release_valid = 1'b0;
+    release_slot  = '0;
+    if (rel_q.size() > 0 && $urandom_range(0, 3) != 0) begin
+      int sl;
+      sl = rel_q.pop_front();
+      release_valid = 1'b1;
+      release_slot = slot_t'(sl);
+      pin_count[sl]--;
+    end
+
+    // Datapath read
+    if (rd_hold == null) pick_read();
+    rd_valid = (rd_hold != null);
+    if (rd_hold != null) begin
+      rd_addr.slot = slot_t'(rd_hold.r.slot);
+      rd_addr.pkt_slot = 3'(rd_hold.pkt);
+    end
+
+    // Reservation
+    if (rsv_taken) rsv_valid = 1'b0;
+    rsv_taken = 1'b0;
+    if (!rsv_valid && gen_on && gen_left > 0 && active.size() + exp_q.size() < MaxActive) begin
+      exp_rsv_t e;
+      rsv = make_rsv(e);
+      rsv_valid = 1'b1;
+      exp_q.push_back(e);
+      gen_left--;
+    end
+    rsvd_ready = ($urandom_range(0, 99) < rdy_pct);
+
+    // Maintenance
+    maint_valid = maint_req;
+    maint = maint_op;
+
+    // Memory read side
+    mem_rd_req_ready = ($urandom_range(0, 99) < rdy_pct);
+    mem_rd_valid = 1'b0;
+    mem_rd = '0;
+    if (rreq_q.size() > 0 && cyc >= rreq_q[0].due && $urandom_range(0, 99) < rdy_pct + 10) begin
+      mem_rd_valid = 1'b1;
+      mem_rd = read_beat(rreq_q[0], rbeat);
+    end
+
+    // Memory write side
+    mem_wr_req_ready = ($urandom_range(0, 99) < rdy_pct);
+    mem_wr_ready = ($urandom_range(0, 99) < rdy_pct);
+    mem_wr_rsp_valid = (wrsp_q.size() > 0 && cyc >= wrsp_q[0]);
+    mem_wr_rsp = '0;
+
+    // Metadata side
+    if (evict_delay > 0) evict_delay--;
+    evict_ready = (evict_delay == 0) && ($urandom_range(0, 99) < 70);
+  endfunction
+
+  function automatic void sample ();
+    bit progress;
+    progress = 1'b0;
+    if (trace_until > cyc)
+      $display(
+          "[%0d] rst %b rsv %b/%b r %b ph %b wait %b o %b rsvd %b/%b rd %b/%b memrq %b/%b beat %b/%b",
+          cyc,
+          rst_n,
+          rsv_valid,
+          rsv_ready,
+          dut.u_slots.r_valid_q,
+          dut.u_slots.r_phase_q,
+          dut.u_slots.r_wait_q,
+          dut.u_slots.o_valid_q,
+          rsvd_valid,
+          rsvd_ready,
+          rd_valid,
+          rd_ready,
+          mem_rd_req_valid,
+          mem_rd_req_ready,
+          mem_rd_valid,
+          mem_rd_ready
+      );
+
+    if (rsv_valid && rsv_ready) begin
+      rsv_taken = 1'b1;
+      n_rsv++;
+      progress = 1'b1;
+    end
+    if (rsvd_valid && rsvd_ready) begin
+      on_rsvd();
+      progress = 1'b1;
+    end
+    if (rd_data_valid) begin
+      rd_c rd;
+      if (rd_q.size() == 0) fail("read data without a read");
+      rd = rd_q.pop_front();
+      check_read(rd);
+    end
+    if (rd_valid && rd_ready) begin
+      rd_hold.issue = cyc;
+      rd_q.push_back(rd_hold);
+      rd_hold = null;
+      n_reads++;
+      if (rate_count) rate_reads++;
+      progress = 1'b1;
+    end
+    if (maint_valid && maint_ready) begin
+      maint_req = 1'b0;
+      progress  = 1'b1;
+    end
+    if (maint_done) begin
+      if (!maint_busy) fail("maint_done without maintenance");
+      maint_finished = 1'b1;
+      progress = 1'b1;
+    end
+    if (evict_valid && evict_ready) begin
+      on_evict();
+      evict_delay = $urandom_range(0, 6);
+      progress = 1'b1;
+    end
+
+    if (mem_rd_req_valid && mem_rd_req_ready) begin
+      mreq_t q;
+      q.addr = longint'(mem_rd_req.addr);
+      q.len  = int'(mem_rd_req.len);
+      q.due  = cyc + $urandom_range(rd_lat_min, rd_lat_max);
+      q.err  = ($urandom_range(0, 999) < p_err * 10);
+      if (q.err) begin
+        n_errs++;
+        for (int b = 0; b <= q.len; b++) note_read_error(q.addr + 32 * b);
+      end
+      rreq_q.push_back(q);
+      progress = 1'b1;
+    end
+    if (mem_rd_valid && mem_rd_ready) begin
+      n_fill_beats++;
+      beats_seen++;
+      if (rbeat == rreq_q[0].len) begin
+        void'(rreq_q.pop_front());
+        rbeat = 0;
+      end else begin
+        rbeat++;
+      end
+      progress = 1'b1;
+    end
+    if (mem_wr_req_valid && mem_wr_req_ready) begin
+      mreq_t q;
+      q.addr = longint'(mem_wr_req.addr);
+      q.len  = int'(mem_wr_req.len);
+      q.due  = 0;
+      q.err  = 1'b0;
+      if (q.addr >= dbase + longint'(tiles) * m * 256 && q.addr < sbase)
+        fail("write outside the depth surface");
+      wreq_q.push_back(q);
+      progress = 1'b1;
+    end
+    if (mem_wr_valid && mem_wr_ready) begin
+      wbeat_q.push_back(mem_wr);
+      progress = 1'b1;
+    end
+    write_beats();
+    if (mem_wr_rsp_valid && mem_wr_rsp_ready) begin
+      void'(wrsp_q.pop_front());
+      progress = 1'b1;
+    end
+
+    // Corner events seen inside the design
+    if (dut.u_slots.r_valid_q && dut.u_slots.r_phase_q && dut.u_slots.r_wait_q) ev_wait++;
+    if (dut.u_banks.fw_valid_q && dut.u_banks.fw_depth_q) ev_fwd++;
+    if (dut.u_slots.pop_requeue) ev_second++;
+    if (dut.u_slots.do_hit && dut.u_slots.sten_upgrade) ev_upgrade++;
+    if (dut.u_slots.do_alloc && dut.u_slots.alloc_dirty) ev_dirty_victim++;
+    if (dut.u_slots.do_hit) ev_hit++;
+    if (dut.u_fill.rq_load && dut.u_fill.iss_depth_bursts == 3'd4) ev_partial++;
+    if (dut.u_slots.do_alloc && (dut.u_slots.r_ovr_blocks_q != '0 || dut.u_slots.r_ovr_sten_q))
+      ev_history++;
+    if (dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q])
+      ev_gather_wait++;
+    if (rd_valid && dut.rd_slot_ready && !dut.rd_space) ev_buffer_stall++;
+
+    if (progress) last_progress = cyc;
+    if (cyc - last_progress > WatchdogCycles) begin
+      $display("rsv %b/%b rsvd %b/%b rd %b/%b slot %0d pkt %0d exp %0d active %0d rdq %0d",
+               rsv_valid, rsv_ready, rsvd_valid, rsvd_ready, rd_valid, rd_ready, rd_addr.slot,
+               rd_addr.pkt_slot, exp_q.size(), active.size(), rd_q.size());
+      $display("memrd req %b/%b beat %b/%b queued %0d memwr req %b data %b rsp %0d evict %b",
+               mem_rd_req_valid, mem_rd_req_ready, mem_rd_valid, mem_rd_ready, rreq_q.size(),
+               mem_wr_req_valid, mem_wr_valid, wrsp_q.size(), evict_valid);
+      $display("slots r %b phase %b wait %b pend %0d gpend %b maint %0d", dut.u_slots.r_valid_q,
+               dut.u_slots.r_phase_q, dut.u_slots.r_wait_q, dut.u_slots.pend_q[rd_addr.slot],
+               dut.u_slots.gpend_q[rd_addr.slot], dut.u_slots.m_state_q);
+      $display("fill wr %0d iss %0d dat %0d clr %0d op %b banks %b cop %b %b", dut.u_fill.wr_ptr_q,
+               dut.u_fill.iss_ptr_q, dut.u_fill.dat_ptr_q, dut.u_fill.clr_ptr_q,
+               dut.u_fill.op_valid_q, dut.u_fill.op_banks_q, dut.u_fill.cop_active_q,
+               dut.u_fill.cop_banks_q);
+      fail("watchdog: no progress");
+    end
+  endfunction
+
+  always begin
+    @(negedge clk);
+    drive();
+    #4;
+    sample ();
+    cyc++;
+  end
+
+  task automatic step();
+    @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    while (gen_left > 0 || active.size() > 0 || exp_q.size() > 0 || rsv_valid || rd_hold != null ||
+           rd_q.size() > 0 || wr_next.size() > 0 || rel_q.size() > 0) begin
+      step();
+      guard++;
+      if (guard > 400000) fail("traffic did not drain");
+    end
+    repeat (4) step();
+  endtask
+
+  task automatic run_maint(maint_op_e op, plane_e plane);
+    wait_quiet();
+    maint_op.op = op;
+    maint_op.plane = plane;
+    maint_req = 1'b1;
+    maint_busy = 1'b1;
+    maint_finished = 1'b0;
+    while (!maint_finished) step();
+    maint_busy = 1'b0;
+    n_maint++;
+    if (wreq_q.size() != 0 || wbeat_q.size() != 0 || wrsp_q.size() != 0)
+      fail("maintenance done before every write was answered");
+    if (evict_valid) fail("maintenance done before every update was accepted");
+    case (op)
+      MAINT_FLUSH, MAINT_FLUSH_INV: check_image(1'b1, 1'b1);
+      default: begin
+        if (plane == PLANE_DEPTH) check_image(1'b0, 1'b1);
+        if (plane == PLANE_STENCIL) check_image(1'b1, 1'b0);
+        emulate_clear(plane != PLANE_STENCIL, plane != PLANE_DEPTH);
+      end
+    endcase
+    repeat (2) step();
+  endtask
+
+  task automatic traffic(int n);
+    gen_on   = 1'b1;
+    gen_left = n;
+    while (gen_left > 0) step();
+    gen_on = 1'b0;
+  endtask
+
+  task automatic random_phase(int mm, bit is_f, int n_tiles, int phase, int rounds);
+    setup_surface(mm, is_f, n_tiles, phase);
+    repeat (2) step();
+    for (int k = 0; k < rounds; k++) begin
+      int sel;
+      traffic($urandom_range(150, 400));
+      sel = $urandom_range(0, 5);
+      case (sel)
+        0: run_maint(MAINT_FLUSH, PLANE_BOTH);
+        1: run_maint(MAINT_INVALIDATE, PLANE_DEPTH);
+        2: run_maint(MAINT_INVALIDATE, PLANE_STENCIL);
+        3: run_maint(MAINT_INVALIDATE, PLANE_BOTH);
+        default: run_maint(MAINT_FLUSH, PLANE_BOTH);
+      endcase
+    end
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+    $display("phase %0d: %0dx %s, %0d tiles: reservations %0d reads %0d evictions %0d errors %0d",
+             phase, mm, is_f ? "D32F" : "D24", n_tiles, n_rsv, n_reads, n_evicts, n_errs);
+  endtask
+
+  // Sweep over a few more tiles than slots: every reservation evicts the tile
+  // that is needed again a few reservations later, with short read latency
+  task automatic thrash_phase(int mm, int n_tiles, int phase);
+    int lmin, lmax;
+    lmin = rd_lat_min;
+    lmax = rd_lat_max;
+    rd_lat_min = 1;
+    rd_lat_max = 8;
+    setup_surface(mm, 1'b1, n_tiles, phase);
+    repeat (2) step();
+    seq_tiles = 1'b1;
+    seq_next  = 0;
+    traffic(4 * n_tiles);
+    seq_tiles = 1'b0;
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+    rd_lat_min = lmin;
+    rd_lat_max = lmax;
+    $display("phase %0d: %0dx sweep over %0d tiles: evicting waits %0d fills behind gather %0d",
+             phase, mm, n_tiles, ev_wait, ev_gather_wait);
+  endtask
+
+  // Resident read rate: a few tiles pinned, many packets each
+  task automatic rate_resident(bit sten_on, output real rate);
+    int start;
+    setup_surface(4, 1'b1, 8, 10 + int'(sten_on));
+    p_reject = 0;
+    p_eod = 0;
+    p_nofill = 0;
+    p_err = 0;
+    p_nowrite = 0;
+    p_stencil = sten_on ? 100 : 0;
+    rdy_pct = 100;
+    pk_min = 800;
+    pk_extra = 0;
+    hot = 0;
+    seq_tiles = 1'b1;
+    seq_next = 0;
+    gen_on = 1'b1;
+    gen_left = 8;
+    // Distinct tiles, so that every reservation holds its own slot
+    while (gen_left > 0) begin
+      step();
+    end
+    gen_on = 1'b0;
+    seq_tiles = 1'b0;
+    repeat (300) step();
+    rate_reads = 0;
+    rate_count = 1'b1;
+    start = cyc;
+    repeat (2000) step();
+    rate_count = 1'b0;
+    pk_min = 1;
+    rate = real'(rate_reads) / real'(cyc - start);
+    wait_quiet();
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+  endtask
+
+  // Miss streaming: every reservation is a new RAW tile
+  task automatic rate_miss(output real beats_per_clock, output real tiles_per_clock);
+    int start;
+    longint rsv0;
+    setup_surface(4, 1'b0, 480, 12);
+    for (int t = 0; t < tiles; t++) for (int s = 0; s < n4; s++) mstate[t][s] = BLK_RAW;
+    for (int t = 0; t < tiles; t++) begin
+      for (int s = 0; s < n4; s++) begin
+        for (int i = 0; i < n64; i++) begin
+          ref_d[t][s][i] = rand_depth();
+          mem_set_word(depth_addr(t, s, i % 8, i / 8), ref_d[t][s][i]);
+        end
+      end
+    end
+    p_reject = 0;
+    p_eod = 0;
+    p_nofill = 0;
+    p_err = 0;
+    p_stencil = 0;
+    p_nowrite = 100;
+    rdy_pct = 100;
+    rd_lat_min = 60;
+    rd_lat_max = 60;
+    pk_min = 1;
+    pk_extra = 0;
+    seq_tiles = 1'b1;
+    seq_next = 0;
+    in_order = 1'b1;
+    gen_on = 1'b1;
+    gen_left = 100000;
+    repeat (600) step();
+    beats_seen = 0;
+    rsv0 = n_rsv;
+    start = cyc;
+    repeat (2000) step();
+    beats_per_clock = real'(beats_seen) / real'(cyc - start);
+    tiles_per_clock = real'(n_rsv - rsv0) / real'(cyc - start);
+    gen_left = 0;
+    gen_on = 1'b0;
+    seq_tiles = 1'b0;
+    in_order = 1'b0;
+    wait_quiet();
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+  endtask
+
+  // ===========================================================================
+  // MAIN
+  // ===========================================================================
+  initial begin
+    real r0, r1, mb, mt;
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace=%d", trace_until)) trace_until = 0;
+    void'($urandom(seed));
+    rsv_valid = 1'b0;
+    rsv = '0;
+    rd_valid = 1'b0;
+    rd_addr = '0;
+    wr_valid = 1'b0;
+    wr_addr = '0;
+    wr_data = '0;
+    wr_stencil = 1'b0;
+    release_valid = 1'b0;
+    release_slot = '0;
+    evict_ready = 1'b0;
+    maint_valid = 1'b0;
+    maint = '0;
+    mem_rd_req_ready = 1'b0;
+    mem_rd_valid = 1'b0;
+    mem_rd = '0;
+    mem_wr_req_ready = 1'b0;
+    mem_wr_ready = 1'b0;
+    mem_wr_rsp_valid = 1'b0;
+    mem_wr_rsp = '0;
+    rsvd_ready = 1'b0;
+    setup_surface(4, 1'b1, 80, 0);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Random traffic in every mode, few tiles so that evictions and
+    // re-reservations of evicting tiles are frequent
+    hot = 12;
+    pk_min = 1;
+    pk_extra = 3;
+    random_phase(4, 1'b1, 80, 1, 6);
+    hot = 20;
+    p_stencil = 0;
+    random_phase(2, 1'b0, 150, 2, 5);
+    hot = 30;
+    p_stencil = 80;
+    random_phase(1, 1'b1, 300, 3, 5);
+    hot = 8;
+    p_stencil = 50;
+    p_err = 6;
+    random_phase(4, 1'b0, 70, 4, 4);
+    thrash_phase(4, 68, 5);
+    thrash_phase(1, 260, 6);
+
+    rate_resident(1'b0, r0);
+    rate_resident(1'b1, r1);
+    rate_miss(mb, mt);
+
+    $display("resident read rate: %.3f words/clock (%.1f samples/clock) stencil off", r0,
+             32.0 * r0);
+    $display("resident read rate: %.3f words/clock (%.1f samples/clock) stencil on", r1, 32.0 * r1);
+    $display("miss streaming: %.3f read beats/clock (%.1f samples/clock), %.4f tiles/clock", mb,
+             8.0 * mb, mt);
+    $display(
+        "totals: reservations %0d reads %0d no-fill %0d fill beats %0d write-back beats %0d updates %0d read errors %0d maintenance %0d checks %0d",
+        n_rsv, n_reads, n_nofill, n_fill_beats, n_wb_beats, n_evicts, n_errs, n_maint, checks);
+    $display(
+        "events: hits %0d dirty victims %0d evicting waits %0d history fills %0d second chances %0d",
+        ev_hit, ev_dirty_victim, ev_wait, ev_history, ev_second);
+    $display(
+        "events: stencil upgrades %0d forwarded reads %0d partial read bursts %0d fills behind gather %0d buffer stalls %0d",
+        ev_upgrade, ev_fwd, ev_partial, ev_gather_wait, ev_buffer_stall);
+    // The random phases must reach the corners they are written for
+    if (ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
+        ev_upgrade == 0 || ev_fwd == 0 || ev_partial == 0 || ev_gather_wait == 0 || n_errs == 0 || n_nofill == 0)
+      $fatal(1, "a required corner was never reached");
+    if (r0 < 0.95 || r1 < 0.95) $fatal(1, "resident read rate below 0.95 words per clock");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
