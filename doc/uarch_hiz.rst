@@ -96,7 +96,7 @@ unusable ranges, a modelled reservation stage with random latency, and random
 backpressure on every output. The cache model presents each lookup with the
 entry as it stood when the lookup was first presented, and applies each
 widening to its own entries when it takes it. A sparse phase on two indices makes widenings arrive while a lookup
-waits. The reject and accept streams must run at one tile per clock.
+waits. The reject, accept and mixed streams must run at one tile per clock.
 
 .. list-table::
    :header-rows: 1
@@ -108,4 +108,8 @@ waits. The reject and accept streams must run at one tile per clock.
    * - Rejects on one index, D32F
      - 1.000 answers per clock
    * - Accepts with widenings, D32F
+     - 1.000 answers per clock
+   * - Rejects and passes mixed on one index, D24 1x
+     - 1.000 answers per clock
+   * - Rejects and passes mixed on four indices, D32F 4x
      - 1.000 answers per clock

@@ -83,7 +83,7 @@ is then held until it is taken. The bounds a lookup shows therefore cover
 every update accepted before the clock in which it is first presented, which
 is more than the contract asks. HiZ needs it, because a widening taken after
 a lookup was read but before that lookup is tested would otherwise be in
-neither the entry nor the HiZ forwarding table. We measured 386 of 3,924
+neither the entry nor the HiZ forwarding table. We measured 227 of 3,742
 random-phase lookups shown with the whole range, on a tile set far smaller
 than a real scene's.
 
@@ -142,7 +142,9 @@ Verification
 operations on the three ports over 21 lines that fall into three sets, with
 end-of-draw beats and random maintenance in between. The memory model has
 random latency, backpressure, write response errors and read errors planned
-for the first fill of a line after an invalidation. A reference array of
+for the first fill of a line after an invalidation. The second half of the
+random phase takes results at a quarter of the cycles, so results wait in the
+queue and take later updates. A reference array of
 entries predicts every lookup result. A result must equal the reference as of
 the clock it is first presented, or show the whole range with the other
 fields of one of the values its tile took between its accept and that clock.

@@ -232,7 +232,7 @@ module tb_cz_hiz;
   // ===========================================================================
   // STIMULUS
   // ===========================================================================
-  int phase_reject_only;  // 0 random, 1 all reject, 2 all accept
+  int phase_reject_only;  // 0 random, 1 all reject, 2 all accept, 3 reject and pass mixed
   int phase_index_span;
   int seq_next;
   int rsv_ready_pct, rsvd_lat_max, out_ready_pct;
@@ -349,7 +349,7 @@ module tb_cz_hiz;
       c.state.bounds_max = pick_depth(fl);
       c.state.front = random_face();
       c.state.back = random_face();
-      if (phase_reject_only == 1) begin
+      if (phase_reject_only == 1 || phase_reject_only == 3) begin
         c.late_z = 0;
         c.depth_export = 0;
         c.state.depth_func = CMP_LESS;
@@ -398,9 +398,12 @@ module tb_cz_hiz;
     pick_range(fl, a, b);
     t.tile.zmin = a;
     t.tile.zmax = b;
-    if (phase_reject_only == 1) begin
+    if (phase_reject_only == 1 || (phase_reject_only == 3 && $urandom_range(0, 1) == 0)) begin
       t.tile.zmin = fl ? 32'h3F00_0000 : 32'h80_0000;
       t.tile.zmax = fl ? 32'h3F80_0000 : 32'hF0_0000;
+    end else if (phase_reject_only == 3) begin
+      t.tile.zmin = fl ? 32'h3C23_D70A : 32'h10;
+      t.tile.zmax = fl ? 32'h3CA3_D70A : 32'h20;
     end
     if (t.tile.end_of_draw) begin
       t.tile.layer = '0;
@@ -692,7 +695,7 @@ module tb_cz_hiz;
     randomize_contexts(fmt == FMT_D32F);
     meta_ref.delete();
     history.delete();
-    if (mode == 1) begin
+    if (mode == 1 || mode == 3) begin
       for (int i = 0; i < span; i++) begin
         meta_entry_t e;
         e = '0;
@@ -756,6 +759,10 @@ module tb_cz_hiz;
     if (rate < 1.0) fail("reject stream on one index below one tile per clock");
     run_phase("accept stream D32F", FMT_D32F, MSAA_4X, 2, 500, 64, 100, 0, rate);
     if (rate < 1.0) fail("accept stream below one tile per clock");
+    run_phase("mixed stream D24 1x one index", FMT_D24, MSAA_1X, 3, 500, 1, 100, 0, rate);
+    if (rate < 1.0) fail("mixed stream on one index below one tile per clock");
+    run_phase("mixed stream D32F 4x", FMT_D32F, MSAA_4X, 3, 500, 4, 100, 0, rate);
+    if (rate < 1.0) fail("mixed stream below one tile per clock");
 
     $display("checked %0d answers, %0d widenings, %0d jobs, %0d events, %0d tightenings",
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
