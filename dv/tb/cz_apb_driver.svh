@@ -44,10 +44,10 @@ class cz_apb_driver;
     vif.cb.pwdata <= is_write ? wdata : '0;
     vif.cb.pstrb <= 4'hF;
     vif.cb.pprot <= 3'b000;
-    @(vif.cb);
+    `CZ_NEXT_EDGE(vif.cb)
 
     vif.cb.penable <= 1'b1;
-    @(vif.cb);
+    `CZ_NEXT_EDGE(vif.cb)
     waited = 0;
     while (!vif.cb.pready) begin
       waited++;
@@ -60,7 +60,7 @@ class cz_apb_driver;
                  ));
         break;
       end
-      @(vif.cb);
+      `CZ_NEXT_EDGE(vif.cb)
     end
     rdata  = vif.cb.prdata;
     slverr = vif.cb.pslverr;

@@ -170,7 +170,7 @@ class cz_axi_mem;
   task run();
     drive_idle();
     forever begin
-      @(vif.cb);
+      `CZ_NEXT_EDGE(vif.cb)
       cycle++;
       if (!vif.cb.rst_n) begin
         flush();
@@ -178,16 +178,17 @@ class cz_axi_mem;
         continue;
       end
 
+      // Responses first, so an address sent in the cycle of its B is no hazard
       check_stable();
-      if (ar_ready_q && vif.cb.ar_valid) take_read(vif.cb.ar);
-      if (aw_ready_q && vif.cb.aw_valid) take_write(vif.cb.aw);
-      if (w_ready_q && vif.cb.w_valid) w_beats.push_back(vif.cb.w);
-      match_write_data();
       if (r_valid_q && vif.cb.r_ready) read_beat_done();
       if (b_valid_q && vif.cb.b_ready) begin
         b_valid_q = 1'b0;
         writes_outstanding--;
       end
+      if (ar_ready_q && vif.cb.ar_valid) take_read(vif.cb.ar);
+      if (aw_ready_q && vif.cb.aw_valid) take_write(vif.cb.aw);
+      if (w_ready_q && vif.cb.w_valid) w_beats.push_back(vif.cb.w);
+      match_write_data();
 
       ar_ready_q = rng.chance(cfg.axi_ready_pct);
       aw_ready_q = rng.chance(cfg.axi_ready_pct);

@@ -70,7 +70,7 @@ class cz_env;
     if (!at_clock_edge()) @(ctrl.cb);
     ctrl.cb.rst_n  <= 1'b0;
     ctrl.cb.qreq_n <= 1'b1;
-    repeat (cycles) @(ctrl.cb);
+    repeat (cycles) `CZ_NEXT_EDGE(ctrl.cb)
     flush();
     ctrl.cb.rst_n <= 1'b1;
   endtask
@@ -92,7 +92,7 @@ class cz_env;
   endfunction
 
   task wait_cycles(longint unsigned cycles);
-    repeat (cycles) @(ctrl.cb);
+    repeat (cycles) `CZ_NEXT_EDGE(ctrl.cb)
   endtask
 
   // ===========================================================================
@@ -383,7 +383,7 @@ class cz_env;
                  "%0d results after %0d cycles, expected %0d", results.num(), max_cycles, count));
         return;
       end
-      @(ctrl.cb);
+      `CZ_NEXT_EDGE(ctrl.cb)
       waited++;
     end
   endtask
@@ -396,7 +396,7 @@ class cz_env;
     shader.cb.return_valid  <= 1'b0;
     shader.cb.return_data   <= '0;
     forever begin
-      @(shader.cb);
+      `CZ_NEXT_EDGE(shader.cb)
       if (shader.cb.rst_n && shader.cb.request_valid && !shader_requests_allowed)
         tb_error($sformatf(
                  "shader request for scoreboard tag %0d, none expected", shader.cb.request.sb_tag));
@@ -409,7 +409,7 @@ class cz_env;
     if (!at_clock_edge()) @(ctrl.cb);
     ctrl.cb.qreq_n <= 1'b0;
     do begin
-      @(ctrl.cb);
+      `CZ_NEXT_EDGE(ctrl.cb)
       waited++;
     end while (ctrl.cb.qaccept_n && !ctrl.cb.qdeny && waited < max_cycles);
     accepted = !ctrl.cb.qaccept_n;
@@ -420,7 +420,7 @@ class cz_env;
     ctrl.cb.qreq_n <= 1'b1;
     waited = 0;
     do begin
-      @(ctrl.cb);
+      `CZ_NEXT_EDGE(ctrl.cb)
       waited++;
     end while ((!ctrl.cb.qaccept_n || ctrl.cb.qdeny) && waited < max_cycles);
     if (!ctrl.cb.qaccept_n || ctrl.cb.qdeny)

@@ -11,7 +11,7 @@ class cz_irq_monitor;
 
   task run();
     forever begin
-      @(vif.cb);
+      `CZ_NEXT_EDGE(vif.cb)
       cycle++;
       if (vif.cb.irq && !level) begin
         rises++;
@@ -30,7 +30,7 @@ class cz_irq_monitor;
     longint unsigned waited = 0;
     seen = 1'b0;
     while (waited < max_cycles) begin
-      @(vif.cb);
+      `CZ_NEXT_EDGE(vif.cb)
       waited++;
       if (vif.cb.irq) begin
         seen = 1'b1;

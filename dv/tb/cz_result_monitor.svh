@@ -46,7 +46,7 @@ class cz_result_monitor;
   local task watch_answers();
     tile_vif.cb.hiz_ready <= 1'b0;
     forever begin
-      @(tile_vif.cb);
+      `CZ_NEXT_EDGE(tile_vif.cb)
       if (!tile_vif.cb.rst_n) begin
         hiz_pending_q = 1'b0;
         hiz_ready_q   = 1'b0;
@@ -70,7 +70,7 @@ class cz_result_monitor;
   local task watch_results();
     packet_vif.cb.result_ready <= 1'b0;
     forever begin
-      @(packet_vif.cb);
+      `CZ_NEXT_EDGE(packet_vif.cb)
       if (!packet_vif.cb.rst_n) begin
         result_pending_q = 1'b0;
         result_ready_q   = 1'b0;

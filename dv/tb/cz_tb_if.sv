@@ -15,6 +15,15 @@ interface cz_ctrl_if (
     output rst_n, qreq_n;
     input irq, qaccept_n, qdeny, qactive;
   endclocking
+
+  // Reset falls before the first clock edge, so asynchronous resets act on
+  // flops that start from random values
+  initial begin
+    rst_n  = 1'b1;
+    qreq_n = 1'b1;
+    #0.5;
+    rst_n = 1'b0;
+  end
 endinterface
 
 interface cz_apb_if (

@@ -2,6 +2,15 @@
 package cz_tb_pkg;
   import cz_pkg::*;
 
+  // A process that waits again within the same time step can be woken twice by
+  // one clocking event in this simulator, so every wait checks that time moved on.
+  `define CZ_NEXT_EDGE(CB) \
+    begin \
+      realtime entry_time; \
+      entry_time = $realtime; \
+      do @(CB); while ($realtime == entry_time); \
+    end
+
   typedef bit [31:0] cz_words_t[$];
   typedef bit [AddrWidth-1:0] cz_addr_t;
 

@@ -49,7 +49,7 @@ class cz_tile_driver;
     tile_vif.cb.tile_valid <= 1'b0;
     tile_vif.cb.tile <= '0;
     forever begin
-      @(tile_vif.cb);
+      `CZ_NEXT_EDGE(tile_vif.cb)
       if (!tile_vif.cb.rst_n) begin
         tile_active = 1'b0;
         tile_vif.cb.tile_valid <= 1'b0;
@@ -72,7 +72,7 @@ class cz_tile_driver;
     packet_vif.cb.packet_valid <= 1'b0;
     packet_vif.cb.packet <= '0;
     forever begin
-      @(packet_vif.cb);
+      `CZ_NEXT_EDGE(packet_vif.cb)
       if (!packet_vif.cb.rst_n) begin
         packet_active = 1'b0;
         packet_vif.cb.packet_valid <= 1'b0;

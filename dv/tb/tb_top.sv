@@ -130,21 +130,62 @@ module tb_top;
 
   // OUTPUTS QUIET IN RESET
   // Checked while rst_ni is low and for two cycles after it rises
-  bit   reset_checks_on;
-  logic outputs_quiet;
-  assign outputs_quiet = !(tile_if.tile_ready || packet_if.packet_ready ||
-                           shader_if.return_ready || axi_if.r_ready || axi_if.b_ready ||
-                           tile_if.hiz_valid || packet_if.result_valid ||
-                           shader_if.request_valid || axi_if.ar_valid || axi_if.aw_valid ||
-                           axi_if.w_valid || apb_if.pready || ctrl_if.irq || ctrl_if.qactive);
+  bit reset_checks_on;
+  logic [13:0] reset_outputs;
+  assign reset_outputs = {
+    tile_if.tile_ready,
+    packet_if.packet_ready,
+    shader_if.return_ready,
+    axi_if.r_ready,
+    axi_if.b_ready,
+    tile_if.hiz_valid,
+    packet_if.result_valid,
+    shader_if.request_valid,
+    axi_if.ar_valid,
+    axi_if.aw_valid,
+    axi_if.w_valid,
+    apb_if.pready,
+    ctrl_if.irq,
+    ctrl_if.qactive
+  };
+
+  function automatic string high_outputs(logic [13:0] outputs);
+    string names[14] = '{
+        "tile_ready_o",
+        "pkt_ready_o",
+        "sh_ret_ready_o",
+        "axi_r_ready_o",
+        "axi_b_ready_o",
+        "hiz_valid_o",
+        "res_valid_o",
+        "sh_req_valid_o",
+        "axi_ar_valid_o",
+        "axi_aw_valid_o",
+        "axi_w_valid_o",
+        "apb_pready_o",
+        "irq_o",
+        "qactive_o"
+    };
+    string list = "";
+    for (int i = 0; i < 14; i++) if (outputs[13-i]) list = {list, " ", names[i]};
+    return list;
+  endfunction
+
+  // One report per reset to keep the log short
+  bit reset_quiet_reported;
+  always @(negedge ctrl_if.rst_n) reset_quiet_reported = 1'b0;
 
   reset_quiet :
   assert property (@(posedge clk) disable iff (!reset_checks_on) (!ctrl_if.rst_n || !$past(
       ctrl_if.rst_n
   ) || !$past(
       ctrl_if.rst_n, 2
-  )) |-> outputs_quiet)
-  else tb_error("a ready, valid, PREADY, irq_o or qactive_o output is high in reset");
+  )) |-> reset_outputs == '0)
+  else if (!reset_quiet_reported) begin
+    reset_quiet_reported = 1'b1;
+    tb_error($sformatf("high in reset or in the two cycles after it:%s", high_outputs(reset_outputs)
+             ));
+  end
 
   // RUN
   int unsigned seed = 1;

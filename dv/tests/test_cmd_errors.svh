@@ -184,9 +184,21 @@ task automatic test_cmd_errors(cz_env env);
   errs.expect_error("opcode 0xFF", '{32'hFF12_3456}, CERR_OPCODE, 8'hFF);
   errs.expect_error("opcode 0x80 before a NOP", '{32'h8000_0000, 32'h0000_0000}, CERR_OPCODE,
                     8'h80);
-  errs.expect_error("opcode 0x0B before DRAW_BEGIN", '{32'h0B00_0000, 32'h0400_0001}, CERR_OPCODE,
-                    8'h0B);
-  env.expect_reg(RegStatus, 32'h0000_0100, 32'h0000_FF00, "the draw behind a bad opcode began");
+
+  // The draw stays open, so no FLUSH can follow it here
+  env.push_cmd('{32'h0B00_0000, 32'h0400_0001});
+  errs.errors++;
+  for (int i = 0; i < 100; i++) begin
+    env.read_reg(RegStatus, data);
+    if (data[15:8] != 0) break;
+    env.wait_cycles(10);
+  end
+  env.check($countones(data[15:8]) == 1, $sformatf(
+            "the draw behind opcode 0x0B: STATUS 0x%08h, expected one context", data));
+  env.expect_reg(RegCmdErrInfo, {1'b1, 19'h0, CERR_OPCODE, 8'h0B}, '1,
+                 "opcode 0x0B before DRAW_BEGIN: CMD_ERR_INFO");
+  env.expect_reg(RegCmdErrCount, errs.errors, '1, "opcode 0x0B before DRAW_BEGIN: CMD_ERR_COUNT");
+  env.write_reg(RegIrqStatus, 32'h0000_0004);
 
   // OVERFLOW
   // The open draw holds the FLUSH, so the FIFO fills behind it
