@@ -77,8 +77,8 @@ outputs have room in their two-entry queues: the answer for a tile, the
 widening and the job for a tile that was not rejected. ``tile_commit`` and
 ``eod`` pulse one clock after the commit, as does the answer event.
 
-Decisions where the contract was silent
----------------------------------------
+Decisions where the contract is silent
+--------------------------------------
 
 - A range whose canonical order has rmin above rmax is treated as unusable.
 - Crossed bounds that make a tile both rejected and accepted give FINE.

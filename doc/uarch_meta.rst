@@ -81,9 +81,9 @@ while an update of its tile is still between accept and E2, its bounds are
 shown as 000000..FFFFFF and its other fields as they stand. The shown payload
 is then held until it is taken. The bounds a lookup shows therefore cover
 every update accepted before the clock in which it is first presented, which
-is more than the contract asks. HiZ needs it, because a widening taken after
-a lookup was read but before that lookup is tested would otherwise be in
-neither the entry nor the HiZ forwarding table. We measured 227 of 3,742
+is more than the unit interface requires. HiZ needs it, because a widening
+taken after a lookup was read but before that lookup is tested would
+otherwise be in neither the entry nor the HiZ forwarding table. We measured 227 of 3,742
 random-phase lookups shown with the whole range, on a tile set far smaller
 than a real scene's.
 
