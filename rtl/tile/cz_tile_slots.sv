@@ -427,7 +427,7 @@ module cz_tile_slots
   logic pop_requeue;
   logic pop_take;
   logic lru_push_ready;
-  logic [SlotWidth+1:0] lru_count;
+  logic [SlotWidth:0] lru_count;
 
   assign rel_zero = release_valid_i && (ref_q[release_slot_i] == RefWidth'(1)) &&
       !((do_hit && hit_slot == release_slot_i) || (do_alloc && alloc_slot == release_slot_i));
@@ -630,7 +630,7 @@ module cz_tile_slots
   `CZ_ASSERT(maint_unpinned, maint_valid_i && maint_ready_o |-> ref_q == '0)
   `CZ_ASSERT(fill_push_ready, fill_valid_o |-> fill_ready_i)
   `CZ_ASSERT(lru_room, lru_push |-> lru_push_ready)
-  `CZ_ASSERT(lru_bounded, lru_count <= {1'b0, slot_count})
+  `CZ_ASSERT(lru_bounded, lru_count <= slot_count)
   `CZ_ASSERT(evict_push_single, !(v_push && m_push))
   `CZ_COVER(rsv_wait_evicting, r_valid_q && r_phase_q && r_wait_q)
   `CZ_COVER(rsv_hit, do_hit)
