@@ -31,7 +31,8 @@ def read_list(path):
             fields = line.split()
             kind, name = fields[0], fields[1]
             if kind == "unit":
-                entries.append({"kind": kind, "name": name, "top": fields[2],
+                listing = fields[3] if len(fields) > 3 else f"dv/unit/{name}/tb.f"
+                entries.append({"kind": kind, "name": name, "top": fields[2], "list": listing,
                                 "id": f"unit/{name}"})
             elif kind == "top":
                 seed = fields[2] if len(fields) > 2 else "1"
@@ -74,8 +75,7 @@ def build_unit(entry, build):
     out = os.path.join(build, "unit", entry["name"])
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", out, "--top-module", entry["top"],
-           "-f", "rtl/common.f", "-Idv/unit/" + entry["name"], "-f",
-           f"dv/unit/{entry['name']}/tb.f"]
+           "-f", "rtl/common.f", "-I" + os.path.dirname(entry["list"]), "-f", entry["list"]]
     code, _ = run(cmd, os.path.join(out, "build.log"))
     return code == 0, os.path.join(out, "V" + entry["top"])
 
@@ -83,8 +83,8 @@ def build_unit(entry, build):
 def build_top(build):
     out = os.path.join(build, "tb")
     os.makedirs(out, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", out, "--top-module", "tb_top",
-           "-Idv/tb", "-Idv/tests", "-Idv/model", "-f", "rtl/cz_top.f", "-f", "dv/model/model.f",
+    cmd = ["verilator", *VERILATOR_FLAGS, "--timescale", "1ns/1ps", "-Mdir", out,
+           "--top-module", "tb_top", "-Idv/tb", "-Idv/tests", "-Idv/model", "-f", "rtl/cz_top.f",
            "-f", "dv/tb/tb.f"]
     code, _ = run(cmd, os.path.join(out, "build.log"))
     return code == 0, os.path.join(out, "Vtb_top")
