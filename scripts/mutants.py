@@ -35,7 +35,10 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|ptr|pending|busy|idle|done|stall|pin|dirty|hit|miss|grant|"
     r"credit|full|empty|if \(|case")
-SKIP = re.compile(r"^\s*(//|`|localparam|parameter|import|module|endmodule|input|output|typedef)")
+# Loop headers are left out: an index pushed past its range is dropped by the
+# simulator, which makes an equivalent fault rather than a test of the logic.
+SKIP = re.compile(
+    r"^\s*(//|`|localparam|parameter|import|module|endmodule|input|output|typedef|for \()")
 
 
 def unit_files(unit):
@@ -125,6 +128,9 @@ def draw(args):
         picks += shuf([c for c in control if c not in picks], args.seed + 2, args.count - len(picks))
     order = random.Random(args.seed)
     for path, number, kind in picks:
+        test = args.test
+        if args.unit == "ds" and path.endswith("cz_pkt_join.sv"):
+            test = "unit/ds_join"
         text = open(os.path.join(ROOT, path)).read().splitlines()[number - 1]
         body = text.split("//", 1)[0]
         operators = list(OPERATORS)
@@ -136,7 +142,7 @@ def draw(args):
                 break
         rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": str(number),
                      "class": kind, "operator": name, "old": text.strip(), "new": new_text.strip(),
-                     "test": args.test, "waiver": ""})
+                     "test": test, "waiver": ""})
         next_id += 1
     write_table(args.table, rows)
     print(f"drew {len(picks)} mutants for {args.unit}")
@@ -148,7 +154,11 @@ def apply_mutant(row, dest):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # The line moved with later edits: take the nearest line with the same text.
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return False
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
