@@ -21,15 +21,18 @@ else
 fi
 binary=$build/Vtb_top
 
-# Rebuild when any source is newer than the binary
+# Rebuild when any source is newer than the binary; the lock keeps parallel
+# runs from building at the same time
+mkdir -p "$build"
+exec 9>"$build/.build.lock"
+flock 9
 stale=1
 if [[ -x $binary ]]; then
-  if [[ -z $(find rtl dv/tb dv/tests -newer "$binary" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print -quit) ]]; then
+  if [[ -z $(find rtl dv/tb dv/tests dv/model -newer "$binary" \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \) -print -quit 2>/dev/null) ]]; then
     stale=0
   fi
 fi
 if [[ $stale == 1 ]]; then
-  mkdir -p "$build"
   echo "building $binary"
   if ! verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
@@ -42,6 +45,7 @@ if [[ $stale == 1 ]]; then
     exit 2
   fi
 fi
+flock -u 9
 
 mkdir -p "$build/logs"
 log=$build/logs/${test_name}_${seed}.log

@@ -55,6 +55,8 @@ task automatic test_regs(cz_env env);
   bit [11:0] read_only[$];
   bit [11:0] undefined[$];
   longint unsigned start;
+  bit accepted;
+  bit denied;
 
   read_only = '{
       RegId,
@@ -228,5 +230,11 @@ task automatic test_regs(cz_env env);
   env.expect_reg(RegIrqEnable, 32'h0000_000A, 32'h0000_000F,
                  "IRQ_ENABLE written first after reset");
   env.write_reg(RegIrqEnable, 0);
+
+  // Q-CHANNEL WITHOUT A POWER CONTROLLER
+  env.q_request(accepted, denied);
+  env.check(denied && !accepted, $sformatf(
+            "Q-channel request: accepted %0d, denied %0d", accepted, denied));
+  env.expect_reg(RegStatus, 32'h0000_0002, 32'h0000_000F, "STATUS after a denied request");
 endtask
 `CZ_TEST(regs)
