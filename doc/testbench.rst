@@ -8,7 +8,14 @@ and one module ``tb_top`` that holds the clock, the interfaces, the design and
 the test selection. The clock runs at 450 MHz (2.222 ns period). Every
 component samples its inputs one step before the rising edge and drives on
 the edge, so a value driven at edge ``n`` is seen by the design at edge
-``n + 1``.
+``n + 1``. ``rst_ni`` falls half a nanosecond after time zero, before the
+first edge, so the asynchronous resets act on flops that start from random
+values.
+
+Tests must wait with ``env.wait_cycles`` or the environment's tasks, never on
+``clk`` directly. A process that mixes a plain clock wait with a clocking
+event can see the same edge twice in Verilator, and every wait in the
+environment checks that simulation time has moved on for the same reason.
 
 Components
 ----------
@@ -185,7 +192,10 @@ The script builds ``build/tb`` with Verilator when a source is newer than the
 binary, runs with ``+verilator+rand+reset+2`` and the seed, and keeps the log
 in ``build/tb/logs/<test>_<seed>.log``. Its exit code is 0 only when the log
 holds ``TEST PASSED`` and no error, assertion failure or fatal message.
-Errors do not stop the run, so one log shows every failing check.
+Errors do not stop the run, so one log shows every failing check. Parallel
+runs share one build, which a lock file serializes. With ``CZ_STANDIN=1`` the
+script builds against an empty stand-in of ``cz_top`` in ``build/tb_standin``
+to compile the testbench alone, and such a run always exits with 3.
 
 .. list-table:: Directed tests
    :header-rows: 1
@@ -197,8 +207,8 @@ Errors do not stop the run, so one log shows every failing check.
        offsets and read-only writes, IRQ enable, status and W1C for the fence,
        AXI error and command error sources, AXI error capture of a failed
        metadata write, byte counters against the memory model, PERF_CLEAR,
-       reset of every register, and accesses started on the edge where
-       ``rst_ni`` rises
+       reset of every register, accesses started on the edge where ``rst_ni``
+       rises, and the denied Q-channel request
    * - ``cmd_errors``
      - Every malformed-command case of the command error table with its code,
        opcode, count and IRQ_STATUS[2], an unknown opcode followed by a
