@@ -63,7 +63,8 @@ clean victim is dropped without an update. The reservation output does not
 wait for the fill.
 
 Replacement is least recently unpinned, approximated with second chance. A
-slot enters a 256-entry FIFO when its reference count drops to zero. A slot
+slot enters a FIFO of 257 entries (one per slot and a spare for the requeue
+below) when its reference count drops to zero. A slot
 pinned again while in the FIFO is marked, and when it reaches the head it is
 queued once more instead of being evicted. A head that is pinned at that time
 is dropped from the FIFO and re-enters it when it is next unpinned. One victim

@@ -69,11 +69,9 @@ module cz_tile_banks
   bank_word_t rd_phys;
   pkt_depth_t rd_pkt;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < PktSamples; lane++) begin
-      wr_phys[32*phys_lane(msaa_i, 5'(lane))+:32] = wr_data_i.depth[lane];
-      rd_pkt[lane] = rd_phys[32*phys_lane(msaa_i, 5'(lane))+:32];
-    end
+  for (genvar lane = 0; lane < PktSamples; lane++) begin : g_lane
+    assign wr_phys[32*lane+:32] = wr_data_i.depth[pkt_lane(msaa_i, 5'(lane))];
+    assign rd_pkt[lane] = rd_phys[32*phys_lane(msaa_i, 5'(lane))+:32];
   end
 
   // ===========================================================================

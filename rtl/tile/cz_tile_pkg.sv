@@ -127,6 +127,15 @@ package cz_tile_pkg;
     endcase
   endfunction
 
+  // Packet lane held in stored lane 'phys', the inverse of phys_lane
+  function automatic logic [4:0] pkt_lane(msaa_e msaa, logic [4:0] phys);
+    case (msaa)
+      MSAA_4X: return {phys[1], phys[2], phys[0], phys[4:3]};
+      MSAA_2X: return {phys[2:1], phys[3], phys[0], phys[4]};
+      default: return {phys[4], phys[2:1], phys[3], phys[0]};
+    endcase
+  endfunction
+
   // Byte of the tile's stencil plane that holds lane 'lane' of packet slot 'pkt'
   function automatic logic [7:0] sten_byte(msaa_e msaa, logic [2:0] pkt, logic [4:0] lane);
     logic [1:0] s;

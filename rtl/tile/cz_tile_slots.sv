@@ -96,8 +96,19 @@ module cz_tile_slots
   logic [MaxSlots-1:0] queued_d, queued_q;
   logic [MaxSlots-1:0] touched_d, touched_q;
 
+  // No port takes a transfer until the first cycle out of reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   assign gather_pending_o = gpend_q;
-  assign rd_slot_ready_o  = (pend_q[rd_slot_i] == '0) && !gpend_q[rd_slot_i];
+  assign rd_slot_ready_o  = live_q && (pend_q[rd_slot_i] == '0) && !gpend_q[rd_slot_i];
 
   // ===========================================================================
   // RESERVATION STAGE
@@ -121,7 +132,7 @@ module cz_tile_slots
 
   assign r_pass = (r_req_q.answer == HIZ_REJECT) || r_req_q.tc.tile.end_of_draw;
   assign out_free = !o_valid_q || rsvd_ready_i;
-  assign rsv_ready_o = (m_state_q == M_IDLE) && (!r_valid_q || r_leave);
+  assign rsv_ready_o = live_q && (m_state_q == M_IDLE) && (!r_valid_q || r_leave);
   assign r_load = rsv_valid_i && rsv_ready_o;
   assign lk_tile_o = r_req_q.tc.tile_index;
 
@@ -323,7 +334,7 @@ module cz_tile_slots
   logic maint_done_d, maint_done_q;
 
   assign m_slot = slot_t'(m_slot_q);
-  assign maint_ready_o = (m_state_q == M_IDLE) && !r_valid_q;
+  assign maint_ready_o = live_q && (m_state_q == M_IDLE) && !r_valid_q;
 
   always_comb begin
     m_drop = (m_op_q.op != MAINT_FLUSH);

@@ -125,6 +125,8 @@ module tb_cz_tile_cache;
   logic [7:0] ref_s[MaxTiles][4][64];
   bit def_d[MaxTiles][4][64];
   bit def_s[MaxTiles][4][64];
+  bit soft_d[MaxTiles][4][64];  // undefined after a failed fill, need not be overwritten
+  bit soft_s[MaxTiles][4][64];
   bit [1:0] mstate[MaxTiles][4];
   bit mscl[MaxTiles];
   bit err_blk[MaxTiles][4];
@@ -141,6 +143,7 @@ module tb_cz_tile_cache;
   int rd_lat_min = 5;
   int rd_lat_max = 60;
   int rdy_pct = 85;
+  int wr_rdy_pct = 85;
   int hot = 0;
   int pk_min = 1;
   int pk_extra = 0;
@@ -266,6 +269,8 @@ module tb_cz_tile_cache;
           y = i / 8;
           def_d[t][s][i] = 1'b1;
           def_s[t][s][i] = 1'b1;
+          soft_d[t][s][i] = 1'b0;
+          soft_s[t][s][i] = 1'b0;
           if (s < m && mstate[t][s] == BLK_RAW) begin
             ref_d[t][s][i] = rand_depth();
             mem_set_word(depth_addr(t, s, x, y), ref_d[t][s][i]);
@@ -407,7 +412,12 @@ module tb_cz_tile_cache;
       order.shuffle();
       foreach (order[i]) r.pkts.push_back(order[i]);
       for (int s = 0; s < m; s++) begin
-        if (e.nofill[s]) for (int i = 0; i < n64; i++) def_d[e.tile][s][i] = 1'b0;
+        if (e.nofill[s]) begin
+          for (int i = 0; i < n64; i++) begin
+            def_d[e.tile][s][i]  = 1'b0;
+            soft_d[e.tile][s][i] = 1'b0;
+          end
+        end
       end
     end
     for (int i = 0; i < pk_min + $urandom_range(0, pk_extra); i++)
@@ -463,6 +473,11 @@ module tb_cz_tile_cache;
                rd_data.depth[i],
                ref_d[r.tile][s][idx]
                ));
+      end else if (soft_d[r.tile][s][idx]) begin
+        // Once read, a failed-fill sample must keep that value up to memory
+        ref_d[r.tile][s][idx]  = rd_data.depth[i];
+        def_d[r.tile][s][idx]  = 1'b1;
+        soft_d[r.tile][s][idx] = 1'b0;
       end else begin
         write = 1'b1;
       end
@@ -478,6 +493,10 @@ module tb_cz_tile_cache;
                  rd_data.stencil[i],
                  ref_s[r.tile][s][idx]
                  ));
+        end else if (soft_s[r.tile][s][idx]) begin
+          ref_s[r.tile][s][idx]  = rd_data.stencil[i];
+          def_s[r.tile][s][idx]  = 1'b1;
+          soft_s[r.tile][s][idx] = 1'b0;
         end else begin
           write = 1'b1;
         end
@@ -493,8 +512,11 @@ module tb_cz_tile_cache;
       int x, y, s, idx;
       lane_pos(rd.pkt, i, x, y, s);
       idx = y * 8 + x;
-      if (!def_d[r.tile][s][idx] || $urandom_range(0, 1) == 1) w.depth[i] = rand_depth();
-      if (r.sten && (!def_s[r.tile][s][idx] || $urandom_range(0, 1) == 1))
+      if ((!def_d[r.tile][s][idx] && !soft_d[r.tile][s][idx]) || $urandom_range(0, 1) == 1)
+        w.depth[i] = rand_depth();
+      if (r.sten && ((!def_s[r.tile][s][idx] && !soft_s[r.tile][s][idx]) || $urandom_range(
+              0, 1
+          ) == 1))
         w.stencil[i] = 8'($urandom);
     end
     begin
@@ -528,9 +550,11 @@ module tb_cz_tile_cache;
       idx = y * 8 + x;
       ref_d[r.tile][s][idx] = wc.data.depth[i];
       def_d[r.tile][s][idx] = 1'b1;
+      soft_d[r.tile][s][idx] = 1'b0;
       if (r.sten) begin
-        ref_s[r.tile][s][idx] = wc.data.stencil[i];
-        def_s[r.tile][s][idx] = 1'b1;
+        ref_s[r.tile][s][idx]  = wc.data.stencil[i];
+        def_s[r.tile][s][idx]  = 1'b1;
+        soft_s[r.tile][s][idx] = 1'b0;
       end
     end
     inflight[r.slot*8+wc.pkt] = 0;
@@ -566,13 +590,21 @@ module tb_cz_tile_cache;
       s   = c % m;
       if (mstate[t][s] == BLK_RAW) begin
         err_blk[t][s] = 1'b1;
-        for (int i = 0; i < n64; i++) def_d[t][s][i] = 1'b0;
+        for (int i = 0; i < n64; i++) begin
+          def_d[t][s][i]  = 1'b0;
+          soft_d[t][s][i] = 1'b1;
+        end
       end
     end else if (a >= sbase && a < sbase + longint'(tiles) * m * 64) begin
       int t;
       t = int'((a - sbase) / (m * 64));
       err_sten[t] = 1'b1;
-      for (int s = 0; s < n4; s++) for (int i = 0; i < n64; i++) def_s[t][s][i] = 1'b0;
+      for (int s = 0; s < n4; s++) begin
+        for (int i = 0; i < n64; i++) begin
+          def_s[t][s][i]  = 1'b0;
+          soft_s[t][s][i] = 1'b1;
+        end
+      end
     end else begin
       fail($sformatf("read outside the surface at %h", a));
     end
@@ -709,12 +741,14 @@ module tb_cz_tile_cache;
         end
         for (int i = 0; i < n64; i++) begin
           if (depth) begin
-            ref_d[t][s][i] = dclear;
-            def_d[t][s][i] = 1'b1;
+            ref_d[t][s][i]  = dclear;
+            def_d[t][s][i]  = 1'b1;
+            soft_d[t][s][i] = 1'b0;
           end
           if (sten) begin
-            ref_s[t][s][i] = sclear;
-            def_s[t][s][i] = 1'b1;
+            ref_s[t][s][i]  = sclear;
+            def_s[t][s][i]  = 1'b1;
+            soft_s[t][s][i] = 1'b0;
           end
         end
       end
@@ -797,8 +831,8 @@ module tb_cz_tile_cache;
     end
 
     // Memory write side
-    mem_wr_req_ready = ($urandom_range(0, 99) < rdy_pct);
-    mem_wr_ready = ($urandom_range(0, 99) < rdy_pct);
+    mem_wr_req_ready = ($urandom_range(0, 99) < wr_rdy_pct);
+    mem_wr_ready = ($urandom_range(0, 99) < wr_rdy_pct);
     mem_wr_rsp_valid = (wrsp_q.size() > 0 && cyc >= wrsp_q[0]);
     mem_wr_rsp = '0;
 
@@ -1025,11 +1059,15 @@ module tb_cz_tile_cache;
   // Sweep over a few more tiles than slots: every reservation evicts the tile
   // that is needed again a few reservations later, with short read latency
   task automatic thrash_phase(int mm, int n_tiles, int phase);
-    int lmin, lmax;
+    int lmin, lmax, nowrite;
     lmin = rd_lat_min;
     lmax = rd_lat_max;
+    nowrite = p_nowrite;
     rd_lat_min = 1;
     rd_lat_max = 8;
+    p_nowrite = 0;
+    // Slow write data keeps the staging buffer busy, so fills meet a gather
+    wr_rdy_pct = 30;
     setup_surface(mm, 1'b1, n_tiles, phase);
     repeat (2) step();
     seq_tiles = 1'b1;
@@ -1039,6 +1077,8 @@ module tb_cz_tile_cache;
     run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
     rd_lat_min = lmin;
     rd_lat_max = lmax;
+    p_nowrite  = nowrite;
+    wr_rdy_pct = 85;
     $display("phase %0d: %0dx sweep over %0d tiles: evicting waits %0d fills behind gather %0d",
              phase, mm, n_tiles, ev_wait, ev_gather_wait);
   endtask
@@ -1054,6 +1094,7 @@ module tb_cz_tile_cache;
     p_nowrite = 0;
     p_stencil = sten_on ? 100 : 0;
     rdy_pct = 100;
+    wr_rdy_pct = 100;
     pk_min = 800;
     pk_extra = 0;
     hot = 0;
@@ -1100,6 +1141,7 @@ module tb_cz_tile_cache;
     p_stencil = 0;
     p_nowrite = 100;
     rdy_pct = 100;
+    wr_rdy_pct = 100;
     rd_lat_min = 60;
     rd_lat_max = 60;
     pk_min = 1;
@@ -1172,10 +1214,12 @@ module tb_cz_tile_cache;
     random_phase(1, 1'b1, 300, 3, 5);
     hot = 8;
     p_stencil = 50;
-    p_err = 6;
+    p_err = 10;
+    p_nowrite = 70;
     random_phase(4, 1'b0, 70, 4, 4);
-    thrash_phase(4, 68, 5);
-    thrash_phase(1, 260, 6);
+    p_nowrite = 25;
+    thrash_phase(4, 66, 5);
+    thrash_phase(1, 258, 6);
 
     rate_resident(1'b0, r0);
     rate_resident(1'b1, r1);
