@@ -108,9 +108,11 @@ Where the contract leaves a choice we took the following.
 - The lowest free context is allocated.
 - A query result is written and QUERY_DONE set even when the write response
   carries an error. The error itself is reported by the AXI error capture.
-- STATUS[0] and PERF_BUSY_CYCLES use the idle of the command front end (FIFO,
-  decoder, contexts, tile pipeline and queries), because no block-level idle
-  reaches this unit.
+- STATUS[0] and PERF_BUSY_CYCLES follow ``block_idle_i``, the AND of every
+  unit's ``idle_o`` built in ``cz_top``. It is registered once before use, so
+  STATUS[0] lags the block by one clock. The unit's own ``idle_o`` (FIFO,
+  decoder, contexts, tile pipeline and queries) feeds that AND and Q-channel
+  activity.
 - Performance inputs are registered before counting. An event in the clock of
   a PERF_CLEAR write is lost.
 - While ``quiesce_i`` is high no word is popped, including the remaining words
@@ -127,7 +129,8 @@ code, the order of clear requests, surface changes and context allocations,
 the context contents, the query results and the register values at each sync
 point. Models of ``cz_clear`` (random done delay), the commit and release
 pipeline (random rejects, out-of-order releases) and the query memory (random
-response delay and errors) surround the unit.
+response delay and errors) surround the unit, and the same models drive
+``block_idle_i``.
 
 .. list-table::
    :header-rows: 1
@@ -149,8 +152,10 @@ response delay and errors) surround the unit.
      - CMD_SPACE, STATUS full, PSLVERR, CERR_OVERFLOW, no tile taken
    * - reset in mid-traffic, twice
      - ID read in the first clock after reset, reset values
+   * - another unit busy for 40 clocks while the front end is idle
+     - STATUS[0] set, then clear, and PERF_BUSY_CYCLES advances by exactly 40
 
-With the fixed seed the test runs about 66,000 clocks and passes. It sends
-1,546 random commands, of which 345 are malformed, 1,809 tiles, 318 clear requests
-and 77 query writes, with two resets, and performs 14,761 checks. It was run
+With the fixed seed the test runs about 80,000 clocks and passes. It sends
+1,577 random commands, of which 304 are malformed, 1,937 tiles, 348 clear
+requests and 80 query writes, with two resets, and performs 15,105 checks. It was run
 with Verilator 5.052 only. Coverage was not measured.

@@ -77,6 +77,7 @@ module cz_cmd
     output logic        cmd_pending_o,
     output logic        draw_open_o,
     input  logic [15:0] pwr_status_i,
+    input  logic        block_idle_i,   // every unit idle, this one included
     output logic        idle_o
 );
   `include "cz_assert.svh"
@@ -125,7 +126,7 @@ module cz_cmd
 
   logic [NumPerf-1:0][ApbDataWidth-1:0] perf_count;
   logic perf_clear;
-  logic busy;
+  logic busy_d, busy_q;
 
   // REGISTERS
   cz_cmd_apb u_apb (
@@ -153,7 +154,7 @@ module cz_cmd
       .query_done_i(query_done),
       .axi_err_valid_i,
       .axi_err_i,
-      .busy_i(busy),
+      .busy_i(busy_q),
       .surface_valid_i(surface_o.valid),
       .quiesce_i,
       .ctx_busy_i(ctx_valid_bits(ctx_o)),
@@ -303,7 +304,7 @@ module cz_cmd
       .clk_i,
       .rst_ni,
       .perf_evt_i,
-      .busy_i (busy),
+      .busy_i (busy_q),
       .axi_rd_beat_i,
       .axi_wr_beat_i,
       .clear_i(perf_clear),
@@ -320,7 +321,15 @@ module cz_cmd
   assign cmd_pending_o = pop_valid || decode_busy;
   assign draw_open_o = |open;
   assign idle_o = !cmd_pending_o && !ctx_busy && tile_idle && query_idle;
-  assign busy = !idle_o;
+
+  // The idle AND spans the whole block, so it is registered before the
+  // register read mux and the busy counter.
+  assign busy_d = !block_idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) busy_q <= 1'b0;
+    else busy_q <= busy_d;
+  end
 
   // PSTRB and PPROT are not decoded, because every write writes the whole register.
   logic unused_apb;
@@ -328,6 +337,8 @@ module cz_cmd
 
   // CHECKS
   `CZ_ASSERT_KNOWN(cmd_idle_known, idle_o)
+  `CZ_ASSERT_KNOWN(cmd_block_idle_known, block_idle_i)
+  `CZ_ASSERT(cmd_block_idle_own, block_idle_i |-> idle_o)
   `CZ_ASSERT(cmd_idle_no_output,
              idle_o |-> !tile_valid_o && !clr_cmd_valid_o && !qry_wr_req_valid_o)
   `CZ_ASSERT(cmd_open_when_drawing, draw_open_o |-> ctx_busy)

@@ -181,9 +181,13 @@ module cz_top
 
   // STATUS
   logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, ds_idle, clear_idle, axi_idle;
+  logic units_idle;
   logic cmd_pending, draw_open;
   logic [7:0] bank_ce;
   perf_evt_t perf_evt;
+
+  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && ds_idle &&
+                      clear_idle && axi_idle;
 
   // COMMAND FRONT END
   cz_cmd u_cmd (
@@ -244,6 +248,7 @@ module cz_top
       .cmd_pending_o      (cmd_pending),
       .draw_open_o        (draw_open),
       .pwr_status_i       ({8'h00, bank_ce}),
+      .block_idle_i       (units_idle),
       .idle_o             (cmd_idle)
   );
 
@@ -523,7 +528,6 @@ module cz_top
   // Without a power controller every request is denied once it is seen.
   logic qreq_sync_n;
   logic qdeny_d, qdeny_q;
-  logic units_idle;
 
   cz_sync #(
       .Width     (1),
@@ -543,8 +547,6 @@ module cz_top
     else qdeny_q <= qdeny_d;
   end
 
-  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && ds_idle &&
-                      clear_idle && axi_idle;
   assign qaccept_no = 1'b1;
   assign qdeny_o = qdeny_q;
   assign qactive_o = rst_n && (!units_idle || cmd_pending || draw_open || tile_valid_i ||

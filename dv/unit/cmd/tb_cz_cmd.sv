@@ -53,6 +53,7 @@ module tb_cz_cmd;
   logic quiesce_i;
   logic cmd_pending_o, draw_open_o;
   logic [15:0] pwr_status_i;
+  logic block_idle_i;
   logic idle_o;
 
   cz_cmd dut (.*);
@@ -160,6 +161,22 @@ module tb_cz_cmd;
   cmd_err_e last_code;
   logic [15:0] single_codes;  // error codes checked one command at a time
   logic [15:0] single_ops;  // opcodes executed without error one at a time
+  logic others_busy;  // units outside the front end hold work
+  int unsigned others_hold;  // extra busy cycles of those units
+
+  // Rest of the block: the clear engine, tiles between commit and release,
+  // query writes and a forced busy window.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_busy <= 1'b0;
+    end else begin
+      others_busy <= clr_busy || commit_q.size() != 0 || rel_pool.size() != 0 || qrsp_timer != 0
+          || others_hold != 0;
+      if (others_hold != 0) others_hold--;
+    end
+  end
+
+  assign block_idle_i = idle_o && !others_busy;
 
   // CHECK HELPERS
   function automatic void fail(string msg);
@@ -1030,6 +1047,25 @@ module tb_cz_cmd;
       if (busy_a != busy_b) fail("busy counter moves while idle");
       if (busy_a > cycle) fail("busy counter above elapsed cycles");
       if (busy_a == 0 && clr_count > 0) fail("busy counter never moved");
+    end
+
+    // Busy seen from another unit only
+    begin
+      localparam int unsigned HoldCycles = 40;
+      logic [31:0] data, busy_a, busy_b;
+      read_reg(RegPerfBase + 12'(4 * PERF_BUSY_CYCLES), busy_a);
+      others_hold = HoldCycles;
+      repeat (4) @(posedge clk_i);
+      read_reg(RegStatus, data);
+      if (!data[0]) fail("STATUS not busy while another unit holds work");
+      if (idle_o !== 1'b1) fail("front end left idle during the busy window");
+      wait (others_hold == 0);
+      repeat (4) @(posedge clk_i);
+      read_reg(RegStatus, data);
+      if (data[0]) fail("STATUS busy after every unit went idle");
+      read_reg(RegPerfBase + 12'(4 * PERF_BUSY_CYCLES), busy_b);
+      if (busy_b - busy_a != HoldCycles)
+        fail($sformatf("busy counter moved %0d cycles, expected %0d", busy_b - busy_a, HoldCycles));
     end
     if ($urandom_range(0, 2) == 0) begin
       check_write(RegPerfClear, $urandom, 1'b0, "PERF_CLEAR");
