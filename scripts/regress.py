@@ -31,9 +31,10 @@ def read_list(path):
             fields = line.split()
             kind, name = fields[0], fields[1]
             if kind == "unit":
-                listing = fields[3] if len(fields) > 3 else f"dv/unit/{name}/tb.f"
+                rest = fields[3:]
+                listing = rest.pop(0) if rest and rest[0].endswith(".f") else f"dv/unit/{name}/tb.f"
                 entries.append({"kind": kind, "name": name, "top": fields[2], "list": listing,
-                                "id": f"unit/{name}"})
+                                "args": rest, "id": f"unit/{name}"})
             elif kind == "top":
                 seed = fields[2] if len(fields) > 2 else "1"
                 extra = fields[3:]
@@ -71,8 +72,12 @@ def run(cmd, log, cwd=ROOT, timeout=None):
     return code, time.time() - start
 
 
+def unit_key(entry):
+    return entry["top"] + ":" + entry["list"]
+
+
 def build_unit(entry, build):
-    out = os.path.join(build, "unit", entry["name"])
+    out = os.path.join(build, "unit", entry["top"])
     os.makedirs(out, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, "-Mdir", out, "--top-module", entry["top"],
            "-f", "rtl/common.f", "-I" + os.path.dirname(entry["list"]), "-f", entry["list"]]
@@ -106,7 +111,10 @@ def run_entry(entry, binary, build, timeout):
             handle.write("regress: build failed, test cannot run\n")
         return entry, False, [], log, 0.0
     if entry["kind"] == "unit":
-        cmd = [binary, "+verilator+seed+1", "+verilator+rand+reset+2"]
+        cmd = [binary, "+verilator+seed+1"]
+        if not any(a.startswith("+verilator+rand+reset") for a in entry["args"]):
+            cmd.append("+verilator+rand+reset+2")
+        cmd += entry["args"]
     else:
         cmd = [binary, f"+TEST={entry['name']}", f"+SEED={entry['seed']}",
                f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2", *entry["args"]]
@@ -137,18 +145,18 @@ def main():
 
     # BUILDS
     binaries = {}
-    units = sorted({e["name"]: e for e in entries if e["kind"] == "unit"}.values(),
+    units = sorted({unit_key(e): e for e in entries if e["kind"] == "unit"}.values(),
                    key=lambda e: e["name"])
     need_top = any(e["kind"] == "top" for e in entries)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(build_unit, e, build): ("unit", e["name"]) for e in units}
+        futures = {pool.submit(build_unit, e, build): ("unit", unit_key(e)) for e in units}
         if need_top:
             futures[pool.submit(build_top, build)] = ("top", None)
         for future in concurrent.futures.as_completed(futures):
             kind, name = futures[future]
             ok, binary = future.result()
             binaries[(kind, name)] = binary if ok else None
-            label = f"unit/{name}" if kind == "unit" else "top"
+            label = f"unit/{name.split(':')[0]}" if kind == "unit" else "top"
             print(f"build {label}: {'ok' if ok else 'FAILED'}", flush=True)
 
     # RUNS
@@ -156,7 +164,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for e in entries:
-            key = ("unit", e["name"]) if e["kind"] == "unit" else ("top", None)
+            key = ("unit", unit_key(e)) if e["kind"] == "unit" else ("top", None)
             futures.append(pool.submit(run_entry, e, binaries.get(key), build, args.timeout))
         for future in concurrent.futures.as_completed(futures):
             entry, passed, metrics, log, seconds = future.result()
