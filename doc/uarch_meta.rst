@@ -60,15 +60,25 @@ entry.
 
 A slot whose lookup and update both miss on different lines stays in the check
 stage for a second clock. The slot queue holds eight slots and the result queue
-four, both in flops. Issue waits unless the result queue has room for every lookup in E1 and
-E2, so nothing after issue ever stalls. An entry written in E2 reaches the
-array one clock after a read could use it, so E2 forwards the writes of the two
-previous clocks.
+sixteen, both in flops. Issue waits unless the result queue has room for every
+lookup in E1 and E2, so nothing after issue ever stalls. An entry written in E2
+reaches the array one clock after a read could use it, so E2 forwards the
+writes of the two previous clocks.
+
+A lookup is accepted only while fewer than sixteen lookups are between accept
+and the result port. Every lookup in the slot queue therefore has a place in
+the result queue, and the head never waits for the HiZ tester to take a
+result. Without this limit, untaken results would hold the slot queue and
+block the updates behind them. The HiZ commit and the tile cache reservation
+both wait for updates to be accepted before they let the HiZ tester take more
+lookups, so the top level would deadlock. Sixteen places cover the longest
+round trip, which includes a full slot queue of update-only slots, so lookups
+still run at one per clock.
 
 The lookup and the update of one slot read different macros unless they use
 the same way and position in different sets. That slot then issues its lookup
 and its update in two clocks. It is the only case in which an update takes a
-lookup cycle on resident lines. We measured 0.985 lookups plus 0.985 widenings
+lookup cycle on resident lines. We measured 0.980 lookups plus 0.980 widenings
 per clock on a random stream over eight resident lines in two sets.
 
 Results

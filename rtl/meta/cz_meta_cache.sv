@@ -105,19 +105,20 @@ module cz_meta_cache
   // ===========================================================================
   logic maint_busy;
   logic accept_open;
+  logic lk_room;
   logic tag_in_ready;
   meta_slot_t slot;
   logic slot_valid;
   logic upd_take;
 
   assign accept_open = tag_in_ready && !maint_valid_i && !maint_busy;
-  assign lk_ready_o = accept_open;
+  assign lk_ready_o = accept_open && lk_room;
   assign widen_ready_o = accept_open && upd_grant[UpdWiden];
   assign evict_ready_o = accept_open && upd_grant[UpdEvict];
   assign clrupd_ready_o = accept_open && upd_grant[UpdClear];
   assign upd_take = accept_open && upd_any;
 
-  assign slot.lk_valid = lk_valid_i && accept_open;
+  assign slot.lk_valid = lk_valid_i && lk_ready_o;
   assign slot.lk = lk_i;
   assign slot.upd_valid = upd_take;
   assign slot.upd = upd_sel;
@@ -135,6 +136,33 @@ module cz_meta_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
     else rr_q <= rr_d;
+  end
+
+  // ===========================================================================
+  // LOOKUP CREDIT
+  // ===========================================================================
+  // A lookup is taken only when its result has a place waiting in the result
+  // queue. Otherwise lookups that nobody takes would hold the slot queue and
+  // stop the updates behind them, and the HiZ commit and the tile cache wait
+  // on those updates before they let more lookups drain.
+  localparam int unsigned HeldWidth = $clog2(ResultDepth + 1);
+
+  logic [HeldWidth-1:0] lk_held_q, lk_held_d;
+  logic lk_take, lk_done;
+
+  assign lk_room = lk_held_q < HeldWidth'(ResultDepth);
+  assign lk_take = lk_valid_i && lk_ready_o;
+  assign lk_done = lk_valid_o && lk_ready_i;
+
+  always_comb begin
+    lk_held_d = lk_held_q;
+    if (lk_take && !lk_done) lk_held_d = lk_held_q + 1'b1;
+    if (!lk_take && lk_done) lk_held_d = lk_held_q - 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lk_held_q <= '0;
+    else lk_held_q <= lk_held_d;
   end
 
   // ===========================================================================
@@ -343,6 +371,7 @@ module cz_meta_cache
   `CZ_ASSERT_HANDSHAKE(wr_req_hs, mem_wr_req_valid_o, mem_wr_req_ready_i, mem_wr_req_o)
   `CZ_ASSERT_HANDSHAKE(wr_data_hs, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
   `CZ_ASSERT(one_grant, $onehot0(upd_grant))
+  `CZ_ASSERT(lk_held_bounded, lk_held_q <= HeldWidth'(ResultDepth))
   `CZ_ASSERT(wb_sources_exclusive, !(exec_wb_valid && maint_wb_valid))
   `CZ_ASSERT(rd_req_aligned, mem_rd_req_valid_o |-> mem_rd_req_o.addr[5:0] == '0)
   `CZ_ASSERT(wr_req_aligned, mem_wr_req_valid_o |-> mem_wr_req_o.addr[5:0] == '0)

@@ -51,7 +51,7 @@ module cz_meta_exec
 
   localparam int unsigned SlotDepth = 8;
   localparam int unsigned SlotCountWidth = $clog2(SlotDepth + 1);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = ResultDepth;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   typedef struct packed {
@@ -537,6 +537,7 @@ module cz_meta_exec
       read_port_single_use,
       issue_go && issue_lk && head.lk_loc.read && issue_upd && head.lk_loc.way == head.upd_loc.way && head.lk_loc.pos == head.upd_loc.pos |-> head.lk_loc.set == head.upd_loc.set)
   `CZ_ASSERT_KNOWN(lk_valid_known, lk_valid_o)
+  `CZ_ASSERT(issue_never_waits_for_room, head_valid && !need_install && issue_lk |-> out_credit)
   `CZ_COVER(read_conflict_split, issue_go && conflict)
   `CZ_COVER(forward_from_previous, e2_valid_q && (lk_fwd1_q || upd_fwd1_q))
   `CZ_COVER(forward_from_two_back, e2_valid_q && (lk_fwd2_q || upd_fwd2_q))

@@ -11,6 +11,7 @@ package cz_meta_pkg;
   localparam int unsigned TagWidth = LineWidth - SetWidth;
   localparam int unsigned MissDepth = 8;
   localparam int unsigned MissIdWidth = $clog2(MissDepth);
+  localparam int unsigned ResultDepth = 16;  // lookups between accept and result taken
 
   typedef logic [WayWidth-1:0] way_t;
   typedef logic [SetWidth-1:0] set_t;
