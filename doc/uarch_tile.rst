@@ -189,6 +189,18 @@ Decisions where the contract is silent
   ``block_mask`` is zero.
 - The D32F in-bounds value is clamped to the order of +inf as well as -inf.
 
+Limits
+------
+
+- A reservation that needs a slot takes two clocks, so tiles that are not
+  rejected are reserved at most every second clock.
+- The state history covers the last 16 write-backs. A lookup entry that is
+  older than that (16 write-backs between the metadata lookup and the
+  reservation) could refill with stale block states.
+- The tag compare covers 256 tags in one stage, and ``rd_ready_o`` depends
+  combinationally on the read address (slot fill count and bank buffer
+  occupancy). Both are the first places to look when timing closes.
+
 Verification
 ------------
 
@@ -198,5 +210,7 @@ blocks, stencil on and off, and injected read errors. A datapath model reads
 and writes reserved slots and releases them. The memory model has random
 latency, backpressure and errors, and the metadata model accepts updates with
 random delays. Every read word is checked against a reference image, every
-update against memory, and the whole image after every flush. The testbench
+update against memory, and the whole image after every flush. A sample of a
+failed fill is undefined until it is first read, and from then on it must
+keep the value read, up to memory after the write-back. The testbench
 also measures the read rate on resident slots and the miss streaming rate.
