@@ -59,7 +59,8 @@ done pulse. A done pulse in the same clock as the handshake is accepted.
 Before CLEAR and DECOMPRESS two multiplies run by shift and add: tiles per
 layer (``tiles_x * tiles_y``), then that count times the layer count or times
 the layer to decompress. They take at most 20 clocks and are off the
-throughput path.
+throughput path. The second operand is 10 bits wide, because a surface 4,096
+pixels high has 512 tile rows.
 
 Workers
 -------
@@ -116,12 +117,13 @@ Verification
 ------------
 
 ``tb_cz_clear`` models both caches' maintenance and update ports and the
-CLEAR stream memory with random latency and backpressure. For four surfaces
-(1x, 2x and 4x, D24 and D32F, tile counts that are not multiples of four) it
+CLEAR stream memory with random latency and backpressure. For five surfaces
+(1x, 2x and 4x, D24 and D32F, tile counts that are not multiples of four, and
+one of 512 tile rows) it
 runs FLUSH, SURFACE, DECOMPRESS with one failed metadata beat, CLEAR of both
 planes, DECOMPRESS of the cleared layer and both plane clears. It checks the
 maintenance sequence, the update stream, and every byte of the metadata,
 depth and stencil surfaces against its own model of the layouts. On a
 free-running memory (latency up to 60 clocks) the decompress of a cleared
-256x256 4x layer wrote 41,216 beats in 41,315 clocks, and the clear of 2,048
-entries took 563 clocks including maintenance.
+256x256 4x layer wrote 41,216 beats in 41,328 clocks, and the clear of 2,048
+entries took 581 clocks including maintenance.

@@ -72,7 +72,7 @@ module cz_clear
   logic mul_start;
   logic mul_busy;
   logic [TileCountWidth-1:0] mul_a;
-  logic [LayerWidth:0] mul_b;
+  logic [MulBWidth-1:0] mul_b;
   logic [TileCountWidth-1:0] mul_product;
   logic [LayerTilesWidth-1:0] layer_tiles_d, layer_tiles_q;
   logic [TileCountWidth-1:0] total_d, total_q;  // tiles to clear, or first tile of the layer
@@ -87,7 +87,7 @@ module cz_clear
   // layer or the first tile of the decompressed layer.
   cz_clear_mul #(
       .AWidth(TileCountWidth),
-      .BWidth(LayerWidth + 1),
+      .BWidth(MulBWidth),
       .PWidth(TileCountWidth)
   ) u_mul (
       .clk_i    (clk_i),
@@ -102,11 +102,11 @@ module cz_clear
   always_comb begin
     mul_start = 1'b0;
     mul_a = TileCountWidth'(surface_i.tiles_x);
-    mul_b = (LayerWidth + 1)'(surface_i.tiles_y);
+    mul_b = MulBWidth'(surface_i.tiles_y);
     if (state_q == CLR_MUL_LAYER && !mul_busy) begin
       mul_start = 1'b1;
       mul_a = TileCountWidth'(layer_tiles_d);
-      mul_b = (cmd_q.op == CLR_OP_DECOMPRESS) ? (LayerWidth + 1)'(cmd_q.layer) : surface_i.layers;
+      mul_b = (cmd_q.op == CLR_OP_DECOMPRESS) ? MulBWidth'(cmd_q.layer) : MulBWidth'(surface_i.layers);
     end else if (state_q == CLR_IDLE && cmd_valid_i) begin
       mul_start = (cmd_i.op == CLR_OP_CLEAR) || (cmd_i.op == CLR_OP_DECOMPRESS);
     end
@@ -355,6 +355,7 @@ module cz_clear
   `CZ_ASSERT_HANDSHAKE(clr_mc_maint, mc_maint_valid_o, mc_maint_ready_i, mc_maint_o)
   `CZ_ASSERT_HANDSHAKE(clr_mc_upd, mc_upd_valid_o, mc_upd_ready_i, mc_upd_o)
   `CZ_ASSERT_KNOWN(clr_valid_known, {tc_maint_valid_o, mc_maint_valid_o, mc_upd_valid_o, done_o})
+  `CZ_ASSERT_INIT(clr_mul_fits, MulBWidth >= $bits(surface_i.tiles_y) && MulBWidth > LayerWidth)
   `CZ_COVER(clr_partial_fill, fill_valid && fill_last && total_q[1:0] != 2'd0)
 
 endmodule

@@ -4,6 +4,7 @@ package cz_clear_pkg;
 
   localparam int unsigned TileCountWidth = TileIndexWidth + 1;  // up to 512 x 512 x 256
   localparam int unsigned LayerTilesWidth = 2 * (TileCoordWidth + 1);
+  localparam int unsigned MulBWidth = TileCoordWidth + 1;  // tile rows up to 512, or layers
   localparam int unsigned EntriesPerBeat = AxiBeatBytes / MetaEntryBytes;
   localparam int unsigned ChunksPerRow = MaxBlocks;
   localparam int unsigned BurstCountBits = 5;  // 1 .. 16 beats

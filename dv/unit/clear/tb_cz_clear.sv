@@ -482,6 +482,7 @@ module tb_cz_clear;
     run_config(37, 21, 3, MSAA_4X, 1'b1);
     run_config(100, 9, 2, MSAA_1X, 1'b0);
     run_config(64, 64, 2, MSAA_2X, 1'b1);
+    run_config(8, 4096, 1, MSAA_1X, 1'b0);  // 512 tile rows
 
     // Free-running memory for the write rate of a clear
     ready_pct = 100;
