@@ -159,6 +159,8 @@ module tb_cz_tile_cache;
   longint ev_upgrade = 0;
   longint ev_dirty_victim = 0;
   longint ev_hit = 0;
+  longint ev_alloc = 0;
+  bit trace_alloc = 1'b0;
   longint ev_partial = 0;
   longint ev_history = 0;
   longint ev_gather_wait = 0;
@@ -955,6 +957,22 @@ module tb_cz_tile_cache;
     if (dut.u_slots.do_hit && dut.u_slots.sten_upgrade) ev_upgrade++;
     if (dut.u_slots.do_alloc && dut.u_slots.alloc_dirty) ev_dirty_victim++;
     if (dut.u_slots.do_hit) ev_hit++;
+    if (dut.u_slots.do_alloc) ev_alloc++;
+    if (trace_alloc && dut.u_slots.do_alloc && !dut.u_slots.fresh_avail)
+      $display(
+          "[%0d] alloc tile %0d victim slot %0d tile %0d",
+          cyc,
+          dut.u_slots.r_req_q.tc.tile_index,
+          dut.u_slots.victim_q,
+          dut.u_slots.tag_q[dut.u_slots.victim_q]
+      );
+    if (trace_alloc && dut.u_slots.do_hit)
+      $display(
+          "[%0d] hit tile %0d slot %0d",
+          cyc,
+          dut.u_slots.r_req_q.tc.tile_index,
+          dut.u_slots.hit_slot
+      );
     if (dut.u_fill.rq_load && dut.u_fill.iss_depth_bursts == 3'd4) ev_partial++;
     if (dut.u_slots.do_alloc && (dut.u_slots.r_ovr_blocks_q != '0 || dut.u_slots.r_ovr_sten_q))
       ev_history++;
@@ -1059,10 +1077,15 @@ module tb_cz_tile_cache;
   // Sweep over a few more tiles than slots: every reservation evicts the tile
   // that is needed again a few reservations later, with short read latency
   task automatic thrash_phase(int mm, int n_tiles, int phase);
-    int lmin, lmax, nowrite;
+    int lmin, lmax, nowrite, reject, eod;
     lmin = rd_lat_min;
     lmax = rd_lat_max;
     nowrite = p_nowrite;
+    reject = p_reject;
+    eod = p_eod;
+    // Every reservation takes a slot, so the sweep overflows the cache
+    p_reject = 0;
+    p_eod = 0;
     rd_lat_min = 1;
     rd_lat_max = 8;
     p_nowrite = 0;
@@ -1071,16 +1094,21 @@ module tb_cz_tile_cache;
     setup_surface(mm, 1'b1, n_tiles, phase);
     repeat (2) step();
     seq_tiles = 1'b1;
-    seq_next  = 0;
+    seq_next = 0;
+    trace_alloc = $test$plusargs("trace_alloc");
     traffic(4 * n_tiles);
-    seq_tiles = 1'b0;
+    trace_alloc = 1'b0;
+    seq_tiles   = 1'b0;
     run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
     rd_lat_min = lmin;
     rd_lat_max = lmax;
     p_nowrite  = nowrite;
+    p_reject   = reject;
+    p_eod      = eod;
     wr_rdy_pct = 85;
-    $display("phase %0d: %0dx sweep over %0d tiles: evicting waits %0d fills behind gather %0d",
-             phase, mm, n_tiles, ev_wait, ev_gather_wait);
+    $display(
+        "phase %0d: %0dx sweep over %0d tiles: allocations %0d hits %0d dirty victims %0d evicting waits %0d fills behind gather %0d",
+        phase, mm, n_tiles, ev_alloc, ev_hit, ev_dirty_victim, ev_wait, ev_gather_wait);
   endtask
 
   // Resident read rate: a few tiles pinned, many packets each
