@@ -736,10 +736,11 @@ An AXI error response (SLVERR or DECERR) never hangs the block. Each failed
 burst sets AXI_ERR_INFO and the address when none is held, counts in
 AXI_ERR_COUNT and sets IRQ_STATUS[1].
 
-- A failed tile fill installs, in each failed block, a depth inside the tile's
-  bounds (the lower end of ``zmax``, and for D32F at least -infinity), and
-  marks the tile dirty so that memory later matches what the block used. Such
-  a block's contents are undefined until they are overwritten or cleared.
+- A failed tile fill installs, in each failed chunk, a depth inside the tile's
+  bounds (the lower end of ``zmax``, and for D32F clamped by order to the
+  range from -infinity to +infinity), and marks the tile dirty so that memory
+  later matches what the block used. Every sample of a tile with a failed
+  fill is undefined until it is overwritten or cleared.
   A failed stencil fill installs the stencil clear value, with the same
   caveat.
 - A failed metadata fill installs entries with every block CLEARED, the
