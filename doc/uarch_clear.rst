@@ -82,21 +82,24 @@ beats are in flight and read data is always taken. The head beat (four
 entries) is decoded in one clock. A beat with nothing to do leaves at once,
 otherwise it moves to a work register that emits one write command per clock:
 
-* the four chunk rows of each entry with a CLEARED block, each row ``2m``
-  beats long with strobes only on the cleared blocks' chunks,
+* one two-beat chunk for each CLEARED block in each of the four chunk rows
+  of an entry,
 * the stencil plane of each entry with stencil cleared,
-* the metadata beat, with strobes on the changed entries.
+* the whole metadata beat.
 
-Depth rows go first, then stencil, then metadata, so consecutive commands are
-contiguous and the AXI manager merges them into long bursts. Because the
+The port rules allow partial strobes only on the last metadata line of a
+surface, so every beat is written whole. A row is therefore split into one
+chunk per cleared block rather than masked, and chunks of neighbouring cleared
+blocks are contiguous, so the AXI manager merges them again. Depth chunks go
+first, then stencil, then metadata, so consecutive commands are contiguous and
+merge into long bursts. Because the
 bases are 4 KiB aligned, every tile, row and stencil address is the beat's
 base ORed with a shifted entry or row number, and only the per-beat bases need
 an adder.
 
 The write engine queues commands and pushes a job per accepted request. Data
-beats are generated from the job: every beat carries the pattern, beat ``j``
-has strobes only if chunk ``j/2`` is in the mask, and the final beat also
-takes the job's last-beat mask. Write responses are counted, and their error
+beats are generated from the job: every beat carries the pattern with full
+strobes, and the final beat takes the job's last-beat mask instead. Write responses are counted, and their error
 bit is dropped because the AXI manager already reports it.
 
 Decisions
@@ -106,10 +109,17 @@ Decisions
   would be: every block CLEARED, stencil cleared, bounds 000000 to FFFFFF.
   The walk then writes the clear values and stores the entries as RAW with
   those bounds, so memory and metadata agree.
-* Entries of neighbouring layers that share a metadata beat are never
-  written, because their strobes are off.
-* Entries whose blocks are all RAW and whose stencil is not cleared are not
-  written back.
+* A metadata beat is written only when one of its entries in the layer
+  changes. Its other entries, including those of a neighbouring layer, are
+  written back as they were read. This is safe because both caches were
+  flushed and invalidated first and nothing else writes metadata during the
+  walk.
+* Entries of a neighbouring layer in a failed beat are written with the
+  failed-fill state too. Every tile covered by a failed decompress read is
+  undefined afterwards (interface specification, Errors), and the state is
+  consistent (CLEARED blocks, so no depth is read back).
+* In the last beat of the surface, entries past the last tile are masked off
+  by strobes, as in the clear-both fill.
 * RESUMMARIZE is refused upstream. If it arrives anyway the engine completes
   it without work, and an assertion fires.
 
@@ -125,5 +135,7 @@ planes, DECOMPRESS of the cleared layer and both plane clears. It checks the
 maintenance sequence, the update stream, and every byte of the metadata,
 depth and stencil surfaces against its own model of the layouts. On a
 free-running memory (latency up to 60 clocks) the decompress of a cleared
-256x256 4x layer wrote 41,216 beats in 41,328 clocks, and the clear of 2,048
-entries took 581 clocks including maintenance.
+256x256 4x layer wrote 41,216 beats in 41,333 clocks, and the clear of 2,048
+entries took 620 clocks including maintenance. The testbench also checks that
+every write beat has full strobes except the one holding the surface's last
+metadata entry.

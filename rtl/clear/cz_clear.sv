@@ -143,7 +143,6 @@ module cz_clear
     fill_cmd.req.addr = fill_addr_q;
     fill_cmd.req.len = 8'(fill_beats - 1'b1);
     fill_cmd.data = {EntriesPerBeat{clear_entry}};
-    fill_cmd.chunk_mask = '1;
     fill_cmd.last_strb = '1;
     if (fill_last && total_q[1:0] != 2'd0) begin
       for (int e = 0; e < EntriesPerBeat; e++) begin
@@ -184,6 +183,7 @@ module cz_clear
       .surface_i         (surface_i),
       .first_tile_i      (total_q),
       .tile_count_i      (layer_tiles_q),
+      .last_layer_i      ((LayerWidth + 1)'(cmd_q.layer) == surface_i.layers - 1'b1),
       .busy_o            (walk_busy),
       .mem_rd_req_valid_o(mem_rd_req_valid_o),
       .mem_rd_req_ready_i(mem_rd_req_ready_i),

@@ -6,7 +6,6 @@ package cz_clear_pkg;
   localparam int unsigned LayerTilesWidth = 2 * (TileCoordWidth + 1);
   localparam int unsigned MulBWidth = TileCoordWidth + 1;  // tile rows up to 512, or layers
   localparam int unsigned EntriesPerBeat = AxiBeatBytes / MetaEntryBytes;
-  localparam int unsigned ChunksPerRow = MaxBlocks;
   localparam int unsigned BurstCountBits = 5;  // 1 .. 16 beats
   localparam int unsigned MaxBurstBeats = 16;
 
@@ -14,14 +13,12 @@ package cz_clear_pkg;
   typedef struct packed {
     mem_req_t req;
     logic [AxiDataWidth-1:0] data;  // every beat carries this pattern
-    logic [ChunksPerRow-1:0] chunk_mask;  // 64-byte chunks written, two beats each
-    logic [AxiStrbWidth-1:0] last_strb;  // extra byte mask of the final beat
+    logic [AxiStrbWidth-1:0] last_strb;  // byte mask of the final beat
   } wr_cmd_t;
 
   typedef struct packed {
     logic [AxiDataWidth-1:0]   data;
     logic [BurstCountBits-1:0] beats;
-    logic [ChunksPerRow-1:0]   chunk_mask;
     logic [AxiStrbWidth-1:0]   last_strb;
   } wr_job_t;
 

@@ -13,6 +13,7 @@ module cz_clear_walk
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [ TileCountWidth-1:0] first_tile_i,
     input  logic     [LayerTilesWidth-1:0] tile_count_i,
+    input  logic                           last_layer_i,
     output logic                           busy_o,
 
     output logic       mem_rd_req_valid_o,
@@ -135,6 +136,7 @@ module cz_clear_walk
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] cleared;
   meta_entry_t [EntriesPerBeat-1:0] entry_old, entry_new;
   logic [EntriesPerBeat-1:0] changed;
+  logic [EntriesPerBeat-1:0] in_surface;
   logic [MaxBlocks-1:0] present;
 
   always_comb begin
@@ -142,7 +144,9 @@ module cz_clear_walk
   end
 
   // A beat that came back with an error is taken as a failed fill would be:
-  // every block cleared, cleared stencil, bounds over the whole range.
+  // every block cleared, cleared stencil, bounds over the whole range. The
+  // beat is written back whole, so entries of a neighbouring layer in a failed
+  // beat take that state too.
   always_comb begin
     for (int e = 0; e < EntriesPerBeat; e++) begin
       entry_old[e] = head.data[e*64+:64];
@@ -153,6 +157,8 @@ module cz_clear_walk
       end
       in_layer[e] = !(proc_first_q && (2'(e) < first_entry_q))
           && !((proc_left_q == BeatIndexWidth'(1)) && (2'(e) > last_entry_q));
+      in_surface[e] = !(last_layer_i && (proc_left_q == BeatIndexWidth'(1))
+          && (2'(e) > last_entry_q));
       for (int s = 0; s < MaxBlocks; s++) begin
         cleared[e][s] = present[s] && (entry_old[e].state[s] == BLK_CLEARED);
       end
@@ -174,16 +180,20 @@ module cz_clear_walk
   logic work_valid_d, work_valid_q;
   logic [EntriesPerBeat-1:0] work_depth_d, work_depth_q;
   logic [EntriesPerBeat-1:0] work_stencil_d, work_stencil_q;
+  logic [EntriesPerBeat-1:0] work_keep_d, work_keep_q;  // entries inside the surface
   logic work_meta_d, work_meta_q;
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_cleared_d, work_cleared_q;
-  logic [EntriesPerBeat-1:0] work_changed_d, work_changed_q;
   meta_entry_t [EntriesPerBeat-1:0] work_entry_d, work_entry_q;
   addr_t work_meta_addr_d, work_meta_addr_q;
   addr_t work_depth_addr_d, work_depth_addr_q;
   addr_t work_stencil_addr_d, work_stencil_addr_q;
   logic [1:0] row_d, row_q;
+  logic [MaxBlocks-1:0] row_done_d, row_done_q;  // blocks of the row already written
   logic [1:0] depth_entry;
   logic [1:0] stencil_entry;
+  logic [MaxBlocks-1:0] row_left;
+  logic [1:0] block;
+  logic row_last;
   logic wr_fire;
   logic [AxiStrbWidth-1:0] meta_strb;
 
@@ -197,24 +207,36 @@ module cz_clear_walk
     end
   end
 
+  // Lowest cleared block of the row not yet written
+  always_comb begin
+    row_left = work_cleared_q[depth_entry] & ~row_done_q;
+    block = '0;
+    for (int s = MaxBlocks - 1; s >= 0; s--) begin
+      if (row_left[s]) block = 2'(s);
+    end
+    row_last = ((row_left & ~(MaxBlocks'(1) << block)) == '0);
+  end
+
+  // Only the last beat of the surface goes out with partial strobes
   always_comb begin
     for (int e = 0; e < EntriesPerBeat; e++) begin
-      meta_strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{work_changed_q[e]}};
+      meta_strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{work_keep_q[e]}};
     end
   end
 
-  // Depth rows first, then stencil, then the metadata beat, so that each
-  // group is contiguous and merges into long bursts downstream.
+  // Depth chunks first, then stencil, then the metadata beat, so that each
+  // group is contiguous and merges into long bursts downstream. Every beat
+  // carries full strobes, so a depth row is split into one two-beat chunk per
+  // cleared block instead of masking the RAW ones.
   always_comb begin
     wr_o = '0;
-    wr_o.chunk_mask = '1;
     wr_o.last_strb = '1;
     wr_o.req.len = 8'((2 << msaa) - 1);
     if (work_depth_q != '0) begin
       wr_o.req.addr = work_depth_addr_q | (addr_t'(depth_entry) << tile_shift)
-          | (addr_t'(row_q) << row_shift);
+          | (addr_t'(row_q) << row_shift) | (addr_t'(block) << $clog2(ChunkBytes));
+      wr_o.req.len = 8'd1;
       wr_o.data = {(AxiDataWidth / DepthWidth) {surface_i.depth_clear}};
-      wr_o.chunk_mask = work_cleared_q[depth_entry];
     end else if (work_stencil_q != '0) begin
       wr_o.req.addr = work_stencil_addr_q | (addr_t'(stencil_entry) << row_shift);
       wr_o.data = {(AxiDataWidth / StencilWidth) {surface_i.stencil_clear}};
@@ -238,16 +260,21 @@ module cz_clear_walk
     work_stencil_d = work_stencil_q;
     work_meta_d = work_meta_q;
     work_cleared_d = work_cleared_q;
-    work_changed_d = work_changed_q;
+    work_keep_d = work_keep_q;
     work_entry_d = work_entry_q;
     work_meta_addr_d = work_meta_addr_q;
     work_depth_addr_d = work_depth_addr_q;
     work_stencil_addr_d = work_stencil_addr_q;
     row_d = row_q;
+    row_done_d = row_done_q;
     if (wr_fire) begin
       if (work_depth_q != '0) begin
-        row_d = row_q + 1'b1;
-        if (row_q == 2'd3) work_depth_d[depth_entry] = 1'b0;
+        row_done_d[block] = 1'b1;
+        if (row_last) begin
+          row_done_d = '0;
+          row_d = row_q + 1'b1;
+          if (row_q == 2'd3) work_depth_d[depth_entry] = 1'b0;
+        end
       end else if (work_stencil_q != '0) begin
         work_stencil_d[stencil_entry] = 1'b0;
       end
@@ -258,12 +285,13 @@ module cz_clear_walk
       work_stencil_d = stencil_need;
       work_meta_d = |changed;
       work_cleared_d = cleared;
-      work_changed_d = changed;
+      work_keep_d = in_surface;
       work_entry_d = entry_new;
       work_meta_addr_d = meta_addr_q;
       work_depth_addr_d = depth_addr_q;
       work_stencil_addr_d = stencil_addr_q;
       row_d = '0;
+      row_done_d = '0;
     end
   end
 
@@ -346,6 +374,7 @@ module cz_clear_walk
       work_stencil_q <= '0;
       work_meta_q <= 1'b0;
       row_q <= '0;
+      row_done_q <= '0;
     end else begin
       state_q <= state_d;
       last_tile_q <= last_tile_d;
@@ -365,13 +394,14 @@ module cz_clear_walk
       work_stencil_q <= work_stencil_d;
       work_meta_q <= work_meta_d;
       row_q <= row_d;
+      row_done_q <= row_done_d;
     end
   end
 
   // Work payload carries no reset; it is read only while work_valid_q is set
   always_ff @(posedge clk_i) begin
     work_cleared_q <= work_cleared_d;
-    work_changed_q <= work_changed_d;
+    work_keep_q <= work_keep_d;
     work_entry_q <= work_entry_d;
     work_meta_addr_q <= work_meta_addr_d;
     work_depth_addr_q <= work_depth_addr_d;
@@ -386,6 +416,7 @@ module cz_clear_walk
   `CZ_ASSERT(walk_meta_last,
              work_valid_q && work_depth_q == '0 && work_stencil_q == '0 |-> work_meta_q)
   `CZ_ASSERT(walk_load_in_run, load |-> proc_left_q != '0)
+  `CZ_ASSERT(walk_row_has_block, work_valid_q && work_depth_q != '0 |-> row_left != '0)
   `CZ_ASSERT_HANDSHAKE(walk_rd_req, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o)
   `CZ_ASSERT_HANDSHAKE(walk_wr, wr_valid_o, wr_ready_i, wr_o)
   `CZ_COVER(walk_read_error, load && head.err)

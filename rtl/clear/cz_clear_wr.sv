@@ -68,7 +68,6 @@ module cz_clear_wr
 
   assign job_push.data = cmd_head.data;
   assign job_push.beats = BurstCountBits'(cmd_head.req.len[3:0]) + 1'b1;
-  assign job_push.chunk_mask = cmd_head.chunk_mask;
   assign job_push.last_strb = cmd_head.last_strb;
 
   // DATA BEATS
@@ -92,11 +91,9 @@ module cz_clear_wr
   assign beat_fire = mem_wr_valid_o && mem_wr_ready_i;
   assign beat_d = !beat_fire ? beat_q : (beat_last ? '0 : beat_q + 1'b1);
 
-  // Beat j belongs to chunk j/2 of the row
   always_comb begin
     mem_wr_o.data = job_head.data;
-    mem_wr_o.strb = job_head.chunk_mask[beat_q[2:1]] ? '1 : '0;
-    if (beat_last) mem_wr_o.strb = mem_wr_o.strb & job_head.last_strb;
+    mem_wr_o.strb = beat_last ? job_head.last_strb : '1;
     mem_wr_o.last = beat_last;
   end
   assign mem_wr_valid_o = job_valid;

@@ -129,6 +129,15 @@ module tb_cz_clear;
     end
   endfunction
 
+  // Only the beat with the last metadata entry of the surface may be partial
+  function automatic logic [31:0] strobes_of(longint unsigned addr);
+    int count = tiles_x * tiles_y * layers;
+    if (count % 4 != 0 && addr == MetaBase + longint'((count - 1) / 4) * 32) begin
+      return (32'd1 << (8 * (count % 4))) - 1;
+    end
+    return '1;
+  endfunction
+
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
   endfunction
@@ -193,6 +202,8 @@ module tb_cz_clear;
       for (int b = 0; b <= burst.len; b++) begin
         mem_wdata_t beat = wbeats.pop_front();
         if (beat.last != (b == burst.len)) $fatal(1, "write last flag wrong at %h", burst.addr);
+        if (beat.strb != strobes_of(burst.addr + 32 * b))
+          $fatal(1, "write beat at %h has strobes %h", burst.addr + 32 * b, beat.strb);
         for (int i = 0; i < 32; i++) if (beat.strb[i]) mem[burst.addr+32*b+i] = beat.data[8*i+:8];
       end
       rsp_due.push_back(cyc + $urandom_range(lat_max, 1));
@@ -316,11 +327,18 @@ module tb_cz_clear;
     fill_bytes(StencilBase, count * samples * 64);
   endtask
 
-  // Reference of a decompress of one layer
+  // Reference of a decompress of one layer. A failed metadata beat is written
+  // back whole, so its entries of a neighbouring layer become failed entries.
   task automatic model_decompress(int layer, logic [31:0] depth_clear, logic [7:0] stencil_clear,
                                   int bad_beat);
     int first = layer * tiles_x * tiles_y;
     int first_beat = first / 4;
+    if (bad_beat >= 0) begin
+      for (int t = 4 * (first_beat + bad_beat); t < 4 * (first_beat + bad_beat) + 4; t++) begin
+        if (t < tile_count() && (t < first || t >= first + tiles_x * tiles_y))
+          write64(MetaBase + 8 * t, {7'd0, 1'b1, 8'h00, 24'hFFFFFF, 24'h000000});
+      end
+    end
     for (int t = first; t < first + tiles_x * tiles_y; t++) begin
       logic [63:0] entry = read64(MetaBase + 8 * t);
       if (t / 4 - first_beat == bad_beat) entry = {7'd0, 1'b1, 8'h00, 24'hFFFFFF, 24'h000000};
