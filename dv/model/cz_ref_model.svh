@@ -14,6 +14,7 @@ class cz_ref_model;
     stencil_t stencil;
     bit depth_compare;  // depth test alone, before the forced pass
     bit depth_unknown;  // the stored depth is undefined
+    bit stencil_unknown;  // the new stencil depends on an undefined stored value
   } lane_result_t;
 
   string name;
@@ -246,6 +247,7 @@ class cz_ref_model;
     bit stencil_pass;
     bit depth_pass;
     stencil_t updated;
+    stencil_op_e operation;
 
     face = back_facing ? state.back : state.front;
     depth_defined = read_depth(key, stored);
@@ -255,6 +257,7 @@ class cz_ref_model;
     result.unknown = 0;
     result.depth_write = 0;
     result.stencil_write = 0;
+    result.stencil_unknown = 0;
     result.stencil = stored_stencil;
 
     // Bounds
@@ -294,11 +297,14 @@ class cz_ref_model;
 
     // Stencil update
     if (state.stencil_enable) begin
-      if (!stencil_pass) updated = stencil_op(face.fail_op, stored_stencil, face.ref_value);
-      else if (!depth_pass) updated = stencil_op(face.zfail_op, stored_stencil, face.ref_value);
-      else updated = stencil_op(face.pass_op, stored_stencil, face.ref_value);
+      if (!stencil_pass) operation = face.fail_op;
+      else if (!depth_pass) operation = face.zfail_op;
+      else operation = face.pass_op;
+      updated = stencil_op(operation, stored_stencil, face.ref_value);
       result.stencil = (stored_stencil & ~face.write_mask) | (updated & face.write_mask);
       result.stencil_write = (result.stencil != stored_stencil) || result.unknown;
+      result.stencil_unknown = !stencil_defined && result.stencil_write &&
+          (face.write_mask != 8'hFF || !(operation inside {SOP_ZERO, SOP_REPLACE}));
     end
 
     // Depth update
@@ -334,7 +340,8 @@ class cz_ref_model;
       result.pass_mask[lane] = lane_result.pass;
       result.unknown_mask[lane] = lane_result.unknown;
       if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
-      if (lane_result.stencil_write) write_stencil(key, lane_result.stencil, !lane_result.unknown);
+      if (lane_result.stencil_write)
+        write_stencil(key, lane_result.stencil, !lane_result.unknown && !lane_result.stencil_unknown);
       else if (lane_result.unknown && state.stencil_enable) begin
         stencil_defined = read_stencil(key, stored_stencil);
         write_stencil(key, stored_stencil, 0);
