@@ -75,11 +75,17 @@ Evicting tags and state history
 
 A victim's write-back job stays in the write-back table until its metadata
 update is accepted. While it is there, a reservation of the same tile waits.
-After it retires, the entry stays in the table as history until the table
-wraps, and a reservation that matches any history entry treats the blocks it
-wrote as RAW and its stencil as not cleared, whatever the lookup entry says.
-This covers lookups that were made before the update was accepted. History is
-cleared whenever the cache drops its lines, because a clear follows.
+
+Every job pushed also leaves a record of its tile, the blocks it writes and
+its stencil flag in a 64-entry history ring. A reservation that matches any
+record treats those blocks as RAW and its stencil as not cleared, whatever
+the lookup entry says. This covers lookups that read the entry before the
+update was accepted. Such a lookup can reach the reservation after up to 15
+younger jobs already in the table and one more job for each of the 22 tiles
+that can sit between the metadata cache input and the reservation stage (16
+in the metadata cache, 6 in the HiZ test pipeline), so the ring must hold at
+least 38 records. History is cleared whenever the
+cache drops its lines, because a clear follows.
 
 Fills
 -----

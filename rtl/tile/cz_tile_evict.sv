@@ -61,10 +61,7 @@ module cz_tile_evict
   // ===========================================================================
   // WRITE-BACK TABLE
   // ===========================================================================
-  // Entries stay in the table after they retire and serve as a history of the
-  // block states written, until the slot is reused or a drop clears them.
   evict_job_t table_q[TableDepth];
-  logic [TableDepth-1:0] hist_d, hist_q;
   ptr_t wr_ptr_q, gat_ptr_q, req_ptr_q, beat_ptr_q, rsp_ptr_q, upd_ptr_q;
   ptr_t wr_ptr_d, gat_ptr_d, req_ptr_d, beat_ptr_d, rsp_ptr_d, upd_ptr_d;
   ptr_t used;
@@ -80,30 +77,64 @@ module cz_tile_evict
     if (job_push) table_q[wr_ptr_q[IdxWidth-1:0]] <= job_i;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      gat_ptr_q  <= '0;
+      req_ptr_q  <= '0;
+      beat_ptr_q <= '0;
+      rsp_ptr_q  <= '0;
+      upd_ptr_q  <= '0;
+    end else begin
+      wr_ptr_q   <= wr_ptr_d;
+      gat_ptr_q  <= gat_ptr_d;
+      req_ptr_q  <= req_ptr_d;
+      beat_ptr_q <= beat_ptr_d;
+      rsp_ptr_q  <= rsp_ptr_d;
+      upd_ptr_q  <= upd_ptr_d;
+    end
+  end
+
+  // ===========================================================================
+  // STATE HISTORY
+  // ===========================================================================
+  // A lookup can read the metadata entry before the eviction update of its
+  // tile and reach the reservation much later, so the planes written by every
+  // job are kept in a ring that outlives the table. Up to 15 younger jobs can
+  // be in the table when the lookup is made, and each of the 22 tiles that can
+  // sit between the metadata cache input and this stage can push one more.
+  localparam int unsigned HistDepth = 64;
+  localparam int unsigned HistIdxWidth = $clog2(HistDepth);
+
+  typedef struct packed {
+    tile_index_t tile;
+    block_mask_t blocks;
+    logic sten;
+  } hist_t;
+
+  hist_t [HistDepth-1:0] hist_q;
+  logic [HistDepth-1:0] hist_valid_q, hist_valid_d;
+  logic [HistIdxWidth-1:0] hist_ptr_q;
+
   always_comb begin
-    hist_d = hist_q;
-    if (job_push) hist_d[wr_ptr_q[IdxWidth-1:0]] = 1'b1;
-    if (drop_i) hist_d = '0;
+    hist_valid_d = hist_valid_q;
+    if (job_push) hist_valid_d[hist_ptr_q] = 1'b1;
+    if (drop_i) hist_valid_d = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_q <= '0;
-      wr_ptr_q <= '0;
-      gat_ptr_q <= '0;
-      req_ptr_q <= '0;
-      beat_ptr_q <= '0;
-      rsp_ptr_q <= '0;
-      upd_ptr_q <= '0;
+      hist_valid_q <= '0;
+      hist_ptr_q   <= '0;
     end else begin
-      hist_q <= hist_d;
-      wr_ptr_q <= wr_ptr_d;
-      gat_ptr_q <= gat_ptr_d;
-      req_ptr_q <= req_ptr_d;
-      beat_ptr_q <= beat_ptr_d;
-      rsp_ptr_q <= rsp_ptr_d;
-      upd_ptr_q <= upd_ptr_d;
+      hist_valid_q <= hist_valid_d;
+      if (job_push) hist_ptr_q <= hist_ptr_q + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_push)
+      hist_q[hist_ptr_q] <= '{tile: job_i.tile, blocks: job_i.blocks, sten: job_i.sten};
   end
 
   // ===========================================================================
@@ -111,17 +142,19 @@ module cz_tile_evict
   // ===========================================================================
   always_comb begin
     lk_wait_o = 1'b0;
-    lk_ovr_blocks_o = '0;
-    lk_ovr_sten_o = 1'b0;
     for (int unsigned e = 0; e < TableDepth; e++) begin
       logic [IdxWidth-1:0] offset;
-      logic match;
       offset = IdxWidth'(e) - upd_ptr_q[IdxWidth-1:0];
-      match  = hist_q[e] && (table_q[e].tile == lk_tile_i);
-      if (match && ({1'b0, offset} < used) && table_q[e].victim) lk_wait_o = 1'b1;
-      if (match) begin
-        lk_ovr_blocks_o = lk_ovr_blocks_o | table_q[e].blocks;
-        lk_ovr_sten_o   = lk_ovr_sten_o | table_q[e].sten;
+      if (({1'b0, offset} < used) && table_q[e].victim && (table_q[e].tile == lk_tile_i))
+        lk_wait_o = 1'b1;
+    end
+
+    lk_ovr_blocks_o = '0;
+    lk_ovr_sten_o   = 1'b0;
+    for (int unsigned h = 0; h < HistDepth; h++) begin
+      if (hist_valid_q[h] && (hist_q[h].tile == lk_tile_i)) begin
+        lk_ovr_blocks_o = lk_ovr_blocks_o | hist_q[h].blocks;
+        lk_ovr_sten_o   = lk_ovr_sten_o | hist_q[h].sten;
       end
     end
   end
