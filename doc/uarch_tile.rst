@@ -84,8 +84,8 @@ update was accepted. Such a lookup can reach the reservation after up to 15
 younger jobs already in the table and one more job for each of the 22 tiles
 that can sit between the metadata cache input and the reservation stage (16
 in the metadata cache, 6 in the HiZ test pipeline), so the ring must hold at
-least 38 records. History is cleared whenever the
-cache drops its lines, because a clear follows.
+least 38 records. History is cleared whenever the cache drops its lines,
+because a clear follows.
 
 Fills
 -----
