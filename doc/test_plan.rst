@@ -131,6 +131,36 @@ Tests
        write, triangles of side 8 to 128 pixels until three times the layer's
        samples, shuffled, FLUSH, images of both layers
      - Bytes per fine-tested sample
+   * - ``queries``
+     - Query slots begun and ended around random draws with depth and stencil
+       on, a slot ended and begun again while its draws are still queued, the
+       result of every query read from memory and compared with the model
+       together with the bytes around it, QUERY_DONE, IRQ_STATUS[3] and
+       ``irq_o``, and the three query errors (end of an idle slot, begin of an
+       active slot, result address not 8-byte aligned)
+     - Occlusion queries
+   * - ``axi_errors``
+     - SLVERR and DECERR injected one at a time on reads and writes of every
+       stream during random draws, clears of each plane, DECOMPRESS, FLUSH and
+       queries. Every fence must arrive within 100,000 cycles. The failed
+       bursts are taken from the AXI port, and the tiles they touch are marked
+       undefined in the model. AXI_ERR_INFO, the address and AXI_ERR_COUNT are
+       checked against the first failure and the burst count at each quiet
+       point, and the image is checked after DECOMPRESS
+     - AXI errors on every stream, corner case: errors never hang the block
+   * - ``backpressure``
+     - Random draws on two 96 x 40 layers at 4x in D32F, alternating phases
+       with HiZ, result and AXI ready between 5 and 20 % and 100 to 400 cycles
+       of memory latency, and phases with every ready high and one-cycle
+       latency, image after each phase
+     - Extreme and no backpressure
+   * - ``resets``
+     - Reset during a draw with fills outstanding, during a depth-only CLEAR
+       that writes back dirty stencil, during DECOMPRESS, during FLUSH and with
+       the command FIFO full. Each reset is followed by an APB read on the
+       edge where ``rst_ni`` rises, every register at its reset value, an idle
+       AXI memory, and a checked frame
+     - Reset in every kind of work
 
 Metrics
 -------
@@ -177,13 +207,92 @@ Status
 ------
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
-passes. The status of the top-level tests as last run is listed below.
+passes. The top-level tests were last run on commit a04736b, whose RTL is
+that of e61f4e1, with the seeds of ``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Seed
      - Status
-   * - every test above
-     - Not run. ``cz_top`` does not build yet because the metadata cache and
-       the clear engine have not landed.
+   * - ``regs``
+     - 1
+     - Pass
+   * - ``cmd_errors``
+     - 1
+     - Pass
+   * - ``smoke``
+     - 1
+     - Pass
+   * - ``compare_funcs``
+     - 1
+     - Pass
+   * - ``stencil_ops``
+     - 1
+     - Pass
+   * - ``bounds_clamp``
+     - 1
+     - Pass
+   * - ``random_draws``
+     - 1
+     - Fail. From tag 8e63 on 2x D24 tile index 40 the pass masks are empty and
+       the image holds the stencil clear value, because the tile is filled from
+       a stale metadata entry after an eviction
+   * - ``random_draws``
+     - 2
+     - Pass
+   * - ``cleared_partial_evict``
+     - 1
+     - Pass
+   * - ``clear_inflight``
+     - 1
+     - Pass
+   * - ``dr1_accept_writeoff``
+     - 1
+     - Pass
+   * - ``dr2_empty_draws``
+     - 1
+     - Pass
+   * - ``dr3_one_plane_clear``
+     - 1
+     - Pass
+   * - ``dr5_clamp_direction``
+     - 1
+     - Pass
+   * - ``dr6_hiz_rate``
+     - 1
+     - Pass
+   * - ``dr7_fine_rate``
+     - 1
+     - Pass
+   * - ``dr8_miss_stream``
+     - 1
+     - Pass
+   * - ``reset_mid_traffic``
+     - 1
+     - Pass
+   * - ``unusable_range``
+     - 1
+     - Pass
+   * - ``fill_error``
+     - 1
+     - Pass
+   * - ``scene_small``
+     - 1
+     - Fail. From tag 88e7 on, tile (21,23) of layer 0 passes against the clear
+       value after an eviction, the same stale metadata fill as
+       ``random_draws`` seed 1
+   * - ``queries``
+     - 1
+     - Fail. Every result value and its neighbouring bytes are right, but
+       QUERY_DONE bit 7 is never set
+   * - ``axi_errors``
+     - 1
+     - Pass
+   * - ``backpressure``
+     - 1
+     - Pass
+   * - ``resets``
+     - 1
+     - Pass
