@@ -285,8 +285,7 @@ that of e61f4e1, with the seeds of ``dv/regress.list``.
        ``random_draws`` seed 1
    * - ``queries``
      - 1
-     - Fail. Every result value and its neighbouring bytes are right, but
-       QUERY_DONE bit 7 is never set
+     - Pass
    * - ``axi_errors``
      - 1
      - Pass

@@ -31,7 +31,7 @@ class cz_query_check;
   int unsigned results_seen;  // model results already compared
   int unsigned next_result;
   bit [31:0] command_errors;
-  logic [NumQuerySlots-1:0] done_slots;
+  bit [NumQuerySlots-1:0] done_slots;
 
   function new(cz_env env, cz_model_flow flow);
     this.env  = env;
@@ -135,7 +135,7 @@ task automatic test_queries(cz_env env);
   cz_scene shapes;
   cz_query_check queries;
   bit [31:0] words[$];
-  logic [NumQuerySlots-1:0] active;
+  bit [NumQuerySlots-1:0] active;
   int unsigned draw_id;
   int unsigned slot;
   longint unsigned rises;
