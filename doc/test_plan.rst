@@ -208,7 +208,8 @@ Status
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. The top-level tests were last run on commit a04736b, whose RTL is
-that of e61f4e1, with the seeds of ``dv/regress.list``.
+that of e61f4e1, with the seeds of ``dv/regress.list``. ``queries`` was run
+again on bb316b6 with the same RTL after a fix in the test.
 
 .. list-table::
    :header-rows: 1
