@@ -58,3 +58,44 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS
+# The stock flow runs from $(FLOW_HOME) on ASAP7. Timing is reported, not gated.
+SYN_WORK := $(abspath $(BUILD)/syn)
+SYN_CORES ?= 2
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+SYN_RESULTS = $(SYN_WORK)/results/asap7/cz_top/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/cz_top/base
+SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_128x64.sv
+STA ?= sta
+
+.PHONY: synth synth-timing lint-macros
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	$(SYN_FLOW) synth
+	@$(MAKE) --no-print-directory synth-timing
+
+synth-timing:
+	@test -s $(SYN_RESULTS)/1_2_yosys.v || { echo "no synthesized netlist"; exit 1; }
+	@test -s $(SYN_REPORTS)/synth_stat.txt || { echo "no synthesis statistics"; exit 1; }
+	CZ_SYN_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://')" \
+	CZ_SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v CZ_SYN_SDC=syn/constraints.sdc \
+	  $(STA) -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_WORK)/timing.rpt 2>&1
+	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== SUMMARY" "Startpoint:" "^tns " "^wns "; do \
+	  grep -q "$$section" $(SYN_WORK)/timing.rpt || { echo "timing report lacks '$$section'"; exit 1; }; \
+	done
+	@! grep -E "^(Error|\[ERROR)" $(SYN_WORK)/timing.rpt
+	@grep -E "cells$$|Chip area" $(SYN_REPORTS)/synth_stat.txt | tail -2
+	@echo "macros $$(grep -cE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' $(SYN_RESULTS)/1_2_yosys.v)"
+	@grep -E "^(tns|wns|violating)" $(SYN_WORK)/timing.rpt
+	@echo "timing report in $(SYN_WORK)/timing.rpt"
+
+lint-macros:
+	$(VERILATOR) --lint-only -Wall --top-module cz_top syn/lint.vlt -DCZ_ASAP7_MACROS $(SYN_MODELS) -f $(TOP_F)
+	@mkdir -p $(BUILD)
+	$(SLANG) --top cz_top -DCZ_ASAP7_MACROS -f $(TOP_F) $(SYN_MODELS) 2>&1 | tee $(BUILD)/slang_macros.log
+	@! grep -E "(warning|error):" $(BUILD)/slang_macros.log
+	@echo "macro build lint clean"

@@ -1,0 +1,38 @@
+export PLATFORM = asap7
+export DESIGN_NAME = cz_top
+export DESIGN_NICKNAME = cz_top
+
+# SOURCES
+# Files and include folders come from the same lists that lint and simulation
+# read, so the flow never carries its own copy.
+CZ_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+CZ_REPO := $(abspath $(CZ_SYN_DIR)/..)
+CZ_LISTS := $(addprefix $(CZ_REPO)/,$(shell sed -n 's/^-f[[:space:]]*//p' $(CZ_REPO)/rtl/cz_top.f)) \
+            $(CZ_REPO)/rtl/cz_top.f
+
+export VERILOG_FILES = $(addprefix $(CZ_REPO)/,$(shell grep -hv '^[-+]' $(CZ_LISTS)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(CZ_REPO)/,$(shell sed -n 's/^+incdir+//p' $(CZ_LISTS)))
+export VERILOG_DEFINES = -D CZ_ASAP7_MACROS -D CZ_ASAP7_CELLS
+export SDC_FILE = $(CZ_SYN_DIR)/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+# The macros come in from their LIB views as black boxes. Our simulation models
+# stay out of the file list, because their local parameters would reach the
+# black-box instances.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

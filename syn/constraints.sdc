@@ -1,0 +1,32 @@
+current_design cz_top
+
+# CLOCK
+set clk_period 2222
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# PORT DELAYS
+# Every port meets a register of a neighbouring SoC block on clk_i. We give
+# that block 30 percent of the cycle on each side (its clock-to-output and
+# wire for inputs, its wire and setup for outputs) and keep 70 percent for
+# our own logic between the port and the first or last register.
+set port_max [expr {0.30 * $clk_period}]
+
+# For hold we assume no more than a fast flop's clock-to-output and a short
+# wire on either side, taken as 5 percent of the cycle.
+set port_min [expr {0.05 * $clk_period}]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $port_max -clock clk_i $data_inputs
+set_input_delay -min $port_min -clock clk_i $data_inputs
+set_output_delay -max $port_max -clock clk_i [all_outputs]
+set_output_delay -min $port_min -clock clk_i [all_outputs]
+
+# EXCEPTIONS
+# rst_ni asserts asynchronously and is released to the flops only through the
+# last stage of the reset synchronizer, two clocks after the pin rises, so no
+# path from the pin itself needs timing.
+set_false_path -from [get_ports rst_ni]
+
+# qreq_ni is asynchronous by the Q-channel protocol and is sampled only by a
+# two-flop synchronizer.
+set_false_path -from [get_ports qreq_ni]
