@@ -66,8 +66,52 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make.
 
 ## Measured results
 
+Each figure is printed by the test named in brackets, run by `make test`
+(`METRIC` lines, collected in `build/metrics.txt`).
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Fine test on cache-resident traffic, stencil off (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
+| Fine test on cache-resident traffic, stencil on (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
+| Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
+| DRAM bytes per fine-tested sample, two-layer scene at 256 x 256, 4x, D32F (`scene_small`) | at most 1.0 | 12.68 | `make test` |
+| Packets per clock on a stream of tile misses, 135-cycle memory latency (`dr8_miss_stream`) | none stated | 0.076 | `make test` |
+| AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
+| Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
+
+The scene figure splits into 6.68 bytes of tile reads, 5.97 of tile writes
+and 0.03 of metadata and clear traffic per sample.
 
 ## Known issues
 
+- Late Z, depth export and the ordering scoreboard are not built. DRAW_BEGIN
+  with late Z or depth export is refused with a command error, and the shader
+  ports stay idle.
+- DDPCM compression is not built. Every block is stored RAW, so every tile
+  visit moves four bytes per sample each way.
+- The HiZ bounds only widen. Tightening from exact contents at eviction comes
+  with the codecs, and until then a surface cleared to the far value never
+  gets a reject under LESS (`scene_small` answers no REJECT at all).
+- RESUMMARIZE is refused with a command error.
+- The power controller is not built. There is no clock gating, the 16-cycle
+  clock-enable target is not measured, the Q-channel denies every request, and
+  the OpenSTA power figure has not been produced.
+- Bytes per sample misses its target by far (12.68 against 1.0 on the reduced
+  scene), because blocks are RAW, bounds do not tighten and partly covered
+  tiles move whole. The full-size scene (`make perf`) is not set up yet.
+- Miss streaming reaches 0.076 packets per clock (2.4 samples per clock) at
+  135 cycles of latency. RAW storage alone limits it to 8 samples per clock
+  at 4x. The rest of the gap has not been analyzed.
+- The metadata cache sustains 0.985 lookups with widenings per clock instead
+  of 1, because an update's read shares the register-file read port with
+  lookups when both address the same macro.
+- The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
+  array, replaces slots by second chance rather than exact LRU, and takes two
+  clocks to reserve a tile that needs a slot.
+- Coverage and formal checks are not in CI yet. The protocol models run with
+  `make model` outside CI.
+- `make synth` maps every large RAM to the PDK macros but did not finish on the
+  full design within 40 minutes (technology mapping of the flattened netlist),
+  so there is no cell count, area or timing yet. The design holds about
+  115,000 register bits before optimization, about half of them in the tile
+  cache. `make pnr` is not set up.
