@@ -296,3 +296,32 @@ again on bb316b6 with the same RTL after a fix in the test.
    * - ``resets``
      - 1
      - Pass
+
+Mutants
+-------
+
+We keep a table of deliberate test bugs in ``dv/mutants.tsv``. Every row is a
+one-line fault in the RTL. ``scripts/mutants.py draw`` picks the lines of one
+unit with a fixed seed, half on control lines and half on data lines, and
+applies the first operator of a fixed list that matches. The row names the
+unit test that must catch it.
+
+``scripts/mutants.py run`` plants each row in its own copy of the repository
+and runs that test. The row passes when the test fails. A build error, a
+missing test or a wall-clock time-out is not a kill.
+
+A row that survives gets a new test, or it is proved equivalent with eqy. For a
+proof the waiver column reads ``eqy:dv/formal/mutants/<ID>.eqy``. The run then
+links ``gold`` to the repository and ``gate`` to the mutant copy inside the
+work folder and runs eqy there, with a limit of 600 s. Only an eqy PASS makes
+the row ``equivalent``, which counts as passed and not as one of the two
+waivers. Any other end, a time-out included, is reported as ``proof-failed``.
+
+The configs read the module and its submodules with ``CZ_NO_ASSERT`` defined.
+Both designs are simulated through one reset cycle and the resulting state is
+written back as initial values (``sim -w``), so the proof starts from reset and
+sees the changed reset value. Flops without reset start at zero in both. The
+changed register and the valid flag that guards it are left unmatched, because
+a matched valid flag becomes a free cut point and would let the old value
+through. The remaining registers and ports are matched and proved with
+``abc pdr``.

@@ -8,11 +8,13 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PROOF_LIMIT = 600  # seconds of wall clock for one eqy run
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 # Fixed operator list: name, pattern, replacement. The first operator that
@@ -191,7 +193,40 @@ def run_one(row, build):
         return row, "timeout", log
     if re.search(r"^0 passed, 0 failed", text, re.M) or "no test ran" in text:
         return row, "no-test", log
-    return row, ("killed" if proc.returncode != 0 else "survived"), log
+    if proc.returncode != 0:
+        return row, "killed", log
+    if proof_config(row):
+        return prove(row, work)
+    return row, "survived", log
+
+
+def proof_config(row):
+    waiver = row["waiver"].strip()
+    return waiver[len("eqy:"):] if waiver.startswith("eqy:") else ""
+
+
+def prove(row, work):
+    # The config reads gold/ (the repository) and gate/ (this mutant copy).
+    for name, target in (("gold", ROOT), ("gate", ".")):
+        link = os.path.join(work, name)
+        if os.path.lexists(link):
+            os.unlink(link)
+        os.symlink(target, link)
+    log = os.path.join(work, "eqy.log")
+    cmd = ["eqy", "-f", os.path.join(ROOT, proof_config(row)), "-d", "eqy_out"]
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        try:
+            proc.wait(timeout=PROOF_LIMIT)
+        except subprocess.TimeoutExpired:
+            # eqy leaves make and sby children behind, so the whole group is stopped.
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            handle.write(f"proof stopped at the {PROOF_LIMIT} s wall-clock limit\n")
+            return row, "proof-failed", log
+    passed = proc.returncode == 0 and os.path.exists(os.path.join(work, "eqy_out", "PASS"))
+    return row, ("equivalent" if passed else "proof-failed"), log
 
 
 def run(args):
@@ -203,19 +238,20 @@ def run(args):
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, log in pool.map(lambda r: run_one(r, build), rows):
-            waived = bool(row["waiver"].strip())
-            print(f"{row['id']} {row['unit']:6} {status:9} {'(waived) ' if waived else ''}"
+            waived = bool(row["waiver"].strip()) and not proof_config(row)
+            print(f"{row['id']} {row['unit']:6} {status:12} {'(waived) ' if waived else ''}"
                   f"{row['file']}:{row['line']}  {row['operator']}  test {row['test']}", flush=True)
             outcome.append((row, status, waived))
-    killed = sum(1 for _, s, _ in outcome if s == "killed")
+    passed = sum(1 for _, s, _ in outcome if s in ("killed", "equivalent"))
     waived = [r for r, s, w in outcome if s == "survived" and w]
-    bad = [(r, s) for r, s, w in outcome if s != "killed" and not (s == "survived" and w)]
+    bad = [(r, s) for r, s, w in outcome
+           if s not in ("killed", "equivalent") and not (s == "survived" and w)]
     for row, status in bad:
         print(f"mutant {row['id']} {status}: {row['old']}  ->  {row['new']}")
     if len(waived) > 2:
         print("more than two waived survivors")
         bad.append((None, "waivers"))
-    print(f"{killed} passed, {len(bad)} failed")
+    print(f"{passed} passed, {len(bad)} failed")
     return 1 if bad or not outcome else 0
 
 
