@@ -317,11 +317,12 @@ work folder and runs eqy there, with a limit of 600 s. Only an eqy PASS makes
 the row ``equivalent``, which counts as passed and not as one of the two
 waivers. Any other end, a time-out included, is reported as ``proof-failed``.
 
-The configs read the module and its submodules with ``CZ_NO_ASSERT`` defined.
-Both designs are simulated through one reset cycle and the resulting state is
-written back as initial values (``sim -w``), so the proof starts from reset and
-sees the changed reset value. Flops without reset start at zero in both. The
-changed register and the valid flag that guards it are left unmatched, because
-a matched valid flag becomes a free cut point and would let the old value
-through. The remaining registers and ports are matched and proved with
-``abc pdr``.
+A proof config reads the module and its submodules with ``CZ_NO_ASSERT``
+defined. Both designs are simulated through one reset cycle and the resulting
+state is written back as initial values (``sim -w``), so the proof starts from
+reset and sees the changed reset value. Flops without reset start at zero in
+both. The changed register and the valid flag that guards it are left
+unmatched, because a matched valid flag becomes a free cut point and would let
+the old value through. Note that a multiplier behind an unmatched register
+(for example the tile index products in ``cz_cmd_tile``) keeps the solver from
+finishing, because its two copies see different operands.
