@@ -183,7 +183,7 @@ still applies.
      - 32
    * - ``miss_packets_per_clock``
      - ``dr8_miss_stream``
-     - 1.0
+     - none stated (recorded)
    * - ``bytes_per_sample``
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
@@ -296,6 +296,71 @@ again on bb316b6 with the same RTL after a fix in the test.
    * - ``resets``
      - 1
      - Pass
+
+Protocol model counterexamples
+------------------------------
+
+Each counterexample of the protocol models (see the protocol model notes) is
+tied to the tests that exercise the same sequence on the RTL. Where no
+directed top-level test exists yet, the table says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covered by
+     - Directed top-level test
+   * - C1 eviction update overtaken by a new reservation
+     - Tile cache unit test (reservations waiting on an evicting tag, refills
+       with the written states), ``random_draws``, ``scene_small``
+     - not written yet
+   * - C2 metadata fill before the CLEAR write
+     - AXI manager unit test (no read issued to a line with a write
+       outstanding), hazard check of the testbench AXI memory in every test
+     - not written yet
+   * - C3, C4, C5 failed fill value outside the bounds
+     - ``fill_error``, tile cache unit test (failed fills)
+     - ``fill_error``
+   * - C6 failed fill left clean
+     - ``fill_error`` (eviction and re-read), tile cache unit test
+     - ``fill_error``
+   * - C7 failed metadata fill left clean
+     - Metadata cache unit test (fills with errors, image after flush),
+       ``axi_errors``
+     - not written yet for a metadata fill alone
+   * - C8 unusable range merged into the bounds
+     - ``unusable_range``, HiZ unit test
+     - ``unusable_range``
+   * - C9 widening lost between consecutive commits
+     - HiZ and metadata cache unit tests (forwarding, atomic merge),
+       ``random_draws``
+     - not written yet
+   * - C10 clamped write outside unclamped bounds
+     - ``dr5_clamp_direction``
+     - ``dr5_clamp_direction``
+   * - C11 rejected tile that changes stencil
+     - HiZ unit test (stencil guard), REJECT safety check in ``stencil_ops``
+     - ``stencil_ops``
+
+Cases for parts not built yet
+-----------------------------
+
+These cases come from the design review. The rules are in the interface
+specification, and each becomes a test when its part is built.
+
+- Quiescence drain: a draw's end-of-draw beat taken, its last tile answered
+  FINE, its packets not yet sent, the command FIFO empty. A quiescence request
+  must keep taking that tile's packets and the shader returns until every
+  context retires, and then accept. Planned test ``qchannel_drain``.
+- Shader identity: two overlapping late-Z triangles of draws 17 and 18 on one
+  quad. Each shader request must carry its draw id, packet tag and quad index,
+  and each late quad's result its packet tag and quad index. Planned test
+  ``late_z_identity``.
+- Late-Z rate: a zero-latency shader must see one quad per clock through the
+  return buffer. Planned test ``late_z_rate``.
+- Edge block in HALF: a D24 block crossed by a diagonal edge between flat
+  surfaces at 0.3 and 0.6 must store as HALF and decode exactly. Planned test
+  ``codec_edge_half`` and a codec unit test.
 
 Mutants
 -------
