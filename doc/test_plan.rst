@@ -391,3 +391,7 @@ unmatched, because a matched valid flag becomes a free cut point and would let
 the old value through. Note that a multiplier behind an unmatched register
 (for example the tile index products in ``cz_cmd_tile``) keeps the solver from
 finishing, because its two copies see different operands.
+
+Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) is proved with
+``it_fresh_q`` left unmatched and ``abc pdr`` on every piece in about 270 s,
+and the same config fails when the reset value of ``it_fresh_q`` is changed.
