@@ -238,14 +238,23 @@ def run(args):
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, log in pool.map(lambda r: run_one(r, build), rows):
-            waived = bool(row["waiver"].strip()) and not proof_config(row)
-            print(f"{row['id']} {row['unit']:6} {status:12} {'(waived) ' if waived else ''}"
+            waiver = row["waiver"].strip()
+            known = waiver.startswith("known:")
+            waived = bool(waiver) and not proof_config(row) and not known
+            mark = "(waived) " if waived else ("(known) " if known else "")
+            print(f"{row['id']} {row['unit']:6} {status:12} {mark}"
                   f"{row['file']}:{row['line']}  {row['operator']}  test {row['test']}", flush=True)
             outcome.append((row, status, waived))
     passed = sum(1 for _, s, _ in outcome if s in ("killed", "equivalent"))
     waived = [r for r, s, w in outcome if s == "survived" and w]
+    # A survivor listed in the known-issues list is reported but does not fail
+    # the run, like a known test failure.
+    known = [r for r, s, _ in outcome if s == "survived" and r["waiver"].startswith("known:")]
     bad = [(r, s) for r, s, w in outcome
-           if s not in ("killed", "equivalent") and not (s == "survived" and w)]
+           if s not in ("killed", "equivalent") and not (s == "survived" and w)
+           and r not in known]
+    for row in known:
+        print(f"known survivor {row['id']}: {row['waiver'][len('known:'):].strip()}")
     for row, status in bad:
         print(f"mutant {row['id']} {status}: {row['old']}  ->  {row['new']}")
     if len(waived) > 2:

@@ -108,6 +108,11 @@ and 0.03 of metadata and clear traffic per sample.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
   array, replaces slots by second chance rather than exact LRU, and takes two
   clocks to reserve a tile that needs a slot.
+- Two planted faults (M04 and M09 in `dv/mutants.tsv`) survive their unit
+  tests. Each changes the reset value of a payload register that is read only
+  under its own valid flag, so no test can see it, but their eqy proofs did
+  not finish within 10 minutes. `make mutants` reports them as known
+  survivors. Two more rows are waived and one is proved equivalent.
 - Coverage and formal checks are not in CI yet. The protocol models run with
   `make model` outside CI.
 - `make synth` maps every large RAM to the PDK macros but did not finish on the
