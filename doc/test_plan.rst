@@ -207,9 +207,9 @@ Status
 ------
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
-passes. The top-level tests were last run on commit a04736b, whose RTL is
-that of e61f4e1, with the seeds of ``dv/regress.list``. ``queries`` was run
-again on bb316b6 with the same RTL after a fix in the test.
+passes. ``make test`` was last run by the CI script on a clean clone of
+commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
+``dv/regress.list``.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +217,36 @@ again on bb316b6 with the same RTL after a fix in the test.
    * - Test
      - Seed
      - Status
+   * - unit ``regs`` (``tb_cz_regs``)
+     - 1
+     - Pass
+   * - unit ``cmd`` (``tb_cz_cmd``)
+     - 1
+     - Pass
+   * - unit ``axi`` (``tb_cz_axi_mst``)
+     - 1
+     - Pass
+   * - unit ``clear`` (``tb_cz_clear``)
+     - 1
+     - Pass
+   * - unit ``meta`` (``tb_cz_meta_cache``)
+     - 1
+     - Pass
+   * - unit ``meta_zero`` (``tb_cz_meta_cache``)
+     - 1
+     - Pass
+   * - unit ``hiz`` (``tb_cz_hiz``)
+     - 1
+     - Pass
+   * - unit ``tile`` (``tb_cz_tile_cache``)
+     - 1
+     - Pass
+   * - unit ``ds`` (``tb_cz_ds``)
+     - 1
+     - Pass
+   * - unit ``ds_join`` (``tb_cz_pkt_join``)
+     - 1
+     - Pass
    * - ``regs``
      - 1
      - Pass
@@ -237,9 +267,7 @@ again on bb316b6 with the same RTL after a fix in the test.
      - Pass
    * - ``random_draws``
      - 1
-     - Fail. From tag 8e63 on 2x D24 tile index 40 the pass masks are empty and
-       the image holds the stencil clear value, because the tile is filled from
-       a stale metadata entry after an eviction
+     - Pass
    * - ``random_draws``
      - 2
      - Pass
@@ -281,9 +309,7 @@ again on bb316b6 with the same RTL after a fix in the test.
      - Pass
    * - ``scene_small``
      - 1
-     - Fail. From tag 88e7 on, tile (21,23) of layer 0 passes against the clear
-       value after an eviction, the same stale metadata fill as
-       ``random_draws`` seed 1
+     - Pass
    * - ``queries``
      - 1
      - Pass
