@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was raised later against
 the same plan. Every case below was worked through by hand on the plan and
 held there. The table gives the fix we adopted and the test or run that covers
-it. The status column says what the last regression run (``make test``)
-showed. Tests named here are described in the test plan.
+it. Every test named in the table passed in the last run of ``make test``, and
+the test plan describes each one. Rows whose part is not built yet say so.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,7 @@ showed. Tests named here are described in the test plan.
      - high
      - A block skips its fill only when the draw writes depth, so its packets
        overwrite all 64 samples.
-     - ``test_dr1_accept_writeoff``
+     - ``dr1_accept_writeoff``
    * - 2
      - A draw whose triangles are all culled sends no tile. Its context never
        frees, so FLUSH and CLEAR wait forever and the ninth such draw blocks
@@ -33,7 +33,7 @@ showed. Tests named here are described in the test plan.
      - high
      - Every draw ends with an end-of-draw beat on the tile port that carries
        only the draw id.
-     - ``test_dr2_empty_draws``
+     - ``dr2_empty_draws``
    * - 3
      - A stencil-only CLEAR after a depth draw drops every line without writing
        it, losing dirty depth and its block states. A depth-only clear loses
@@ -42,7 +42,7 @@ showed. Tests named here are described in the test plan.
      - A two-plane clear drops everything. A one-plane clear writes back the
        other plane's dirty lines, drops the lines and rewrites the cleared
        plane's metadata fields in place.
-     - ``test_dr3_one_plane_clear``
+     - ``dr3_one_plane_clear``
    * - 4
      - A clean victim's bounds are queued toward the metadata cache. A new tile
        on the same address reserves, fills and commits its widening, and then
@@ -51,7 +51,7 @@ showed. Tests named here are described in the test plan.
      - An evicted slot's tag stays visible until its metadata update has been
        applied, and a reservation of that tile waits for it.
      - Protocol model ``bounds_protocol``, unit test of the tile cache
-       (evict and re-reserve), ``test_cleared_partial_evict``
+       (evict and re-reserve), ``cleared_partial_evict``
    * - 5
      - With depth clamp on, HiZ tests and widens with the unclamped range while
        the datapath stores clamped values, so a GREATER draw after a clamped
@@ -59,14 +59,14 @@ showed. Tests named here are described in the test plan.
      - high
      - HiZ clamps the range to the clamp range before the test and before the
        widen commit.
-     - ``test_dr5_clamp_direction``
+     - ``dr5_clamp_direction``
    * - 6
      - Four single-port metadata macros need a lookup read and a widen write in
        the same macro for every passing tile, halving HiZ throughput.
      - high
      - The metadata data array is 32 register files of 128x64 with one read
        and one write port, one per way and entry position.
-     - ``test_dr6_hiz_rate``, unit test of the metadata cache
+     - ``dr6_hiz_rate``, unit test of the metadata cache
    * - 7
      - A packet's read and an older packet's write meet in one single-port bank
        about one packet in eight, capping the fine test near 28 samples per
@@ -75,14 +75,14 @@ showed. Tests named here are described in the test plan.
      - Each bank has a two-word write buffer with read forwarding and read
        priority. Fills and evictions move whole blocks in the bank cycles the
        datapath leaves free.
-     - ``test_dr7_fine_rate``, unit test of the tile cache
+     - ``dr7_fine_rate``, unit test of the tile cache
    * - 8
      - Each QUARTER block as its own 64-byte read needs 68 reads in flight for
        17 tiles against a limit of 64, and write-backs exceed 32 writes.
      - medium
      - Tiles are stored as chunk rows, so chunk ``k`` of every block of a tile
        is contiguous and an all-QUARTER tile moves as one burst.
-     - ``test_dr8_miss_stream``, AXI outstanding assertions
+     - ``dr8_miss_stream``, AXI outstanding assertions
    * - 9
      - A return buffer that holds depths written at send and updated at
        return needs two writes and a read per late-Z quad, so late Z runs at a
@@ -99,7 +99,7 @@ showed. Tests named here are described in the test plan.
      - high
      - No fix within the required formats. The target stands, every traffic
        lever is built, and the figure is measured and listed as a miss.
-     - ``test_scene_small`` (``METRIC bytes_per_sample``)
+     - ``scene_small`` (``METRIC bytes_per_sample``), measured 12.68, a listed miss
    * - 11
      - A QUERY_BEGIN that reuses a slot before its earlier draws retire picks
        up their counts.
@@ -113,7 +113,7 @@ showed. Tests named here are described in the test plan.
        block used.
      - medium
      - A failed fill marks the line dirty.
-     - ``test_fill_error``
+     - ``fill_error``
    * - 13
      - A tile flagged with an unusable range is answered FINE but its garbage
        range is still merged into the bounds, so a later visible tile is
@@ -123,7 +123,7 @@ showed. Tests named here are described in the test plan.
      - An unusable range widens to the clamp range, or to the whole format
        range when clamp is off, like a depth-exporting draw. The same applies
        to forwarded pending widenings.
-     - ``test_unusable_range``, unit test of the HiZ tester
+     - ``unusable_range``, unit test of the HiZ tester
    * - 14
      - With the tile channel ahead of the packet channel, a quiescence request
        that stops packets leaves the last answered tile pinned, so the drain
@@ -149,7 +149,10 @@ showed. Tests named here are described in the test plan.
      - high
      - A block moves with all its slices in parallel across the banks, with
        separate fill and eviction staging.
-     - ``test_dr8_miss_stream``, unit test of the tile cache (miss rate)
+     - ``dr8_miss_stream``, unit test of the tile cache (miss rate). The
+       unit streams misses at the full AXI read rate, but the top level
+       reaches only 0.076 packets per clock at 135 cycles of latency, which is
+       in the known-issues list
    * - 17
      - A D24 block crossed by an edge between two flat surfaces needs 24-bit
        second differences in every field, which overflows HALF, so edge blocks
@@ -166,4 +169,4 @@ showed. Tests named here are described in the test plan.
      - A failed fill installs a depth inside the tile's bounds (the lower end
        of ``zmax``, at least -infinity for D32F), marks the line dirty, and the
        block's contents are undefined until overwritten.
-     - ``test_fill_error``, unit test of the tile cache
+     - ``fill_error``, unit test of the tile cache
