@@ -50,6 +50,7 @@ is not built yet.
 - `doc/design_review.rst`: cases found against the plan and their tests.
 - `doc/test_plan.rst`, `doc/testbench.rst`: verification.
 - `doc/protocol_models.rst`: the Murphi models of the bounds protocol.
+- `doc/synthesis.rst`: the ASAP7 synthesis flow and RAM macro mapping.
 - `include/cz_regs.h`: register and command header for software.
 
 ## Running
@@ -63,6 +64,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` against its test |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
+| `make synth` | Synthesizes the full design on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 
 ## Measured results
 
