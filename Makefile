@@ -21,7 +21,7 @@ help:
 	@echo "make lint | elab | test | mutants | model | clean"
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-macros
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module cz_top syn/lint.vlt -f $(TOP_F)
