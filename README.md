@@ -37,6 +37,7 @@ Built in this release:
   functions, depth bounds, depth clamp, D24 and D32F, and front and back
   stencil.
 - Fast clear of one or both planes by metadata, DECOMPRESS and FLUSH.
+- Occlusion queries on eight slots, with 64-bit results written to memory.
 - AXI4 manager with one ID per stream, a read-after-write guard, write
   coalescing and error capture.
 
