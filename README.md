@@ -8,15 +8,16 @@ Software drives it with commands pushed over APB. The RTL is SystemVerilog for
 one 450 MHz clock on ASAP7.
 
 ```
-            APB ──► cz_cmd ──────────────► cz_clear ──┐
-                      │ contexts, surface      │      │
- tiles ──► cz_cmd ──► cz_meta_cache ──► cz_hiz ──► HiZ answers
-                         ▲     │          │  ▲
-                         │     │          ▼  │
-                         │     │     cz_tile_cache ◄──┤
- packets ──► cz_pkt_join ──► cz_ds ◄──► (banks)       │
-                         │          └──► results      │
-                         └──── cz_axi_mst ◄───────────┘──► AXI4
+ APB ──────► cz_cmd ──── contexts, surface ────► every unit
+ tiles ────► │    └───── whole-surface commands ──► cz_clear
+             ▼
+       cz_meta_cache ──► cz_hiz ──► cz_tile_cache ──► cz_hiz commit ──► HiZ answers
+                                                            │ tile jobs
+ packets ────────────────────────────► cz_pkt_join ◄───────┘
+                                             ▼
+                                          cz_ds ◄──► tile cache banks
+                                             └──► results
+ cz_cmd, cz_meta_cache, cz_tile_cache, cz_clear ──► cz_axi_mst ──► AXI4
 ```
 
 ## Features
@@ -56,7 +57,7 @@ is not built yet.
 
 ## Running
 
-Needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 and make.
+Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 
 | Command | What it does |
 |---|---|
