@@ -419,14 +419,14 @@ module cz_tile_evict
     wq_d = wq_q;
     if (wq_load) begin
       wq_valid_d = 1'b1;
-      if (req_burst_q < req_depth_bursts) begin
-        wq_d.addr = depth_tile_addr(surface_i.depth_base, req_job.tile, msaa) +
-            addr_t'(depth_burst_offset(msaa, req_job.blocks, req_burst_q[1:0]));
-        wq_d.len = depth_burst_len(msaa, req_job.blocks);
-      end else begin
-        wq_d.addr = sten_tile_addr(surface_i.stencil_base, req_job.tile, msaa);
-        wq_d.len  = sten_burst_len(msaa);
-      end
+      wq_d = tile_burst(
+        surface_i.depth_base,
+        surface_i.stencil_base,
+        msaa,
+        req_job.tile,
+        req_job.blocks,
+        req_burst_q
+      );
       if (req_last) begin
         req_ptr_d   = req_ptr_q + 1'b1;
         req_burst_d = '0;

@@ -127,14 +127,14 @@ module cz_tile_fill
       iss_ptr_d = iss_ptr_q + 1'b1;
     end else if (rq_load) begin
       rq_valid_d = 1'b1;
-      if (iss_burst_q < iss_depth_bursts) begin
-        rq_d.addr = depth_tile_addr(surface_i.depth_base, iss_job.tile, msaa) +
-            addr_t'(depth_burst_offset(msaa, iss_job.read_blocks, iss_burst_q[1:0]));
-        rq_d.len = depth_burst_len(msaa, iss_job.read_blocks);
-      end else begin
-        rq_d.addr = sten_tile_addr(surface_i.stencil_base, iss_job.tile, msaa);
-        rq_d.len  = sten_burst_len(msaa);
-      end
+      rq_d = tile_burst(
+        surface_i.depth_base,
+        surface_i.stencil_base,
+        msaa,
+        iss_job.tile,
+        iss_job.read_blocks,
+        iss_burst_q
+      );
       if (iss_last) begin
         iss_ptr_d   = iss_ptr_q + 1'b1;
         iss_burst_d = '0;

@@ -218,6 +218,22 @@ package cz_tile_pkg;
     return base + (addr_t'(tile) << (4'd6 + 4'(msaa)));
   endfunction
 
+  // Burst n of a tile move: the depth bursts of the blocks, then the stencil
+  function automatic mem_req_t tile_burst(addr_t depth_base, addr_t stencil_base, msaa_e msaa,
+                                          tile_index_t tile, block_mask_t blocks,
+                                          logic [2:0] burst);
+    mem_req_t req;
+    if (burst < depth_bursts(msaa, blocks)) begin
+      req.addr = depth_tile_addr(depth_base, tile, msaa) +
+          addr_t'(depth_burst_offset(msaa, blocks, burst[1:0]));
+      req.len = depth_burst_len(msaa, blocks);
+    end else begin
+      req.addr = sten_tile_addr(stencil_base, tile, msaa);
+      req.len  = sten_burst_len(msaa);
+    end
+    return req;
+  endfunction
+
   // In-bounds value for a failed fill, from the entry's upper bound
   function automatic depth_t fill_err_value(hiz_t zmax, fmt_e fmt);
     depth_t order;
