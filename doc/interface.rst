@@ -203,29 +203,77 @@ zero coverage is legal and gets a result with an empty pass mask.
 Result port
 ~~~~~~~~~~~
 
-Every packet of a draw without late Z gets exactly one result, and results of
-such packets leave in packet order. ``result_t`` carries the packet's ``tag``,
-``is_quad`` clear, and ``pass_mask``, the lanes that are covered and pass the
-bounds, stencil and depth tests. A late-Z quad gets its own result with
-``is_quad`` set and ``quad_index`` naming the quad in its packet, and only the
-quad's own lanes can be set in its mask. The consumer must take results
-without waiting for any later transfer of the block.
+A packet is tested either early, as a whole, or late, quad by quad after the
+shader. Packets of a draw with late Z or depth export are always tested late.
+A packet of any other draw is tested early unless one of its quad positions
+has a late quad outstanding, in which case it is *converted* and tested late
+(see `Ordering and conflicts`_). Conversion is seen only in the results.
+
+- An early packet gets one result with ``is_quad`` clear. ``result_t``
+  carries the packet's ``tag`` and ``pass_mask``, the lanes that are covered
+  and pass the bounds, stencil and depth tests.
+- A late packet gets one result for each quad that has a covered lane, with
+  ``is_quad`` set and ``quad_index`` naming the quad in its packet. Only the
+  quad's own lanes can be set in its mask. A late packet with no covered lane
+  gets one result with ``is_quad`` clear and an empty mask.
+
+Results of early packets leave in packet order, and results of two quads at
+one quad position leave in primitive order. Any other order is free, so an
+early result may leave before the result of an earlier late quad on other
+samples. For a packet of a draw without late Z or depth export the union of
+its results is the same whether it was converted or not. The consumer must
+take results without waiting for any later transfer of the block.
 
 Shader ports
 ~~~~~~~~~~~~
 
-The shader request carries a scoreboard tag, the packet tag and quad index, the
-draw id, layer, quad position (pixel coordinates divided by two), the covered
-lanes of the quad (``4m`` low bits) and their interpolated depths. The shader
-takes requests and returns every quad exactly once, in any order and after any
-delay, independent of the block's other ports. The return carries the
-scoreboard tag, the coverage after discard and alpha-to-coverage, and 16
-depths, which are the exported float32 values for a depth-exporting draw and
-otherwise the depths of the request.
+Every quad of a late packet that has a covered lane is sent to the shader as
+one request. ``shader_req_t`` carries these fields.
 
-In this release late Z is not built. The block never raises ``sh_req_valid_o``
-and holds ``sh_ret_ready_o`` low, and DRAW_BEGIN with ``late_z`` or
-``depth_export`` set is refused (see `Commands`_).
+.. list-table:: ``shader_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sb_tag``
+     - 8
+     - Scoreboard tag, unique among the quads the shader holds
+   * - ``pkt_tag``, ``quad_index``
+     - 16, 3
+     - Tag of the packet and the quad's number in it
+   * - ``draw_id``, ``layer``
+     - 8, 8
+     - Draw and layer of the tile
+   * - ``quad_x``, ``quad_y``
+     - 11 each
+     - Quad position, surface pixel coordinates divided by two
+   * - ``coverage``
+     - 16
+     - Covered samples of the quad. Bit ``j`` is packet lane ``4mq + j``, and
+       bits ``j >= 4m`` are zero
+   * - ``depth``
+     - 16 x 32
+     - Element ``j`` is the canonical depth of packet lane ``4mq + j`` in the
+       surface format, zero where ``j >= 4m``
+
+The shader takes requests and returns every quad exactly once, in any order
+and after any delay, independent of the block's other ports. A return carries
+the request's ``sb_tag``, the coverage after discard and alpha-to-coverage,
+and 16 depths.
+
+- Coverage bits of the return that were clear in the request are ignored, so
+  the shader can only remove samples. For a draw without late Z the shader
+  must return the request's coverage.
+- For a draw that exports depth the depths are float32 values, converted as
+  given under `Depth values`_. For any other draw the shader must return the
+  depths of the request.
+
+The block takes a return in every cycle in which it is out of reset, because
+each of the 256 scoreboard tags has its own place in the return buffer, so
+``sh_ret_ready_o`` is high except during reset. A return with a tag the shader
+does not hold is a protocol error. The shader must be reset together with the
+block: quads sent before a reset are never returned after it.
 
 AXI4 manager port
 ~~~~~~~~~~~~~~~~~
@@ -471,8 +519,7 @@ words after it are decoded as new commands.
        SET_DEPTH_SURFACE. A FLUSH without a surface only posts its fence
    * - 5
      - CERR_UNSUPPORTED
-     - A feature not built in this release: DRAW_BEGIN with late Z or depth
-       export, and RESUMMARIZE
+     - A feature not built in this release: RESUMMARIZE
    * - 6
      - CERR_OVERFLOW
      - A push into a full FIFO. The opcode field reads 0
@@ -491,8 +538,11 @@ DRAW_BEGIN
     Copies the pending state into one of eight draw contexts, waiting for a
     context to be free. Tiles of the draw are taken from then on. A context is
     freed when the draw's end-of-draw beat has passed the HiZ test and every
-    packet of the draw has left the datapath. A state change after DRAW_BEGIN
-    never affects that draw.
+    packet and late quad of the draw has been tested. A state change after
+    DRAW_BEGIN never affects that draw. ``late_z`` marks a draw whose shader
+    may discard samples or cut coverage, and ``depth_export`` a draw whose
+    shader writes depth. Either one sends every packet of the draw through the
+    shader.
 
 CLEAR_DEPTH
     Sets every sample of every layer of the cleared planes to the given
@@ -549,6 +599,13 @@ order is the value. For D32F the order of a value with the sign bit clear is the
 value with bit 31 set, and of a value with the sign bit set it is the bitwise
 inverse. On canonical values this order is the numeric order, with -0.0 and
 +0.0 equal and -infinity and +infinity at the ends.
+
+Depths exported by the shader are float32 in both formats. For D32F they are
+canonicalized like every other incoming depth. For D24 an exported value
+``f`` becomes ``round(clamp(f, 0.0, 1.0) x 16777215)``, rounded to the nearest
+integer with ties to even, where a NaN and a negative zero become 0. The
+result is then the lane's incoming depth, and depth clamp, when on, applies to
+it as to any other incoming depth.
 
 Memory layout
 -------------
@@ -651,7 +708,10 @@ The answer is FINE when neither column holds, and in these cases whatever the
 table says:
 
 - the tile's range is flagged unusable,
-- the draw exports depth or uses late Z.
+- the draw exports depth.
+
+A draw with late Z that does not export depth is tested like any other draw,
+because discard and alpha-to-coverage only remove samples.
 
 A REJECT becomes FINE when the stencil test is on and, for the tile's facing,
 the fail or depth-fail operation is not KEEP and the write mask is not zero,
@@ -725,9 +785,18 @@ applied twice. The block keeps these orders.
 - CLEAR_DEPTH, DECOMPRESS, RESUMMARIZE, FLUSH and SET_DEPTH_SURFACE see every
   update of every earlier draw and none of a later draw. A state change never
   affects a draw that has begun.
-- Late-Z quads (when built) are released in primitive order per quad position,
-  and an early packet that meets a position with a late quad outstanding is
-  converted to late Z.
+- A late quad is *outstanding* from its shader request until it has been
+  tested. Quads at one quad position (layer, ``quad_x``, ``quad_y``) are tested
+  in primitive order, whatever the order of their returns. An early packet
+  that reaches the scoreboard while one of its quad positions has a late quad
+  outstanding is converted, so it is tested after that quad. An early packet
+  with no such conflict is tested in packet order with other early packets and
+  never waits for the return of a late quad.
+- A fully discarded quad (empty return coverage) still takes its turn at its
+  position, and its result has an empty mask.
+- A tile's slot stays reserved until its last packet and its last late quad
+  have been tested. Query counts include late quads, and a query result is
+  written only after every late quad of its draws has been tested.
 
 Errors
 ------
@@ -780,7 +849,6 @@ accepts.
 Not in this release
 -------------------
 
-- Late Z, depth export and the ordering scoreboard.
 - DDPCM compression (every block is stored RAW) and bounds tightening at
   eviction.
 - RESUMMARIZE.

@@ -67,7 +67,8 @@ module cz_pkt_join
           coverage: pkt_i.coverage,
           depth: pkt_i.depth,
           tag: pkt_i.tag,
-          release_tile: pkt_i.last
+          release_tile: pkt_i.last,
+          bubble: 1'b0
       };
 
   // OUTPUT REGISTER

@@ -420,7 +420,16 @@ package cz_pkg;
     pkt_depth_t depth;
     pkt_tag_t tag;
     logic release_tile;  // drop one tile reference after this request
+    logic bubble;  // tests nothing and sends no result, only release_tile acts
   } ds_req_t;
+
+  // Packet with its tile job, from the join toward the scoreboard
+  typedef struct packed {
+    ds_req_t req;
+    logic [LayerWidth-1:0] layer;
+    logic [TileCoordWidth-1:0] tile_x;
+    logic [TileCoordWidth-1:0] tile_y;
+  } pkt_req_t;
 
   // Tile cache word access from the datapath
   typedef struct packed {
