@@ -205,7 +205,7 @@ Result port
 
 A packet is tested either early, as a whole, or late, quad by quad after the
 shader. Packets of a draw with late Z or depth export are always tested late.
-A packet of any other draw is tested early unless one of its quad positions
+A packet of any other draw is tested early unless a quad of its packet slot
 has a late quad outstanding, in which case it is *converted* and tested late
 (see `Ordering and conflicts`_). Conversion is seen only in the results.
 
@@ -214,8 +214,9 @@ has a late quad outstanding, in which case it is *converted* and tested late
   and pass the bounds, stencil and depth tests.
 - A late packet gets one result for each quad that has a covered lane, with
   ``is_quad`` set and ``quad_index`` naming the quad in its packet. Only the
-  quad's own lanes can be set in its mask. A late packet with no covered lane
-  gets one result with ``is_quad`` clear and an empty mask.
+  quad's own lanes can be set in its mask.
+- A packet with no covered lane is never split. It gets one result with
+  ``is_quad`` clear and an empty mask, whether it is late, converted or early.
 
 Results of early packets leave in packet order, and results of two quads at
 one quad position leave in primitive order. Any other order is free, so an
@@ -788,10 +789,15 @@ applied twice. The block keeps these orders.
 - A late quad is *outstanding* from its shader request until it has been
   tested. Quads at one quad position (layer, ``quad_x``, ``quad_y``) are tested
   in primitive order, whatever the order of their returns. An early packet
-  that reaches the scoreboard while one of its quad positions has a late quad
-  outstanding is converted, so it is tested after that quad. An early packet
-  with no such conflict is tested in packet order with other early packets and
-  never waits for the return of a late quad.
+  that reaches the scoreboard while any quad of its tile and packet slot has a
+  late quad outstanding, covered by the packet or not, is converted, so it is
+  tested after that quad. A late quad counts as outstanding from the moment
+  its packet reaches the scoreboard, before its request is sent.
+- An early packet with no such conflict is tested in packet order with other
+  early packets. Packets reach the scoreboard in arrival order, so an early
+  packet behind a late or converted packet waits while that packet waits for a
+  free scoreboard tag (held by a quad in the shader) or for room toward the
+  shader. It never waits for a shader return otherwise.
 - A fully discarded quad (empty return coverage) still takes its turn at its
   position, and its result has an empty mask.
 - A tile's slot stays reserved until its last packet and its last late quad
