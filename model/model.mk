@@ -5,7 +5,7 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -std=c11 -O2 -mcx16
 
-MODEL_NAMES := bounds_protocol hiz_pipeline
+MODEL_NAMES := bounds_protocol hiz_pipeline sb_pipeline
 MODEL_BINS := $(MODEL_NAMES:%=$(MODEL_BUILD)/%)
 
 .PHONY: model model-tools
