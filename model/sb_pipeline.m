@@ -516,8 +516,10 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     found: boolean;
     rl_next: seq_t;
     rl_before: seq_t;
+    w_tail_valid: boolean;
   begin
     rl_before := rl;
+    w_tail_valid := w_valid & w_has_tail & entries[w_tail].valid;
 
     -- Datapath takes the output head
     out_pop := ds_ready & out_count > 0;
@@ -823,10 +825,10 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     -- UPDATE: STAGE W
     if w_valid then
       link := false;
-      if w_has_tail then
-        if entries[w_tail].valid then
+      if w_tail_valid then
+        link := !(LINK_RELEASE_CHECK & p_fire & p_tag = w_tail);
+        if !(p_fire & p_tag = w_tail) then
           entries[w_tail].tail := false;
-          link := !(LINK_RELEASE_CHECK & p_fire & p_tag = w_tail);
         endif;
         if link then
           entries[w_tail].has_succ := true;
