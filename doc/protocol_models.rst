@@ -2,11 +2,13 @@ Protocol models
 ===============
 
 The HiZ bounds, the tile cache, the metadata cache and the ordering scoreboard
-share one protocol. We check it with two Murphi models run by rumur. The first
-model follows the messages between the units. The second follows the HiZ
+share one protocol. We check it with three Murphi models run by rumur. The
+first model follows the messages between the units. The second follows the HiZ
 pipeline cycle by cycle, because that pipeline reads the metadata entry at
-lookup and writes it back at commit. ``make model`` builds and runs both. It
-is not part of CI.
+lookup and writes it back at commit. The third follows the scoreboard's
+position lookup cycle by cycle, because it reads the entry table in one stage
+and links the new entry in a later one. ``make model`` builds and runs all
+three. It is not part of CI.
 
 Bounds protocol model
 ---------------------
@@ -376,3 +378,249 @@ and run the model. The verifier prints the trace.
      - hiz_pipeline
      - true
      - C11
+
+Scoreboard pipeline model
+-------------------------
+
+``model/sb_pipeline.m`` is a cycle model of the ordering scoreboard as the
+scoreboard microarchitecture note describes it. It holds the lookup stages C,
+R, S and W with their match vectors, the entry table with its tail, waiting
+and successor fields, the fresh-tag counter and the freed-tag queue, the ready
+queue and the chain register, release stage P with its credit, stages M and
+F, the return buffer and the payload RAM, the visit records, and the early,
+release and output queues with the ``RL`` and ``RO`` counters. Every register
+is read at the start of a cycle and written at its end, and one firing of the
+clock rule is one cycle. The parameters of the clock rule are the inputs of
+that cycle: a shader return of any tag the shader holds, with its coverage
+kept or fully discarded, the shader request ready and the datapath ready. The
+packet join offers the next packet at any time between cycles.
+
+The workload is one tile-cache slot at 4x MSAA, so every packet has two
+quads. Three packets arrive, and each belongs to a late-Z draw or to a draw
+tested early. Each packet covers either quad, both or none, and may end its
+visit. Late-Z packets use packet slot 0 only, so their quads meet on two quad
+positions. Packets of the other draw use slot 0 or 1, and the packets of one
+visit use distinct slots. For a draw without late Z the shader returns the
+request coverage.
+
+Sizes
+~~~~~
+
+The queues are cut down from the note's depths so that every one of them is
+filled within three packets. The visit records are fewer than the tags, so
+that the hold of R on a full record table is reached as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Model
+     - Scoreboard
+   * - Tags
+     - 3
+     - 256
+   * - Visit records
+     - 2
+     - 256
+   * - Early queue
+     - 1
+     - 2
+   * - Release credit (release queue, M and F)
+     - 2
+     - 4
+   * - Output queue
+     - 1
+     - 2
+   * - Shader request queue
+     - 2
+     - 4
+   * - ``RL`` and ``RO`` modulus
+     - 8
+     - 16
+
+A queue is full when its count at the start of the cycle equals its depth.
+Tags come from the counter until it is exhausted and then from the head of the
+freed-tag queue.
+
+Checks
+~~~~~~
+
+The datapath side of the model keeps, for every packet, which quads have been
+tested. It checks each request as it leaves the output queue.
+
+- Each covered quad is tested exactly once, and no earlier packet with that
+  quad covered on the same packet slot is still untested.
+- Requests with ``is_quad`` clear leave in packet order, and a packet is never
+  both split and sent early.
+- A released quad carries the return buffer data and the payload of its own
+  request, and its result mask follows its own return.
+- A request with ``release_tile`` finds a finished visit of its draw that has
+  not yet been released. At the end every visit has been released once.
+
+The following invariants hold in every state.
+
+- The held match vectors equal the valid entries with their key.
+- Each tag is either never used, in the freed-tag queue, in W or valid, and
+  only once. An allocated tag is never valid.
+- Each position has at most one tail, and a waiting entry has a valid
+  predecessor whose successor pointer names it.
+- ``RL`` minus ``RO`` equals the releases in M, F and the release queue, and
+  the ``rl`` of every early entry lies between ``RO`` and ``RL``. An early
+  packet therefore waits only for quads that have already been released, and
+  those drain without a return.
+
+Within the cycle the model also checks that a return hits a valid entry that
+has not returned, that P releases only a valid, returned entry that is not
+waiting, that no queue overflows, and that the shader never holds two
+requests with one tag.
+
+We check progress without a liveness property, because rumur's liveness proof
+ran far past five minutes on this state space. Instead a cycle in which both
+readies are high and the shader holds no quad must move something, and a
+state with work left and no enabled rule fails by deadlock detection. The
+workload is finite, so an entry that can never be released ends in one of
+those two failures.
+
+Results
+~~~~~~~
+
+``make model`` gave the following result with two verifier threads on a
+shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Result
+     - States
+     - Rules fired
+     - Wall time
+   * - sb_pipeline
+     - no error
+     - SB_STATES
+     - SB_RULES
+     - SB_WALL
+
+The model follows the note exactly, and with the note's rules it finds no
+error. Each rule below was checked by setting its choice to the other value,
+and each such run gives the counterexample named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Rule of the note
+     - Case
+   * - ``W_BYPASS``
+     - R and S see the entry in W
+     - S1
+   * - ``S_BYPASS``
+     - R sees the packet in S
+     - S2
+   * - ``LINK_RELEASE_CHECK``
+     - W does not link a tail that P releases in the same cycle
+     - S3
+   * - ``RETURN_RELEASE_CHECK``
+     - A return counts as not waiting when P releases its predecessor
+     - S4
+   * - ``MERGE_RL_WITH_P``
+     - ``rl`` counts the release in P of the same cycle
+     - S5
+   * - ``VISIT_RELEASE_IN_R``
+     - An early last packet sees the release in P of the same cycle
+     - S6
+   * - ``EARLY_WAITS_FOR_TAG``
+     - An early packet behind a late packet may wait for it
+     - S7
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+**S1. Tail lookup misses the entry in W.** A late-Z packet covers quad 1 of
+slot 0, and an early packet on the same quad follows it at once. The early
+packet is converted because S holds the late packet. In the cycle after the
+late quad is split, the converted quad is split while the late quad is in W.
+It finds no tail in the table, so two entries on one position carry the tail
+bit ("one tail per position") and the second can be tested first if its
+return comes first.
+
+**S2. Early packet passes a packet in S.** The same two packets, with the
+conflict test blind to S. The early packet is in R while the late packet
+waits in S with its quad not yet allocated, so it finds no entry and leaves
+early. It is tested before the late quad on the same samples ("position
+updated out of primitive order").
+
+**S3. Link to a tail released in the same cycle.** A late-Z packet covers
+both quads of slot 0, and a converted packet covers quad 0 behind it. The
+late quad 0 returns fully discarded, and P releases it in the cycle in which W
+writes the converted quad linked behind it. The released entry's successor
+pointer is lost with it, so the new entry waits forever ("a waiting entry has
+a valid predecessor linked to it").
+
+**S4. Return in the cycle its predecessor is released.** A late-Z quad and a
+converted quad on the same position. The converted quad returns in the cycle
+in which P releases the late quad. The return reads the old waiting bit, and P
+does not chain the quad because it had not returned at the start of the cycle.
+The quad is in neither queue and is never released ("no progress").
+
+**S5. Early release of the tile by a packet in R.** A late-Z quad is
+outstanding on quad 1 of slot 0. The next visit, of the other draw, has a
+converted packet on quad 0 of slot 0 and an early last packet on slot 1. P
+releases the converted quad in the cycle in which the last packet is in R. R
+takes that release off the record count and sends ``release_tile`` with the
+last packet, but stores ``rl`` without it, so the last packet leaves before the
+quad ("tile released before its visit was tested").
+
+**S6. Tile release lost by a packet in R.** The same visit, with the last
+packet carrying no coverage. R reads the record count without the release in
+P of the same cycle, so it sets ``last seen`` instead of sending
+``release_tile``. The record stays busy at a count of zero and the tile is
+never released (deadlock at the end of the stream).
+
+**S7. Early packet waits behind a late packet for a tag.** The note takes
+packets in arrival order, so a late packet that S cannot take holds every
+packet behind it. In the run with one visit record, a late-Z quad holds the
+record, a converted packet of the next visit waits in R for a record, and an
+early packet on slot 1 waits in C until the late quad returns. With all tags
+in use the same happens in S. Neither the record table nor the tags can be
+unbounded, so the specification has to allow this wait (rule 3 below). The
+choice therefore ships as true. The run with one record sets ``RECORDS`` to 1,
+and the run with the tags sets ``PACKETS`` to 4, ``TAGS`` to 2 and ``RECORDS``
+to 4. With the shipped sizes neither wait is reached.
+
+Rules for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following rules of the note can be seen at the ports.
+
+1. An early packet is converted when any quad of its packet slot in that tile
+   has a late quad that has not been tested, whether or not the packet covers
+   that quad, and including late quads of earlier packets that have not yet
+   been sent to the shader.
+2. A packet with no covered lane is never split. Whether late, converted or
+   early, it gets one result with ``is_quad`` clear and an empty mask.
+3. An early packet that arrives behind a late or converted packet waits until
+   that packet has been taken into the split stage, which can need a free
+   scoreboard tag and so a shader return, and until the shader takes
+   requests. Apart from this it never waits for a return.
+4. Released quads and early results are ordered by the release and the
+   routing of the early packet, so an early result can leave after the result
+   of an earlier late quad on other samples, which the specification already
+   allows.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- More than one tile-cache slot, more than two packet slots and the 1x and 2x
+  quad layouts. Keys differ in the packet slot only, and late quads sit on
+  slot 0 only, so the tail lookup never has to reject an entry of another
+  slot.
+- More than three packets and the note's queue depths. S7 with all tags in
+  use needs four packets and was run with two tags and four records.
+- Counter wrap of ``RL`` and ``RO`` beyond the six quads of a run. The
+  invariant on ``RL`` minus ``RO`` bounds the distance that the wrap must
+  cover.
+- Data. Depths, lane placement, canonical conversion, the shader request
+  fields and partial discards are not modelled. A return keeps its coverage or
+  discards all of it.
+- Reset, protocol errors of the shader, and the performance strobe.

@@ -18,7 +18,7 @@ const
   RETURN_RELEASE_CHECK: true;  -- a return counts as not waiting when P releases its predecessor
   MERGE_RL_WITH_P: true;       -- early rl counts the release in P of the same cycle
   VISIT_RELEASE_IN_R: true;    -- early last packet sees the release in P of the same cycle
-  EARLY_WAITS_FOR_TAG: true;   -- an early packet may wait behind a late packet for a free tag
+  EARLY_WAITS_FOR_TAG: true;   -- early packet may wait behind a late one (false needs RECORDS 1)
 
 type
   pkt_t: 0..PACKETS-1;
