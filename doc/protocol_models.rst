@@ -497,9 +497,9 @@ shared 8-core machine.
      - Wall time
    * - sb_pipeline
      - no error
-     - SB_STATES
-     - SB_RULES
-     - SB_WALL
+     - 2,378,533
+     - 6,938,232
+     - 113 s
 
 The model follows the note exactly, and with the note's rules it finds no
 error. Each rule below was checked by setting its choice to the other value,
