@@ -435,12 +435,13 @@ that the hold of R on a full record table is reached as well.
      - 2
      - 4
    * - ``RL`` and ``RO`` modulus
-     - 8
+     - 4
      - 16
 
 A queue is full when its count at the start of the cycle equals its depth.
 Tags come from the counter until it is exhausted and then from the head of the
-freed-tag queue.
+freed-tag queue. The counters ``RL`` and ``RO`` wrap at 4, above the model's
+release credit of 2, so every run with four releases wraps them.
 
 Checks
 ~~~~~~
@@ -474,6 +475,23 @@ has not returned, that P releases only a valid, returned entry that is not
 waiting, that no queue overflows, and that the shader never holds two
 requests with one tag.
 
+The run fails unless it reaches each of the following conditions (rumur
+cover statements).
+
+- S held by no free tag, and S held by the shader request queue.
+- R held by a full visit record table, and R held by a full early queue.
+- P held by the release credit, and the merge held by a full output queue.
+- An early head waiting for a released quad, and every tag returned and not
+  yet released (a full return buffer).
+- A freed tag allocated again, and the release counter wrapping.
+- A conflict seen only through W, and one seen only through S.
+- A tail taken from W, a tail released before W links it, and a tail released
+  in the cycle in which W links it.
+- A return in the cycle in which its predecessor is released, and a release
+  from the chain register.
+- An early last packet in R while P releases a quad of its visit.
+- A fully discarded quad released.
+
 We check progress without a liveness property, because rumur's liveness proof
 ran far past five minutes on this state space. Instead a cycle in which both
 readies are high and the shader holds no quad must move something, and a
@@ -499,7 +517,7 @@ shared 8-core machine.
      - no error
      - 2,378,533
      - 6,938,232
-     - 113 s
+     - 127 s
 
 The model follows the note exactly, and with the note's rules it finds no
 error. Each rule below was checked by setting its choice to the other value,
@@ -617,9 +635,6 @@ What the model leaves out
   slot.
 - More than three packets and the note's queue depths. S7 with all tags in
   use needs four packets and was run with two tags and four records.
-- Counter wrap of ``RL`` and ``RO`` beyond the six quads of a run. The
-  invariant on ``RL`` minus ``RO`` bounds the distance that the wrap must
-  cover.
 - Data. Depths, lane placement, canonical conversion, the shader request
   fields and partial discards are not modelled. A return keeps its coverage or
   discards all of it.

@@ -7,7 +7,7 @@ const
   RELEASE_DEPTH: 2;            -- release queue, counting M and F
   OUT_DEPTH: 1;
   REQ_DEPTH: 2;
-  COUNT_MOD: 8;                -- RL and RO wrap here
+  COUNT_MOD: 4;                -- RL and RO wrap here, above the release credit
 
   -- PROTOCOL CHOICES
   -- The shipped values are the rules of the scoreboard note. Each other value
@@ -710,6 +710,38 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
            | merge_early | merge_release | m_valid | f_valid | w_valid) then
       error "no progress with the shader idle and the datapath ready";
     endif;
+
+    -- Conditions the run must reach
+    cover "no free tag holds S" s_valid & fresh = TAGS & freed_count = 0;
+    cover "shader request queue holds S"
+      s_valid & !(fresh = TAGS & freed_count = 0) & req_count + (w_valid ? 1 : 0) >= REQ_DEPTH;
+    cover "full visit record table holds R" r_valid & r_to_s & !r_rec_found;
+    cover "full early queue holds R" r_valid & !r_to_s & early_count = EARLY_DEPTH;
+    cover "release credit holds P"
+      !p_fire & (chain_valid | ready_count > 0);
+    cover "full output queue holds the merge"
+      out_count = OUT_DEPTH & (early_count > 0 | relq_count > 0);
+    cover "early head waits for a released quad"
+      early_count > 0 & ro != earlyq[0].rl & out_count < OUT_DEPTH;
+    cover "return buffer full"
+      forall t: tag_t do entries[t].valid & entries[t].returned endforall;
+    cover "freed tag allocated again" s_fire & !s_from_fresh;
+    cover "conflict seen only in W"
+      r_valid & !(exists t: tag_t do r_vec[t] endexists) & w_valid
+      & key_of(w_pkt) = key_of(r_pkt) & !(s_valid & key_of(s_pkt) = key_of(r_pkt));
+    cover "conflict seen only in S"
+      r_valid & !(exists t: tag_t do r_vec[t] endexists)
+      & !(w_valid & key_of(w_pkt) = key_of(r_pkt)) & s_valid & key_of(s_pkt) = key_of(r_pkt);
+    cover "tail taken from W" s_fire & w_valid & s_has_tail & s_tail = w_tag;
+    cover "tail released in the cycle of its link" w_tail_valid & p_fire & p_tag = w_tail;
+    cover "tail released before its link" w_valid & w_has_tail & !entries[w_tail].valid;
+    cover "return in the cycle its predecessor is released"
+      ret < TAGS & p_fire & x_succ_valid & x_succ = ret;
+    cover "chain register releases" p_fire & p_from_chain;
+    cover "last packet in R while P releases its visit"
+      r_move & !r_to_s & packets[r_pkt].last & open_valid & p_fire & p_rec = r_rec;
+    cover "discarded quad released" p_fire & !retbuf[p_tag].keep;
+    cover "release counter wraps" p_fire & rl = COUNT_MOD - 1;
 
     -- UPDATE: OUTPUT QUEUE
     if out_pop then
