@@ -441,7 +441,10 @@ that the hold of R on a full record table is reached as well.
 A queue is full when its count at the start of the cycle equals its depth.
 Tags come from the counter until it is exhausted and then from the head of the
 freed-tag queue. The counters ``RL`` and ``RO`` wrap at 4, above the model's
-release credit of 2, so every run with four releases wraps them.
+release credit of 2, so every run with four releases wraps them. At a
+modulus of 2 the two releases of the credit alias, and the invariant on
+``RL`` minus ``RO`` fails at once, so the counters must count past the release
+credit.
 
 Checks
 ~~~~~~
@@ -589,8 +592,9 @@ takes that release off the record count and sends ``release_tile`` with the
 last packet, but stores ``rl`` without it, so the last packet leaves before the
 quad ("tile released before its visit was tested").
 
-**S6. Tile release lost by a packet in R.** The same visit, with the last
-packet carrying no coverage. R reads the record count without the release in
+**S6. Tile release lost by a packet in R.** A visit like the one of S5, with
+the converted packet linked behind the late-Z quad on quad 1 and a last packet
+on slot 1 that has no coverage. R reads the record count without the release in
 P of the same cycle, so it sets ``last seen`` instead of sending
 ``release_tile``. The record stays busy at a count of zero and the tile is
 never released (deadlock at the end of the stream).
