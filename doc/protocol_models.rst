@@ -495,8 +495,9 @@ cover statements).
 - An early last packet in R while P releases a quad of its visit.
 - A fully discarded quad released.
 
-We check progress without a liveness property, because rumur's liveness proof
-ran far past five minutes on this state space. Instead a cycle in which both
+We check progress without a liveness property. On a first version of this
+model rumur's liveness proof settled about 1,300 states per second after the
+search, so it would have needed about half an hour. Instead a cycle in which both
 readies are high and the shader holds no quad must move something, and a
 state with work left and no enabled rule fails by deadlock detection. The
 workload is finite, so an entry that can never be released ends in one of
@@ -623,8 +624,8 @@ The following rules of the note can be seen at the ports.
    early, it gets one result with ``is_quad`` clear and an empty mask.
 3. An early packet that arrives behind a late or converted packet waits until
    that packet has been taken into the split stage, which can need a free
-   scoreboard tag and so a shader return, and until the shader takes
-   requests. Apart from this it never waits for a return.
+   scoreboard tag and so a shader return, or room in the shader request
+   queue. Apart from this it never waits for a return.
 4. Released quads and early results are ordered by the release and the
    routing of the early packet, so an early result can leave after the result
    of an earlier late quad on other samples, which the specification already
@@ -642,4 +643,6 @@ What the model leaves out
 - Data. Depths, lane placement, canonical conversion, the shader request
   fields and partial discards are not modelled. A return keeps its coverage or
   discards all of it.
+- More than one context of each kind of draw, so the tile release check
+  counts visits per kind of draw.
 - Reset, protocol errors of the shader, and the performance strobe.
