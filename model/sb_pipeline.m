@@ -18,6 +18,7 @@ const
   RETURN_RELEASE_CHECK: true;  -- a return counts as not waiting when P releases its predecessor
   MERGE_RL_WITH_P: true;       -- early rl counts the release in P of the same cycle
   VISIT_RELEASE_IN_R: true;    -- early last packet sees the release in P of the same cycle
+  FREED_TAG_WAIT: true;        -- a released tag can be allocated from the next cycle
   EARLY_WAITS_FOR_TAG: true;   -- early packet may wait behind a late one (false needs RECORDS 1)
 
 type
@@ -125,6 +126,7 @@ var
   w_quad: quad_t;
   w_has_tail: boolean;
   w_tail: tag_t;
+  w_tail_use: payload_rec;     -- quad the tail named when S found it
   w_visit: rec_t;
 
   -- ENTRY TABLE
@@ -378,6 +380,7 @@ begin
   undefine w_quad;
   undefine w_has_tail;
   undefine w_tail;
+  undefine w_tail_use;
   undefine w_visit;
 
   undefine entries;
@@ -493,8 +496,10 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     s_quad: quad_t;
     s_has_tail: boolean;
     s_tail: tag_t;
+    s_tail_use: payload_rec;
     s_tag: tag_t;
     s_from_fresh: boolean;
+    s_from_release: boolean;
     r_conflict: boolean;
     r_to_s: boolean;
     r_move: boolean;
@@ -520,6 +525,11 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
   begin
     rl_before := rl;
     w_tail_valid := w_valid & w_has_tail & entries[w_tail].valid;
+    if w_tail_valid then
+      if payload[w_tail].pkt != w_tail_use.pkt | payload[w_tail].quad != w_tail_use.quad then
+        error "W names a tag that was freed and used again since the lookup";
+      endif;
+    endif;
 
     -- Datapath takes the output head
     out_pop := ds_ready & out_count > 0;
@@ -589,10 +599,12 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     undefine s_quad;
     s_has_tail := false;
     undefine s_tail;
+    undefine s_tail_use;
     undefine s_tag;
     s_from_fresh := false;
+    s_from_release := false;
     if s_valid then
-      s_stall := (fresh = TAGS & freed_count = 0)
+      s_stall := (fresh = TAGS & freed_count = 0 & !(!FREED_TAG_WAIT & p_fire))
                  | req_count + (w_valid ? 1 : 0) >= REQ_DEPTH;
       if !s_stall then
         s_fire := true;
@@ -616,6 +628,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
             matches := matches + 1;
             s_has_tail := true;
             s_tail := t;
+            s_tail_use := payload[t];
           endif;
         endfor;
         if matches > 1 then
@@ -624,15 +637,20 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
         if W_BYPASS & w_valid & key_of(w_pkt) = key_of(s_pkt) & w_quad = s_quad then
           s_has_tail := true;
           s_tail := w_tag;
+          s_tail_use.pkt := w_pkt;
+          s_tail_use.quad := w_quad;
         endif;
 
         if fresh < TAGS then
           s_tag := fresh;
           s_from_fresh := true;
-        else
+        elsif freed_count > 0 then
           s_tag := freed[0];
+        else
+          s_tag := p_tag;
+          s_from_release := true;
         endif;
-        if entries[s_tag].valid | (w_valid & w_tag = s_tag) then
+        if (entries[s_tag].valid & !s_from_release) | (w_valid & w_tag = s_tag) then
           error "allocated a tag that is in use";
         endif;
       endif;
@@ -816,8 +834,10 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       entries[p_tag].valid := false;
       undefine payload[p_tag];
       undefine retbuf[p_tag];
-      freed[freed_count] := p_tag;
-      freed_count := freed_count + 1;
+      if !s_from_release then
+        freed[freed_count] := p_tag;
+        freed_count := freed_count + 1;
+      endif;
 
       records[p_rec].count := records[p_rec].count - 1;
       if p_release_tile then
@@ -859,9 +879,6 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       link := false;
       if w_tail_valid then
         link := !(LINK_RELEASE_CHECK & p_fire & p_tag = w_tail);
-        if !(p_fire & p_tag = w_tail) then
-          entries[w_tail].tail := false;
-        endif;
         if link then
           entries[w_tail].has_succ := true;
           entries[w_tail].succ := w_tag;
@@ -877,6 +894,9 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       entries[w_tag].visit := w_visit;
       payload[w_tag].pkt := w_pkt;
       payload[w_tag].quad := w_quad;
+      if w_has_tail then
+        entries[w_tail].tail := false;
+      endif;
 
       if req_count = REQ_DEPTH then
         error "shader request queue overflow";
@@ -910,13 +930,15 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       w_has_tail := s_has_tail;
       if s_has_tail then
         w_tail := s_tail;
+        w_tail_use := s_tail_use;
       else
         undefine w_tail;
+        undefine w_tail_use;
       endif;
       w_visit := s_rec;
       if s_from_fresh then
         fresh := fresh + 1;
-      else
+      elsif !s_from_release then
         for i: tag_t do
           if i + 1 < freed_count then
             freed[i] := freed[i + 1];
@@ -940,6 +962,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       undefine w_quad;
       undefine w_has_tail;
       undefine w_tail;
+      undefine w_tail_use;
       undefine w_visit;
     endif;
 
@@ -1024,6 +1047,14 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       c_pkt := next_pkt - 1;
       in_valid := false;
     endif;
+
+    -- A free entry keeps no fields
+    for t: tag_t do
+      if !entries[t].valid then
+        undefine entries[t];
+        entries[t].valid := false;
+      endif;
+    endfor;
   end;
 endruleset;
 
