@@ -468,6 +468,8 @@ The following invariants hold in every state.
   only once. An allocated tag is never valid.
 - Each position has at most one tail, and a waiting entry has a valid
   predecessor whose successor pointer names it.
+- A tail that is still valid when W links behind it is the quad that S found,
+  not a new use of its tag.
 - ``RL`` minus ``RO`` equals the releases in M, F and the release queue, and
   the ``rl`` of every early entry lies between ``RO`` and ``RL``. An early
   packet therefore waits only for quads that have already been released, and
@@ -521,7 +523,7 @@ shared 8-core machine.
      - no error
      - 2,378,533
      - 6,938,232
-     - 127 s
+     - 128 s
 
 The model follows the note exactly, and with the note's rules it finds no
 error. Each rule below was checked by setting its choice to the other value,
@@ -554,6 +556,9 @@ and each such run gives the counterexample named.
    * - ``EARLY_WAITS_FOR_TAG``
      - An early packet behind a late packet may wait for it
      - S7
+   * - ``FREED_TAG_WAIT``
+     - A released tag can be allocated from the next cycle
+     - S8
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -610,6 +615,17 @@ unbounded, so the specification has to allow this wait (rule 3 below). The
 choice therefore ships as true. The run with one record sets ``RECORDS`` to 1,
 and the run with the tags sets ``PACKETS`` to 4, ``TAGS`` to 2 and ``RECORDS``
 to 4. With the shipped sizes neither wait is reached.
+
+**S8. Tag allocated in the cycle of its release.** Three late-Z packets on
+the quads of slot 0, with every tag in use and the second packet's quad 1
+waiting in S. P releases the first packet's quad 1 in the cycle in which S
+finds it as the tail of quad 1, and S allocates that same tag for the waiting
+quad. W finds its predecessor not valid and makes no link, and clearing the
+predecessor's tail bit removes the tail bit of the new entry, because the two
+are one tag. The third packet's quad then finds no tail and is tested before
+the second's ("position updated out of primitive order"). With the note's
+timing the tag comes back one cycle later, W sees the old use as not valid,
+and the check in W that a valid tail is still the quad S found never fails.
 
 Rules for the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
