@@ -468,8 +468,6 @@ The following invariants hold in every state.
   only once. An allocated tag is never valid.
 - Each position has at most one tail, and a waiting entry has a valid
   predecessor whose successor pointer names it.
-- A tail that is still valid when W links behind it is the quad that S found,
-  not a new use of its tag.
 - ``RL`` minus ``RO`` equals the releases in M, F and the release queue, and
   the ``rl`` of every early entry lies between ``RO`` and ``RL``. An early
   packet therefore waits only for quads that have already been released, and
@@ -478,7 +476,8 @@ The following invariants hold in every state.
 Within the cycle the model also checks that a return hits a valid entry that
 has not returned, that P releases only a valid, returned entry that is not
 waiting, that no queue overflows, and that the shader never holds two
-requests with one tag.
+requests with one tag. A tail that is still valid when W links behind it must
+be the quad that S found, not a new use of its tag.
 
 The run fails unless it reaches each of the following conditions (rumur
 cover statements).
