@@ -598,13 +598,15 @@ a negative zero or a NaN.
 Depths are compared by their *order*, an unsigned 32-bit number. For D24 the
 order is the value. For D32F the order of a value with the sign bit clear is the
 value with bit 31 set, and of a value with the sign bit set it is the bitwise
-inverse. On canonical values this order is the numeric order, with -0.0 and
-+0.0 equal and -infinity and +infinity at the ends.
+inverse. On canonical values this order is the numeric order, with
+-infinity and +infinity at the ends. A negative zero never reaches the order,
+because it is canonicalized to +0.0 first.
 
 Depths exported by the shader are float32 in both formats. For D32F they are
 canonicalized like every other incoming depth. For D24 an exported value
-``f`` becomes ``round(clamp(f, 0.0, 1.0) x 16777215)``, rounded to the nearest
-integer with ties to even, where a NaN and a negative zero become 0. The
+``f`` becomes ``round(clamp(f, 0.0, 1.0) x 16777215)``, where a NaN and a
+negative zero become 0. The product is exact (it has at most 48 significant
+bits) and is rounded once to the nearest integer, with ties to even. The
 result is then the lane's incoming depth, and depth clamp, when on, applies to
 it as to any other incoming depth.
 
