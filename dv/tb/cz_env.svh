@@ -10,6 +10,8 @@ class cz_env;
   cz_irq_monitor irq;
   cz_tile_driver driver;
   cz_result_monitor monitor;
+  cz_shader_model shader_model;
+  cz_packet_registry registry;  // every packet sent, for the shader's checks
 
   // STREAMS
   mailbox #(tile_t) tiles;  // sent in order
@@ -17,9 +19,10 @@ class cz_env;
   mailbox #(hiz_out_t) hiz_answers;  // in arrival order
   mailbox #(result_t) results;  // in arrival order
 
+  mailbox #(cz_shader_return) shader_returns;  // in return order
+
   // With auto_packets set, on_hiz releases the packets given to add_tile
   bit auto_packets = 1'b1;
-  bit shader_requests_allowed = 1'b0;
   longint unsigned checks_passed;
 
   virtual cz_ctrl_if ctrl;
@@ -42,6 +45,9 @@ class cz_env;
     tiles = driver.tiles;
     packets = driver.packets;
     results = monitor.results;
+    registry = new();
+    shader_model = new(shader_vif, cfg, registry);
+    shader_returns = shader_model.returns;
     hiz_answers = new();
     command_lock = new(1);
   endfunction
@@ -56,7 +62,7 @@ class cz_env;
       driver.run();
       monitor.run();
       route_answers();
-      watch_shader();
+      shader_model.run();
     join_none
   endtask
 
@@ -84,6 +90,8 @@ class cz_env;
     result_t  result;
     driver.flush();
     monitor.flush();
+    shader_model.flush();
+    registry.clear();
     while (hiz_answers.try_get(
         answer
     )) begin
@@ -137,6 +145,7 @@ class cz_env;
     bit [31:0] space;
     bit slverr;
     command_lock.get();
+    registry.take_command(words);
     foreach (words[i]) begin
       while (credit == 0) begin
         apb.read(RegCmdSpace, space, slverr);
@@ -321,6 +330,7 @@ class cz_env;
     entry.tile = tile;
     entry.packets = tile_packets;
     pending.push_back(entry);
+    foreach (tile_packets[i]) registry.add(tile, tile_packets[i]);
   endfunction
 
   function void end_draw(bit [7:0] draw_id);
@@ -389,20 +399,8 @@ class cz_env;
   endtask
 
   // ===========================================================================
-  // SHADER AND Q-CHANNEL
+  // Q-CHANNEL
   // ===========================================================================
-  local task watch_shader();
-    shader.cb.request_ready <= 1'b1;
-    shader.cb.return_valid  <= 1'b0;
-    shader.cb.return_data   <= '0;
-    forever begin
-      `CZ_NEXT_EDGE(shader.cb)
-      if (shader.cb.rst_n && shader.cb.request_valid && !shader_requests_allowed)
-        tb_error($sformatf(
-                 "shader request for scoreboard tag %0d, none expected", shader.cb.request.sb_tag));
-    end
-  endtask
-
   task q_request(output bit accepted, output bit denied,
                  input longint unsigned max_cycles = 10_000);
     longint unsigned waited = 0;

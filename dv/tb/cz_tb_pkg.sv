@@ -82,6 +82,16 @@ package cz_tb_pkg;
     int unsigned input_valid_pct = 80;  // tile and packet valid after a gap
     longint unsigned watchdog_cycles = 200_000;
     int unsigned slverr_per_mille = 0;  // read bursts answered with SLVERR
+
+    // Shader
+    int unsigned shader_ready_pct = 80;  // sh_req_ready_i high in a cycle
+    int unsigned shader_min_latency = 1;  // cycles from request to return
+    int unsigned shader_max_latency = 40;
+    bit shader_hold_returns = 1'b0;  // keep every quad, return nothing
+    int unsigned shader_discard_pct = 10;  // whole quad discarded, late Z draws only
+    int unsigned shader_sample_discard_pct = 15;  // per sample, late Z draws only
+    int unsigned shader_extra_bits_pct = 20;  // return sets bits the request had clear
+    int unsigned export_special_pct = 30;  // NaN, signed zeros, infinities, out of range
   endclass
 
   `include "cz_apb_driver.svh"
@@ -89,6 +99,8 @@ package cz_tb_pkg;
   `include "cz_irq_monitor.svh"
   `include "cz_tile_driver.svh"
   `include "cz_result_monitor.svh"
+  `include "cz_packet_registry.svh"
+  `include "cz_shader_model.svh"
   `include "cz_env.svh"
 
 endpackage
