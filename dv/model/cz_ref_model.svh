@@ -1,3 +1,61 @@
+// Packet in program order with what the block and the shader did with it
+class cz_packet_record;
+  longint unsigned seq;
+  tile_t tile;
+  packet_t packet;
+  int unsigned samples;  // per pixel, at send time
+  bit late;  // the draw had late Z or depth export when the packet was sent
+  bit may_convert;  // a draw with late Z was sent before this packet
+  bit rejected;
+  bit processed;
+  bit done;
+  smask_t expect_mask;
+  smask_t unknown_mask;
+
+  // Shader returns per quad
+  bit [MaxQuadsPerPkt-1:0] returned;
+  logic [QuadSamples-1:0] return_coverage[MaxQuadsPerPkt];
+  quad_depth_t return_depth[MaxQuadsPerPkt];
+
+  // Results seen
+  bit packet_result;
+  smask_t packet_mask;
+  bit [MaxQuadsPerPkt-1:0] quad_results;
+  smask_t quad_masks[MaxQuadsPerPkt];
+  bit must_be_quads;  // a later early packet left first, so this one was converted
+
+  function int unsigned quads();
+    return PktSamples / (4 * samples);
+  endfunction
+
+  function smask_t quad_lanes(int unsigned quad);
+    smask_t lanes;
+    lanes = '0;
+    for (int unsigned j = 0; j < 4 * samples; j++) lanes[4*samples*quad+j] = 1'b1;
+    return lanes;
+  endfunction
+
+  function bit [MaxQuadsPerPkt-1:0] covered_quads();
+    bit [MaxQuadsPerPkt-1:0] quads_covered;
+    quads_covered = '0;
+    for (int unsigned q = 0; q < quads(); q++)
+      quads_covered[q] = (packet.coverage & quad_lanes(q)) != '0;
+    return quads_covered;
+  endfunction
+
+  function bit converted();
+    return !late && quad_results != '0;
+  endfunction
+endclass
+
+class cz_tile_record;
+  tile_t tile;
+  cz_packet_record packets[$];
+  bit complete;  // its last packet is bound
+  bit answered;
+  hiz_out_t answer;
+endclass
+
 class cz_ref_model;
   typedef enum {
     WorkCommand,
@@ -52,9 +110,22 @@ class cz_ref_model;
   int unsigned work_length[$];
   bit [31:0] command_words[$];
   bit [31:0] decode_buffer[$];
-  tile_t tile_queue[$];
-  packet_t packet_queue[$];
-  cz_expect_t expected[$];
+  cz_tile_record tile_queue[$];  // tiles and end-of-draw beats in work order
+  cz_tile_record wanting_packets[$];
+  cz_tile_record awaiting_answer[$];
+  packet_t packet_queue[$];  // packets not yet bound to a tile
+  cz_packet_record by_tag[int unsigned][$];  // open packets by tag, oldest first
+  cz_packet_record early_open[$];  // early packets with coverage, no result yet
+  longint unsigned position_last[longint];  // newest packet with a quad result there
+  longint unsigned next_seq;
+  int unsigned open_records;
+
+  // Draw modes as the commands are queued, and as they execute
+  bit send_late[int unsigned];
+  bit send_late_z_seen;
+  int unsigned send_samples;
+  bit draw_late_z[int unsigned];
+  bit draw_export[int unsigned];
 
   // STATISTICS
   int unsigned errors;
@@ -64,6 +135,9 @@ class cz_ref_model;
   longint unsigned packets_sent;
   longint unsigned tiles_answered[3];
   longint unsigned results_checked;
+  longint unsigned quad_results_checked;
+  longint unsigned late_quads_applied;
+  longint unsigned late_samples_discarded;
 
   function new(string name = "model");
     this.name = name;
@@ -97,8 +171,18 @@ class cz_ref_model;
     command_words.delete();
     decode_buffer.delete();
     tile_queue.delete();
+    wanting_packets.delete();
+    awaiting_answer.delete();
     packet_queue.delete();
-    expected.delete();
+    by_tag.delete();
+    early_open.delete();
+    position_last.delete();
+    open_records = 0;
+    send_late.delete();
+    send_late_z_seen = 0;
+    send_samples = 1;
+    draw_late_z.delete();
+    draw_export.delete();
   endfunction
 
   static function depth_state_t default_state(fmt_e fmt);
@@ -446,41 +530,114 @@ class cz_ref_model;
     work_kind.push_back(WorkCommand);
     work_length.push_back(words.size());
     foreach (words[i]) command_words.push_back(words[i]);
+
+    // Packets need their draw's mode and the sample count before the commands run
+    if (words.size() == 0) return;
+    if (words[0][31:24] == OP_DRAW_BEGIN) begin
+      send_late[words[0][7:0]] = words[0][9:8] != 0;
+      if (words[0][8]) send_late_z_seen = 1;
+    end
+    if (words[0][31:24] == OP_SET_DEPTH_SURFACE && words[0][9:8] != 2'd3)
+      send_samples = msaa_samples(msaa_e'(words[0][9:8]));
   endfunction
 
   function void add_tile(tile_t tile);
+    cz_tile_record entry;
+    entry = new();
+    entry.tile = tile;
     work_kind.push_back(WorkTile);
-    tile_queue.push_back(tile);
+    tile_queue.push_back(entry);
+    if (tile.end_of_draw) return;
+    wanting_packets.push_back(entry);
+    awaiting_answer.push_back(entry);
+    bind_packets();
   endfunction
 
   function void add_packet(packet_t packet);
     packet_queue.push_back(packet);
+    bind_packets();
   endfunction
 
-  // Executes commands and end-of-draw beats up to the next tile
+  // Packets belong to the tiles in order, each tile up to its last packet
+  local function void bind_packets();
+    cz_packet_record entry;
+    cz_tile_record owner;
+    while (packet_queue.size() > 0 && wanting_packets.size() > 0) begin
+      owner = wanting_packets[0];
+      entry = new();
+      entry.seq = next_seq++;
+      entry.tile = owner.tile;
+      entry.packet = packet_queue.pop_front();
+      entry.samples = send_samples;
+      entry.late = send_late.exists(owner.tile.draw_id) && send_late[owner.tile.draw_id];
+      entry.may_convert = send_late_z_seen;
+      owner.packets.push_back(entry);
+      by_tag[entry.packet.tag].push_back(entry);
+      open_records++;
+      if (!entry.late && (entry.packet.coverage != '0 || !entry.may_convert))
+        early_open.push_back(entry);
+      if (entry.packet.last) begin
+        owner.complete = 1;
+        void'(wanting_packets.pop_front());
+      end
+    end
+  endfunction
+
+  local function void close_record(cz_packet_record entry);
+    if (entry.done) return;
+    entry.done = 1;
+    open_records--;
+    foreach (by_tag[entry.packet.tag][i])
+      if (by_tag[entry.packet.tag][i] == entry) begin
+        by_tag[entry.packet.tag].delete(i);
+        break;
+      end
+    if (by_tag[entry.packet.tag].size() == 0) by_tag.delete(entry.packet.tag);
+  endfunction
+
+  local function cz_packet_record open_record(pkt_tag_t tag);
+    if (!by_tag.exists(tag)) return null;
+    return by_tag[tag][0];
+  endfunction
+
+  // Executes everything whose inputs are known, in program order
   function void run_commands();
+    cz_tile_record entry;
     while (work_kind.size() > 0) begin
       if (work_kind[0] == WorkCommand) begin
         void'(work_kind.pop_front());
         repeat (work_length.pop_front()) decode_buffer.push_back(command_words.pop_front());
         decode_commands();
-      end else if (tile_queue[0].end_of_draw) begin
-        void'(work_kind.pop_front());
-        end_draw(tile_queue.pop_front().draw_id);
-      end else begin
-        break;
+        continue;
       end
+      entry = tile_queue[0];
+      if (entry.tile.end_of_draw) begin
+        void'(work_kind.pop_front());
+        void'(tile_queue.pop_front());
+        end_draw(entry.tile.draw_id);
+        continue;
+      end
+      if (!ready_to_apply(entry)) break;
+      void'(work_kind.pop_front());
+      void'(tile_queue.pop_front());
+      apply_tile(entry);
     end
   endfunction
 
-  function void take_answer(hiz_out_t answer);
-    tile_t tile;
-    packet_t tile_packets[$];
-    packet_t packet;
-    cz_expect_t result;
+  // A late packet waits for the shader's return of every covered quad
+  local function bit ready_to_apply(cz_tile_record entry);
+    if (!entry.answered || !entry.complete) return 0;
+    if (entry.answer.answer == HIZ_REJECT) return 1;
+    foreach (entry.packets[p]) begin
+      if (!entry.packets[p].late) continue;
+      if ((entry.packets[p].covered_quads() & ~entry.packets[p].returned) != '0) return 0;
+    end
+    return 1;
+  endfunction
 
-    run_commands();
-    if (work_kind.size() == 0) begin
+  function void take_answer(hiz_out_t answer);
+    cz_tile_record entry;
+    if (awaiting_answer.size() == 0) begin
       error($sformatf(
             "HiZ answer with no tile outstanding (draw %0d tile (%0d,%0d))",
             answer.draw_id,
@@ -489,18 +646,31 @@ class cz_ref_model;
             ));
       return;
     end
-    void'(work_kind.pop_front());
-    tile = tile_queue.pop_front();
-    do begin
-      if (packet_queue.size() == 0) begin
-        error("tile without its packets in the model");
-        break;
+    entry = awaiting_answer.pop_front();
+    entry.answered = 1;
+    entry.answer = answer;
+    if (answer.answer == HIZ_REJECT) begin
+      foreach (entry.packets[p]) begin
+        entry.packets[p].rejected = 1;
+        close_record(entry.packets[p]);
       end
-      packet = packet_queue.pop_front();
-      tile_packets.push_back(packet);
-    end while (!packet.last);
+    end
+    run_commands();
+  endfunction
 
+  local function void apply_tile(cz_tile_record entry);
+    tile_t tile;
+    hiz_out_t answer;
+    packet_t tile_packets[$];
+    cz_expect_t result;
+    bit late;
+    bit depth_export;
+
+    tile = entry.tile;
+    answer = entry.answer;
+    foreach (entry.packets[p]) tile_packets.push_back(entry.packets[p].packet);
     checks++;
+    if (!entry.complete) error("tile without its packets in the model");
     if (answer.draw_id != tile.draw_id || answer.layer != tile.layer
         || answer.tile_x != tile.tile_x || answer.tile_y != tile.tile_y)
       error($sformatf(
@@ -523,13 +693,36 @@ class cz_ref_model;
       return;
     end
     tiles_answered[answer.answer]++;
+    late = draw_late_z[tile.draw_id] || draw_export[tile.draw_id];
+    depth_export = draw_export[tile.draw_id];
     check_stimulus(tile, tile_packets);
-    check_answer(tile, tile_packets, answer.answer);
+    if (depth_export) begin
+      checks++;
+      if (answer.answer != HIZ_FINE)
+        error($sformatf(
+              "HiZ answer %s for draw %0d tile (%0d,%0d), a depth-exporting draw is answered FINE",
+              answer.answer.name(),
+              tile.draw_id,
+              tile.tile_x,
+              tile.tile_y
+              ));
+    end else begin
+      check_answer(tile, tile_packets, answer.answer);
+    end
     if (answer.answer == HIZ_REJECT) return;
 
-    foreach (tile_packets[p]) begin
-      result = apply_packet(tile, tile_packets[p], answer.answer == HIZ_ACCEPT);
-      expected.push_back(result);
+    foreach (entry.packets[p]) begin
+      if (entry.packets[p].late != late)
+        error($sformatf(
+              "tag %04h: draw %0d late mode changed between send and test",
+              entry.packets[p].packet.tag,
+              tile.draw_id
+              ));
+      if (late) result = apply_late_packet(entry.packets[p], answer.answer == HIZ_ACCEPT);
+      else result = apply_packet(tile, entry.packets[p].packet, answer.answer == HIZ_ACCEPT);
+      entry.packets[p].expect_mask = result.pass_mask;
+      entry.packets[p].unknown_mask = result.unknown_mask;
+      entry.packets[p].processed = 1;
       packets_sent++;
       lanes_sent += $countones(tile_packets[p].coverage);
       lanes_passed += $countones(result.pass_mask);
@@ -538,34 +731,243 @@ class cz_ref_model;
         query_count[slot] += $countones(result.pass_mask & ~result.unknown_mask);
         query_unknown[slot] += $countones(result.unknown_mask);
       end
+      try_finish(entry.packets[p]);
     end
   endfunction
 
-  function void take_result(result_t result);
-    cz_expect_t wanted;
+  // ===========================================================================
+  // LATE QUADS
+  // ===========================================================================
+  // D24 value of an exported float32, computed in real arithmetic: clamp to
+  // [0, 1] with NaN and negative zero at 0, then round half to even of f x (2^24 - 1)
+  static function depth_t export_d24(bit [31:0] value);
+    real magnitude;
+    real scaled;
+    real whole;
+    real fraction;
+    longint rounded;
+    int exponent;
+    if (value[30:23] == 8'hFF && value[22:0] != 0) return 32'd0;
+    if (value[31]) return 32'd0;
+    if (value[30:23] == 8'hFF) return 32'h00FF_FFFF;
+    exponent = int'(value[30:23]);
+    if (exponent == 0) magnitude = real'(value[22:0]) * (2.0 ** (-149));
+    else magnitude = (1.0 + real'(value[22:0]) / 8388608.0) * (2.0 ** (exponent - 127));
+    if (magnitude >= 1.0) return 32'h00FF_FFFF;
+    scaled = magnitude * 16777215.0;  // exact, 24 by 24 bits
+    whole = $floor(scaled);
+    fraction = scaled - whole;
+    rounded = longint'(whole);
+    if (fraction > 0.5 || (fraction == 0.5 && rounded % 2 == 1)) rounded++;
+    return depth_t'(rounded);
+  endfunction
+
+  // Incoming depth of a lane of a late quad
+  function depth_t late_incoming(cz_packet_record entry, int unsigned quad, int unsigned j);
+    if (!draw_export[entry.tile.draw_id]) return entry.packet.depth[4*entry.samples*quad+j];
+    if (surface.fmt == FMT_D24) return export_d24(entry.return_depth[quad][j]);
+    return depth_canon(entry.return_depth[quad][j], FMT_D32F);
+  endfunction
+
+  // Quads apply with the returned coverage and depths; they touch distinct samples
+  function cz_expect_t apply_late_packet(cz_packet_record entry, bit force_pass);
+    cz_expect_t result;
+    lane_result_t lane_result;
+    depth_state_t state;
+    longint key;
+    bit stencil_defined;
+    stencil_t stored_stencil;
+    int unsigned lane;
+    logic [QuadSamples-1:0] kept;
+
+    state = contexts[entry.tile.draw_id];
+    result.tag = entry.packet.tag;
+    result.pass_mask = '0;
+    result.unknown_mask = '0;
+    for (int unsigned q = 0; q < entry.quads(); q++) begin
+      if ((entry.packet.coverage & entry.quad_lanes(q)) == '0) continue;
+      late_quads_applied++;
+      kept = '0;
+      for (int unsigned j = 0; j < 4 * entry.samples; j++) begin
+        lane = 4 * entry.samples * q + j;
+        if (!entry.packet.coverage[lane]) continue;
+        if (!entry.return_coverage[q][j]) begin
+          late_samples_discarded++;
+          continue;
+        end
+        kept[j] = 1'b1;
+        lane_sample(entry.tile, entry.packet, lane, key);
+        lane_result = fine_lane(state, entry.tile.back_facing, force_pass, key,
+                                late_incoming(entry, q, j));
+        result.pass_mask[lane] = lane_result.pass;
+        result.unknown_mask[lane] = lane_result.unknown;
+        if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
+        if (lane_result.stencil_write)
+          write_stencil(key, lane_result.stencil,
+                        !lane_result.unknown && !lane_result.stencil_unknown);
+        else if (lane_result.unknown && state.stencil_enable) begin
+          stencil_defined = read_stencil(key, stored_stencil);
+          write_stencil(key, stored_stencil, 0);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // A shader return as the shader model saw it taken
+  function void take_return(pkt_tag_t tag, int unsigned quad, logic [QuadSamples-1:0] coverage,
+                            quad_depth_t depth);
+    cz_packet_record entry;
     checks++;
-    results_checked++;
-    if (expected.size() == 0) begin
-      error($sformatf("result tag %04h with no packet outstanding", result.tag));
+    entry = open_record(tag);
+    if (entry == null) begin
+      error($sformatf("shader return for pkt_tag %04h quad %0d with no packet open", tag, quad));
       return;
     end
-    wanted = expected.pop_front();
-    if (result.is_quad) error($sformatf("result tag %04h has is_quad set", result.tag));
-    if (result.tag != wanted.tag)
-      error($sformatf("result tag %04h, expected %04h", result.tag, wanted.tag));
-    else if (((result.pass_mask ^ wanted.pass_mask) & ~wanted.unknown_mask) != '0)
+    if (quad >= entry.quads() || entry.returned[quad]) begin
+      error($sformatf("shader return for pkt_tag %04h quad %0d twice or out of range", tag, quad));
+      return;
+    end
+    entry.returned[quad] = 1'b1;
+    entry.return_coverage[quad] = coverage;
+    entry.return_depth[quad] = depth;
+    run_commands();
+  endfunction
+
+  // ===========================================================================
+  // RESULTS
+  // ===========================================================================
+  function void take_result(result_t result);
+    cz_packet_record entry;
+    cz_packet_record older;
+    int unsigned quad;
+    longint position;
+    int unsigned x;
+    int unsigned y;
+    int unsigned sample;
+    string where;
+
+    checks++;
+    results_checked++;
+    entry = open_record(result.tag);
+    where = $sformatf("result tag %04h%s", result.tag,
+                      result.is_quad ? $sformatf(" quad %0d", result.quad_index) : "");
+    if (entry == null) begin
+      error({where, " with no packet outstanding"});
+      return;
+    end
+
+    if (!result.is_quad) begin
+      if (entry.packet_result || entry.quad_results != '0) begin
+        error({where, ": packet already has a result"});
+        return;
+      end
+      if (entry.late && entry.packet.coverage != '0) begin
+        error({where, ": packet result for a late packet with covered lanes"});
+        return;
+      end
+      // Early results leave in packet order, so every older early packet still
+      // without a result must be one that was converted
+      if (!entry.late && entry.must_be_quads)
+        error({where, ": early result left after the result of a later early packet"});
+      else if (!entry.late && (entry.packet.coverage != '0 || !entry.may_convert)) begin
+        while (early_open.size() > 0 && early_open[0] != entry) begin
+          older = early_open.pop_front();
+          if (!older.packet_result && older.quad_results == '0 && !older.rejected)
+            older.must_be_quads = 1;
+        end
+        if (early_open.size() > 0) void'(early_open.pop_front());
+      end
+      entry.packet_result = 1;
+      entry.packet_mask   = result.pass_mask;
+      try_finish(entry);
+      return;
+    end
+
+    quad_results_checked++;
+    quad = result.quad_index;
+    if (quad >= entry.quads() || !entry.covered_quads()[quad]) begin
+      error({where, ": no such covered quad in the packet"});
+      return;
+    end
+    if (entry.packet_result || entry.quad_results[quad]) begin
+      error({where, ": quad already has a result"});
+      return;
+    end
+    if (!entry.late && !entry.may_convert)
+      error({where, ": quad result for a packet of a draw without late Z, and no late draw before it"});
+    if (!entry.returned[quad]) error({where, ": quad result before its shader return"});
+    if ((result.pass_mask & ~entry.quad_lanes(quad)) != '0)
+      error($sformatf("%s: mask %08h has lanes outside the quad", where, result.pass_mask));
+
+    // Results of one quad position leave in primitive order
+    cz_raster::lane_position(msaa_e'($clog2(entry.samples)), entry.packet.pkt_slot,
+                             4 * entry.samples * quad, x, y, sample);
+    position = (longint'(entry.tile.layer) << 24) |
+        (longint'(entry.tile.tile_x * 4 + x / 2) << 12) | longint'(entry.tile.tile_y * 4 + y / 2);
+    if (position_last.exists(position) && position_last[position] > entry.seq)
       error($sformatf(
-            "tag %04h pass mask %08h, expected %08h (unknown %08h)",
-            result.tag,
-            result.pass_mask,
-            wanted.pass_mask,
-            wanted.unknown_mask
+            "%s: quad (%0d,%0d) layer %0d left after the result of a later quad there",
+            where,
+            entry.tile.tile_x * 4 + x / 2,
+            entry.tile.tile_y * 4 + y / 2,
+            entry.tile.layer
             ));
+    else position_last[position] = entry.seq;
+
+    entry.quad_results[quad] = 1'b1;
+    entry.quad_masks[quad] = result.pass_mask & entry.quad_lanes(quad);
+    try_finish(entry);
+  endfunction
+
+  // Compares a packet once its expected masks and all of its results are known
+  local function void try_finish(cz_packet_record entry);
+    bit [MaxQuadsPerPkt-1:0] wanted_quads;
+    smask_t lanes;
+    if (entry.done || !entry.processed) return;
+    wanted_quads = entry.covered_quads();
+    if (!entry.packet_result && (wanted_quads == '0 || entry.quad_results != wanted_quads)) return;
+
+    if (entry.packet_result) begin
+      if (((entry.packet_mask ^ entry.expect_mask) & ~entry.unknown_mask) != '0)
+        error($sformatf(
+              "tag %04h pass mask %08h, expected %08h (unknown %08h)",
+              entry.packet.tag,
+              entry.packet_mask,
+              entry.expect_mask,
+              entry.unknown_mask
+              ));
+    end else begin
+      for (int unsigned q = 0; q < entry.quads(); q++) begin
+        if (!wanted_quads[q]) continue;
+        lanes = entry.quad_lanes(q);
+        if (((entry.quad_masks[q] ^ entry.expect_mask) & lanes & ~entry.unknown_mask) != '0)
+          error($sformatf(
+                "tag %04h quad %0d pass mask %08h, expected %08h (unknown %08h)%s",
+                entry.packet.tag,
+                q,
+                entry.quad_masks[q],
+                entry.expect_mask & lanes,
+                entry.unknown_mask & lanes,
+                entry.late ? "" : ", converted"
+                ));
+      end
+    end
+    close_record(entry);
+  endfunction
+
+  // Results already applied but not yet seen are taken as unknown
+  function void unknown_outstanding();
+    foreach (by_tag[tag]) foreach (by_tag[tag][i]) by_tag[tag][i].unknown_mask = '1;
   endfunction
 
   // Tiles and results still owed by the block
   function int unsigned outstanding();
-    return tile_queue.size() + expected.size();
+    return tile_queue.size() + open_records;
+  endfunction
+
+  function int unsigned tiles_owed();
+    return tile_queue.size();
   endfunction
 
   // ===========================================================================
@@ -683,8 +1085,11 @@ class cz_ref_model;
       end
       OP_DRAW_BEGIN: begin
         if (!surface.valid) command_error(CERR_NO_SURFACE);
-        else if (fields[9:8] != 0) command_error(CERR_UNSUPPORTED);
-        else draw_begin(fields[7:0]);
+        else begin
+          draw_late_z[fields[7:0]] = fields[8];
+          draw_export[fields[7:0]] = fields[9];
+          draw_begin(fields[7:0]);
+        end
       end
       OP_DECOMPRESS: begin
         if (!surface.valid) command_error(CERR_NO_SURFACE);
@@ -848,9 +1253,10 @@ class cz_ref_model;
     words.push_back({16'd0, state.back.write_mask, state.back.read_mask});
   endfunction
 
-  static function void encode_draw_begin(output bit [31:0] words[$], input draw_id_t draw_id);
+  static function void encode_draw_begin(output bit [31:0] words[$], input draw_id_t draw_id,
+                                         input bit late_z = 0, input bit depth_export = 0);
     words.delete();
-    words.push_back({OP_DRAW_BEGIN, 16'd0, draw_id});
+    words.push_back({OP_DRAW_BEGIN, 14'd0, depth_export, late_z, draw_id});
   endfunction
 
   static function void encode_decompress(output bit [31:0] words[$], input int unsigned layer);

@@ -68,9 +68,9 @@ class cz_model_flow;
     command(words);
   endtask
 
-  task draw_begin(draw_id_t draw_id);
+  task draw_begin(draw_id_t draw_id, bit late_z = 0, bit depth_export = 0);
     bit [31:0] words[$];
-    cz_ref_model::encode_draw_begin(words, draw_id);
+    cz_ref_model::encode_draw_begin(words, draw_id, late_z, depth_export);
     command(words);
   endtask
 
@@ -126,6 +126,12 @@ class cz_model_flow;
         env.results.get(result);
         model.take_result(result);
       end
+      forever begin
+        cz_shader_return item;
+        env.shader_returns.get(item);
+        model.take_return(item.request.pkt_tag, item.request.quad_index, item.data.coverage,
+                          item.data.depth);
+      end
     join_none
   endtask
 
@@ -143,8 +149,8 @@ class cz_model_flow;
       tb_error($sformatf(
                "%s: %0d tiles and %0d results still owed after %0d cycles",
                model.name,
-               model.tile_queue.size(),
-               model.expected.size(),
+               model.tiles_owed(),
+               model.outstanding() - model.tiles_owed(),
                waited
                ));
   endtask

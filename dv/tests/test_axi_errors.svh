@@ -204,7 +204,7 @@ class cz_axi_error_check;
         end
         if (kind == 2 && (failure.write || failure.id == STR_CLEAR)) meta_unknown[index] = 1;
       end
-      foreach (flow.model.expected[i]) flow.model.expected[i].unknown_mask = '1;
+      flow.model.unknown_outstanding();
     end
   endfunction
 
