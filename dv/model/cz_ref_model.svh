@@ -138,6 +138,8 @@ class cz_ref_model;
   longint unsigned quad_results_checked;
   longint unsigned late_quads_applied;
   longint unsigned late_samples_discarded;
+  longint unsigned early_packet_results;  // packet results of draws without late Z
+  longint unsigned converted_packets;
 
   function new(string name = "model");
     this.name = name;
@@ -878,6 +880,7 @@ class cz_ref_model;
         end
         if (early_open.size() > 0) void'(early_open.pop_front());
       end
+      if (!entry.late) early_packet_results++;
       entry.packet_result = 1;
       entry.packet_mask   = result.pass_mask;
       try_finish(entry);
@@ -938,6 +941,7 @@ class cz_ref_model;
               entry.unknown_mask
               ));
     end else begin
+      if (!entry.late) converted_packets++;
       for (int unsigned q = 0; q < entry.quads(); q++) begin
         if (!wanted_quads[q]) continue;
         lanes = entry.quad_lanes(q);

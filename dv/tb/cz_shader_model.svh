@@ -32,6 +32,7 @@ class cz_shader_model;
   int unsigned max_held;
   longint unsigned quads_discarded;
   longint unsigned samples_discarded;
+  longint unsigned stalled_request_cycles;  // request valid with ready low
 
   local cz_shader_quad held[$];
   local longint unsigned cycle;
@@ -118,6 +119,7 @@ class cz_shader_model;
       if (request_pending_q && (!vif.cb.request_valid || vif.cb.request != request_seen_q))
         tb_error("shader request valid dropped or payload changed before it was taken");
       if (ready_q && vif.cb.request_valid) take_request(vif.cb.request);
+      if (!ready_q && vif.cb.request_valid) stalled_request_cycles++;
       request_pending_q = vif.cb.request_valid && !ready_q;
       request_seen_q = vif.cb.request;
       ready_q = rng.chance(cfg.shader_ready_pct);
