@@ -35,6 +35,53 @@ module tb_model_selftest;
     expect_true(x == 7 && y == 3 && sample == 3, "4x lane 31 of slot 3");
   endtask
 
+  // EXPORTED DEPTH TO D24
+  task automatic check_export();
+    bit [31:0] inputs[$] = '{
+        32'h3F00_0000,
+        32'h3F00_0001,
+        32'h3EFF_FFFF,
+        32'h3E80_0000,
+        32'h3DCC_CCCD,
+        32'h3F7F_FFFF,
+        32'h3F80_0000,
+        32'h4000_0000,
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h7FC0_0000,
+        32'hFFC0_0001,
+        32'h8000_0000,
+        32'hBF80_0000,
+        32'h0000_0001,
+        32'h0000_0000
+    };
+    depth_t outputs[$] = '{
+        32'h0080_0000,
+        32'h0080_0000,
+        32'h007F_FFFF,
+        32'h0040_0000,
+        32'h0019_999A,
+        32'h00FF_FFFE,
+        32'h00FF_FFFF,
+        32'h00FF_FFFF,
+        32'h00FF_FFFF,
+        32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000
+    };
+    foreach (inputs[i])
+      expect_true(cz_ref_model::export_d24(inputs[i]) == outputs[i], $sformatf(
+                  "export %08h to D24 gives %06h, expected %06h",
+                  inputs[i],
+                  cz_ref_model::export_d24(inputs[i]),
+                  outputs[i]
+                  ));
+  endtask
+
   // FLOAT ENCODING
   task automatic check_floats();
     expect_true(cz_raster::float_bits(1.0) == 32'h3F80_0000, "1.0");
@@ -132,6 +179,86 @@ module tb_model_selftest;
     expect_true(model.outstanding() == 2, "results of the second tile");
   endtask
 
+  // LATE QUADS
+  // A late draw with one discarded quad, then an early draw on the same samples
+  // whose first packet is converted and whose second leaves early
+  task automatic check_late();
+    cz_ref_model model;
+    cz_raster raster;
+    logic [31:0] words[$];
+    hiz_out_t answer;
+    result_t result;
+    quad_depth_t depth;
+    model  = new("late");
+    raster = new(FMT_D32F, MSAA_1X, 16, 8);
+    cz_ref_model::encode_surface(words, 1, MSAA_1X, FMT_D32F, 40'h1000_0000, 40'h1100_0000,
+                                 40'h1200_0000, 16, 8);
+    model.add_command(words);
+    cz_ref_model::encode_clear(words, 1, 1, 32'h3F00_0000, 8'h00);
+    model.add_command(words);
+    cz_ref_model::encode_state(words, cz_ref_model::make_state(FMT_D32F, CMP_LESS));
+    model.add_command(words);
+    cz_ref_model::encode_draw_begin(words, 3, 1, 0);
+    model.add_command(words);
+    raster.uniform_tile(3, 0, 0, 0, 32'h3E80_0000);
+    raster.end_draw(3);
+    foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
+    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+    raster.clear_output();
+    cz_ref_model::encode_draw_begin(words, 4);
+    model.add_command(words);
+    raster.uniform_tile(4, 0, 0, 0, 32'h3EC0_0000);
+    raster.end_draw(4);
+    foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
+    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+
+    answer = '0;
+    answer.draw_id = 3;
+    answer.answer = HIZ_FINE;
+    model.take_answer(answer);
+    answer.draw_id = 4;
+    model.take_answer(answer);
+    expect_true(model.outstanding() == 8, "late tile waits for its returns");
+    depth = '0;
+    for (int q = 0; q < 8; q++) begin
+      model.take_return(0, q, (q == 0) ? 16'h0 : 16'hFFFF, depth);
+      model.take_return(1, q, 16'hFFFF, depth);
+    end
+    expect_true(model.outstanding() == 4, "late tile applied after its returns");
+
+    // Late quads, then the second early packet, then the converted first one
+    result = '0;
+    result.is_quad = 1;
+    for (int q = 0; q < 8; q++) begin
+      result.tag = 0;
+      result.quad_index = 3'(q);
+      result.pass_mask = (q == 0) ? 32'h0 : 32'hF << (4 * q);
+      model.take_result(result);
+      result.tag = 1;
+      result.pass_mask = 32'hF << (4 * q);
+      model.take_result(result);
+    end
+    result = '0;
+    result.tag = 3;
+    model.take_result(result);
+    result.is_quad = 1;
+    result.tag = 2;
+    for (int q = 0; q < 8; q++) begin
+      model.take_return(2, q, 16'h000F, depth);
+      result.quad_index = 3'(q);
+      result.pass_mask = (q == 0) ? 32'hF : 32'h0;
+      model.take_result(result);
+    end
+    model.run_commands();
+    expect_true(model.errors == 0, "late and converted results");
+    expect_true(model.outstanding() == 0, "every late and converted result taken");
+    expect_true(model.converted_packets == 1, "one converted packet");
+
+    model.max_messages = 0;
+    model.take_result(result);
+    expect_true(model.errors == 1, "duplicate quad result missed");
+  endtask
+
   // SCENE SIZE
   task automatic check_scene();
     cz_scene scene;
@@ -169,6 +296,8 @@ module tb_model_selftest;
     check_scene();
     check_lanes();
     check_floats();
+    check_export();
+    check_late();
     check_shared_edges();
     check_model();
     if (failures == 0) $display("PASS tb_model_selftest");
