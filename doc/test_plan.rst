@@ -19,8 +19,15 @@ as the answers and results come back.
   would change. An ACCEPT is wrong when a covered lane fails the depth compare.
   FINE is always safe. The answer must also echo the tile's draw, layer and
   coordinates.
-- Every result is compared with the predicted pass mask of its packet, in
-  packet order, together with its tag.
+- Every result is matched to its packet by tag and compared with the
+  predicted pass mask once both are known. Results of early packets must
+  leave in packet order. A late packet must give one result per quad with a
+  covered lane, with no lane outside the quad, or one empty packet result when
+  nothing is covered. A packet of a draw without late Z may instead be
+  converted, and then its quad results together must equal the early mask.
+  Quad results of one quad position must leave in primitive order, and a quad
+  result must follow the shader's return of that quad. A second result for a
+  packet or quad, or a result for no open packet, is an error.
 - After DECOMPRESS and FLUSH the depth surface, stencil surface and metadata
   entries of each layer are read from the AXI memory model. Every depth word
   and stencil byte must equal the model, every block below the sample count
@@ -29,9 +36,23 @@ as the answers and results come back.
 - The model also checks the stimulus: every lane of a tile with a usable range
   must lie inside ``[zmin, zmax]``.
 
+The model applies work in program order. A late packet is applied once the
+shader has returned every covered quad, so everything behind it waits in the
+model, not in the block. Each quad uses the returned coverage AND the request
+coverage. An exported depth is canonicalized for D32F. For D24 it is clamped
+to [0, 1] with NaN and negative zero taken as 0 and rounded half to even from
+``f x 16777215``, computed in real arithmetic. The result then goes through the
+clamp and the fine test like any incoming depth. A depth-exporting draw must be
+answered FINE, and the HiZ safety check of other late draws uses the packets'
+own coverage and depths. Query counts include the late quads.
+
 Samples of a block whose fill returned an error are undefined. The model marks
 them, masks their lanes in the pass masks and in the image, and defines them
 again once a lane overwrites them with a known outcome.
+
+Late quads go to the shader model of the testbench, which returns them out of
+order after a random latency, discards quads and samples of late Z draws and
+writes random float32 depths for exporting draws.
 
 Stimulus comes from the rasterizer model (``cz_raster``), which turns triangles
 into tiles and packets with the standard sample positions, the top-left fill
@@ -161,6 +182,60 @@ Tests
        edge where ``rst_ni`` rises, every register at its reset value, an idle
        AXI memory, and a checked frame
      - Reset in every kind of work
+   * - ``late_discard_then_early``
+     - Four rounds of a late Z draw over 32 tiles with 35 % of quads and 30 %
+       of samples discarded by a shader of 20 to 300 cycles, each followed at
+       once by an early LESS draw on the same pixels, at 1x D24 and 4x D32F,
+       image after each format
+     - Corner case: a late-Z discard followed by early-Z quads on the same
+       pixels
+   * - ``converted_behind_late``
+     - Late quads on eight tiles held by the shader, then an early draw over
+       those tiles and eight others. Every packet on the free tiles must get
+       its result while the shader holds, and every packet on the held tiles
+       must be converted (quad results). At 2x D24, 4x D32F and 1x D32F
+     - Conversion, early packets never wait for a late return
+   * - ``depth_export``
+     - Exporting draws with and without late Z under LESS and GREATER, clamp
+       off and on (0.25 to 0.75), D24 at 2x and D32F at 4x, 40 % special
+       values (NaN, signed zeros, infinities, negative, above 1.0, the D24
+       tie), each followed by an early draw reading the stored values
+     - Exported depth conversion and clamp, HiZ FINE for exporting draws,
+       bounds after export
+   * - ``sb_full``
+     - 1,024 late quads with returns held until the shader holds 256, then
+       every quad returned with the result port stalled, then late and early
+       draws with the shader request port stalled for 3,000 cycles
+     - Full scoreboard, full return buffer, ``sh_ret_ready_o`` always high
+   * - ``reset_with_quads``
+     - Three resets with late quads in a slow shader (one with results backed
+       up, one exporting), each followed by an APB read on the edge where
+       ``rst_ni`` rises and a checked frame of early, late and exporting draws
+     - Reset with shader quads outstanding, access in the first cycle after
+       reset
+   * - ``random_late_mix``
+     - Random draws (40 % early, 30 % late Z, 15 % export, 15 % both) with
+       random state, shader latency, discards, readiness and special values,
+       two query slots, on 160 x 48 (2x D24, two layers) and 96 x 40 (4x
+       D32F), seeds 1, 2 and 3
+     - Late and early traffic mixed, query counts with late quads
+   * - ``late_rate``
+     - 32 resident 4x D32F tiles, eight rounds of full late Z packets at full
+       speed, shader latency 1 to 64 cycles out of order
+     - Late-Z quads per clock through request, return and release
+   * - ``late_rate_zero_latency``
+     - As ``late_rate`` with a shader that returns in the cycle after the
+       request
+     - Design review row 9, late Z throughput with a return buffer written
+       once and read once
+   * - ``shader_req_fields``
+     - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
+       three layers) and 64 x 64 (4x D24), corner, edge and random tiles with
+       40 % coverage and non-canonical lane depths, a packet with no covered
+       lane, and two overlapping late Z triangles of draws 17 and 18 on one
+       quad. Every request field is checked, and the request count must equal
+       the covered late quads
+     - Design review row 15, shader request fields, results of late quads
 
 Metrics
 -------
@@ -187,6 +262,13 @@ still applies.
    * - ``bytes_per_sample``
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
+   * - ``late_quads_per_clock``
+     - ``late_rate``, with ``late_requests_per_clock`` and
+       ``late_returns_per_clock``
+     - 1.0
+   * - ``late_quads_per_clock_zero_latency``
+     - ``late_rate_zero_latency``, with the request and return figures
+     - 1.0
 
 Cover points
 ------------
@@ -202,6 +284,13 @@ Cover points
 - An eviction of a partly drawn cleared tile.
 - A tile fill answered with SLVERR.
 - A reset with traffic on every port.
+- A late quad fully discarded, a sample discarded, and a return with coverage
+  bits the request had clear.
+- A converted packet, and an early packet passing held late quads.
+- Exported NaN, negative zero, negative, above 1.0 and infinite depths in both
+  formats, and the D24 tie at 0.5.
+- 256 quads held by the shader, and 256 returns with the result port stalled.
+- A late packet with no covered lane.
 
 Status
 ------
@@ -378,12 +467,6 @@ specification, and each becomes a test when its part is built.
   FINE, its packets not yet sent, the command FIFO empty. A quiescence request
   must keep taking that tile's packets and the shader returns until every
   context retires, and then accept. Planned test ``qchannel_drain``.
-- Shader identity: two overlapping late-Z triangles of draws 17 and 18 on one
-  quad. Each shader request must carry its draw id, packet tag and quad index,
-  and each late quad's result its packet tag and quad index. Planned test
-  ``late_z_identity``.
-- Late-Z rate: a zero-latency shader must see one quad per clock through the
-  return buffer. Planned test ``late_z_rate``.
 - Edge block in HALF: a D24 block crossed by a diagonal edge between flat
   surfaces at 0.3 and 0.6 must store as HALF and decode exactly. Planned test
   ``codec_edge_half`` and a codec unit test.

@@ -47,11 +47,15 @@ reaches them through the environment (``env.apb``, ``env.mem`` and so on).
    * - ``monitor``
      - ``cz_result_monitor``
      - Takes HiZ answers and results with random ready
+   * - ``shader_model``
+     - ``cz_shader_model``
+     - Takes shader requests, checks them and returns them out of order
+   * - ``registry``
+     - ``cz_packet_registry``
+     - Every packet given to ``add_tile``, by packet tag, with the surface
+       and draw mode it was sent under
 
-The shader port has no model yet. ``sh_ret_valid_i`` is held low,
-``sh_req_ready_i`` high, and a shader request is an error unless
-``env.shader_requests_allowed`` is set. The Q-channel input ``qreq_ni`` is
-high unless a test calls ``env.q_request``.
+The Q-channel input ``qreq_ni`` is high unless a test calls ``env.q_request``.
 
 Knobs
 -----
@@ -84,6 +88,26 @@ Knobs
    * - ``slverr_per_mille``
      - 0
      - Read bursts answered with SLVERR, per thousand
+   * - ``shader_ready_pct``
+     - 80
+     - Chance that ``sh_req_ready_i`` is high
+   * - ``shader_min_latency``, ``shader_max_latency``
+     - 1, 40
+     - Cycles from a request until its quad may be returned
+   * - ``shader_hold_returns``
+     - 0
+     - The shader keeps every quad and returns none
+   * - ``shader_discard_pct``, ``shader_sample_discard_pct``
+     - 10, 15
+     - Chance that a quad, or else each sample, is discarded (late Z draws only)
+   * - ``shader_extra_bits_pct``
+     - 20
+     - Chance that a return sets a coverage bit the request had clear
+       (late Z draws only)
+   * - ``export_special_pct``
+     - 30
+     - Chance that an exported depth is a special value rather than a random
+       float in [0, 1)
 
 A beat, once offered, stays valid until it is taken, as the port rules
 require.
@@ -117,6 +141,46 @@ not match AxLEN, valid or payload changing before ready, more than 64 reads or
 64-byte line with a write whose response has not been sent. The last check
 can be switched off with ``mem.hazard_check``.
 
+Shader model
+------------
+
+The shader model stands for the shader cluster. It never waits on the block's
+other ports. In every cycle it raises ``sh_req_ready_i`` at random, and a
+request it takes is held until a latency drawn from the knobs has passed. In
+each cycle one due quad, picked at random among all due quads, is offered on
+the return port, so returns leave out of order. While ``rst_ni`` is low the
+model drops every quad it holds and drives both valids and readies low, because
+the block forgets its quads in reset.
+
+Every request is checked against the packet that the registry holds for its
+``pkt_tag``. The request must name a quad of that packet with a covered lane
+and carry the draw id and layer of the packet's tile, the quad position
+(surface pixel coordinates divided by two), the quad's coverage bits and the
+canonical depths of its lanes, with zeros above lane ``4m``. A quad must not be
+requested twice, and ``sb_tag`` must not be one the model already holds, so
+at most 256 quads are held. A request is an error when no draw with late Z or
+depth export has begun since reset, and a request for a packet of a draw
+without either is an error until a late quad has been requested (a converted
+packet needs a late quad before it). Request valid and payload must stay
+stable until taken. ``sh_ret_ready_o`` must be high in every cycle from the
+third after ``rst_ni`` rises.
+
+The return is decided when the quad is offered.
+
+- For a draw with late Z the model discards the whole quad or single samples
+  at random and sets random coverage bits that were clear in the request.
+- For a draw that exports depth every depth is a random float32. Special
+  values are NaN of both signs, both zeros, both infinities, -1.0, -0.25,
+  denormals, 0.5 (the one value whose D24 conversion is a tie), 1.0 and values
+  just below 0.5 and 1.0 and above 1.0, and the largest finite value.
+- Any other return carries the request's coverage and depths.
+
+Each return taken by the block is put into ``env.shader_returns`` with its
+request, and the model flow hands it to the reference model. The shader model
+also counts requests, returns, the cycles of the first and last of each, the
+largest number of quads held, and the cycles in which a request waited on a
+low ready.
+
 Environment API
 ---------------
 
@@ -126,8 +190,8 @@ Environment API
    * - Call
      - Effect
    * - ``reset(cycles)``
-     - Holds ``rst_ni`` low, drops every queued input, pending packet list
-       and collected output, and returns on the edge where ``rst_ni`` rises.
+     - Holds ``rst_ni`` low, drops every queued input, pending packet list,
+       registry entry and collected output, and returns on the edge where ``rst_ni`` rises.
        It can be called at any time, also with traffic in flight
    * - ``apb.write(addr, data, slverr)``, ``apb.read(addr, data, slverr)``
      - One APB transfer. The setup phase starts on the current edge when the
@@ -136,7 +200,8 @@ Environment API
      - Transfers that count PSLVERR or a mismatch as an error
    * - ``push_cmd(words)``
      - Pushes a whole command through CMD_PUSH, reading CMD_SPACE so the FIFO
-       never overflows
+       never overflows. SET_DEPTH_SURFACE and DRAW_BEGIN words also
+       set the registry's format, MSAA mode and draw modes
    * - ``words_*`` and ``cmd_*``
      - Build and push one command each: ``nop``, ``set_surface``, ``clear``,
        ``set_state``, ``draw_begin``, ``decompress``, ``resummarize``,
@@ -144,7 +209,8 @@ Environment API
    * - ``wait_fence(fence, max_cycles)``
      - Polls FENCE until it holds ``fence``
    * - ``add_tile(tile, packets)``, ``end_draw(draw_id)``
-     - Queue a tile with its packets, or an end-of-draw beat
+     - Queue a tile with its packets, or an end-of-draw beat. The packets
+       are also entered in the registry
    * - ``wait_results(count, max_cycles)``
      - Waits until ``results`` holds ``count`` entries
    * - ``q_request(accepted, denied)``
@@ -171,7 +237,7 @@ Checks in ``tb_top``
 While ``rst_ni`` is low and for two cycles after it rises, every ready and
 valid output, ``apb_pready_o``, ``irq_o`` and ``qactive_o`` must be low. HiZ
 answers and results must stay valid and stable until taken, and the answer
-code must be defined.
+code must be defined. The shader ports are checked by the shader model.
 
 Tests
 -----
