@@ -5,7 +5,7 @@ class cz_packet_record;
   packet_t packet;
   int unsigned samples;  // per pixel, at send time
   bit late;  // the draw had late Z or depth export when the packet was sent
-  bit may_convert;  // a draw with late Z was sent before this packet
+  bit may_convert;  // a draw with late Z or depth export was sent before this packet
   bit rejected;
   bit processed;
   bit done;
@@ -122,7 +122,7 @@ class cz_ref_model;
 
   // Draw modes as the commands are queued, and as they execute
   bit send_late[int unsigned];
-  bit send_late_z_seen;
+  bit send_late_seen;
   int unsigned send_samples;
   bit draw_late_z[int unsigned];
   bit draw_export[int unsigned];
@@ -181,7 +181,7 @@ class cz_ref_model;
     position_last.delete();
     open_records = 0;
     send_late.delete();
-    send_late_z_seen = 0;
+    send_late_seen = 0;
     send_samples = 1;
     draw_late_z.delete();
     draw_export.delete();
@@ -537,7 +537,7 @@ class cz_ref_model;
     if (words.size() == 0) return;
     if (words[0][31:24] == OP_DRAW_BEGIN) begin
       send_late[words[0][7:0]] = words[0][9:8] != 0;
-      if (words[0][8]) send_late_z_seen = 1;
+      if (words[0][9:8] != 0) send_late_seen = 1;
     end
     if (words[0][31:24] == OP_SET_DEPTH_SURFACE && words[0][9:8] != 2'd3)
       send_samples = msaa_samples(msaa_e'(words[0][9:8]));
@@ -572,7 +572,7 @@ class cz_ref_model;
       entry.packet = packet_queue.pop_front();
       entry.samples = send_samples;
       entry.late = send_late.exists(owner.tile.draw_id) && send_late[owner.tile.draw_id];
-      entry.may_convert = send_late_z_seen;
+      entry.may_convert = send_late_seen;
       owner.packets.push_back(entry);
       by_tag[entry.packet.tag].push_back(entry);
       open_records++;
