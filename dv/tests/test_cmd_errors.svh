@@ -164,13 +164,19 @@ task automatic test_cmd_errors(cz_env env);
                     CERR_RESERVED, OP_CLEAR_DEPTH);
   errs.expect_error("CLEAR_DEPTH bit 16", errs.set_bit(env.words_clear(1, 1, 0, 0), 0, 16),
                     CERR_RESERVED, OP_CLEAR_DEPTH);
-  errs.expect_error("DRAW_BEGIN late Z", env.words_draw_begin(8'd4, 1'b1, 1'b0), CERR_UNSUPPORTED,
-                    OP_DRAW_BEGIN);
-  errs.expect_error("DRAW_BEGIN depth export", env.words_draw_begin(8'd4, 1'b0, 1'b1),
-                    CERR_UNSUPPORTED, OP_DRAW_BEGIN);
+  // Late Z and depth export are accepted, and each draw retires on its end-of-draw beat
+  env.cmd_draw_begin(8'd4, 1'b1, 1'b0);
+  env.end_draw(8'd4);
+  errs.expect_clean("DRAW_BEGIN late Z", env.words_nop());
+  env.cmd_draw_begin(8'd5, 1'b0, 1'b1);
+  env.end_draw(8'd5);
+  errs.expect_clean("DRAW_BEGIN depth export", env.words_nop());
+  env.cmd_draw_begin(8'd6, 1'b1, 1'b1);
+  env.end_draw(8'd6);
+  errs.expect_clean("DRAW_BEGIN late Z and depth export", env.words_nop());
   errs.expect_error("DRAW_BEGIN bit 10", errs.set_bit(env.words_draw_begin(8'd4), 0, 10),
                     CERR_RESERVED, OP_DRAW_BEGIN);
-  env.expect_reg(RegStatus, 32'h0000_0000, 32'h0000_FF00, "no context after refused draws");
+  env.expect_reg(RegStatus, 32'h0000_0000, 32'h0000_FF00, "no context after the draws");
   errs.expect_error("DECOMPRESS layer 2 of 2", env.words_decompress(8'd2), CERR_FIELD,
                     OP_DECOMPRESS);
   errs.expect_error("DECOMPRESS layer 255", env.words_decompress(8'd255), CERR_FIELD,

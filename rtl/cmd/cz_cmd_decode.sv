@@ -57,6 +57,8 @@ module cz_cmd_decode
   localparam int unsigned WordIndexWidth = $clog2(MaxWords + 1);
   localparam int unsigned OpcodeLsb = 24;
   localparam int unsigned BaseShift = 12;
+  localparam int unsigned DrawLateZBit = 8;
+  localparam int unsigned DrawExportBit = 9;
   localparam logic [DimWidth-1:0] MaxDim = DimWidth'(MaxSurfaceDim);
   localparam logic [7:0] LastOpcode = OP_FLUSH;
   localparam depth_t D24Max = 32'h00FF_FFFF;
@@ -174,7 +176,6 @@ module cz_cmd_decode
       OP_DRAW_BEGIN: begin
         reserved = |words_q[0][23:10];
         needs_surface = 1'b1;
-        unsupported = words_q[0][8] || words_q[0][9];
       end
       OP_DECOMPRESS, OP_RESUMMARIZE: begin
         reserved = |words_q[0][23:8];
@@ -245,6 +246,8 @@ module cz_cmd_decode
     alloc_ctx_o = '0;
     alloc_ctx_o.valid = 1'b1;
     alloc_ctx_o.draw_id = draw_id;
+    alloc_ctx_o.late_z = words_q[0][DrawLateZBit];
+    alloc_ctx_o.depth_export = words_q[0][DrawExportBit];
     alloc_ctx_o.query_mask = query_active_i;
     alloc_ctx_o.state = pending_q;
     alloc_ctx_o.state.bounds_min = depth_canon(pending_q.bounds_min, surface_q.fmt);

@@ -157,6 +157,7 @@ module tb_cz_cmd;
   int unsigned wait_free_ctx;
   int unsigned wait_query_slot;
   int unsigned wait_same_draw;
+  logic [3:0] draw_flags_seen;  // {depth_export, late_z} of accepted draws
   logic [7:0] last_op;
   cmd_err_e last_code;
   logic [15:0] single_codes;  // error codes checked one command at a time
@@ -291,7 +292,7 @@ module tb_cz_cmd;
     endcase
   endfunction
 
-  function automatic void add_draw(draw_id_t id);
+  function automatic void add_draw(draw_id_t id, logic late_z = 1'b0, logic depth_export = 1'b0);
     exp_ev_t ev;
     draw_ctx_t c;
     depth_t fmax;
@@ -299,6 +300,9 @@ module tb_cz_cmd;
     c = '0;
     c.valid = 1'b1;
     c.draw_id = id;
+    c.late_z = late_z;
+    c.depth_export = depth_export;
+    draw_flags_seen[{depth_export, late_z}] = 1'b1;
     c.query_mask = m_qactive;
     c.state = m_pending;
     fmax = (m_surface.fmt == FMT_D32F) ? 32'h7F80_0000 : 32'h00FF_FFFF;
@@ -429,10 +433,9 @@ module tb_cz_cmd;
       end
       OP_DRAW_BEGIN: begin
         logic [1:0] flags;
-        flags = ($urandom_range(0, 19) == 0) ? 2'($urandom_range(1, 3)) : 2'b00;
+        flags = ($urandom_range(0, 3) == 0) ? 2'($urandom_range(1, 3)) : 2'b00;
         words.push_back({op, 14'h0, flags, 8'($urandom_range(0, 11))});
         if (reserved) words[0][$urandom_range(10, 23)] = 1'b1;
-        unsupported = (flags != 2'b00);
       end
       OP_DECOMPRESS, OP_RESUMMARIZE: begin
         logic [7:0] layer;
@@ -551,7 +554,7 @@ module tb_cz_cmd;
         };
         m_range_default = 1'b0;
       end
-      OP_DRAW_BEGIN: add_draw(words[0][7:0]);
+      OP_DRAW_BEGIN: add_draw(words[0][7:0], words[0][8], words[0][9]);
       OP_DECOMPRESS: begin
         clr.op = CLR_OP_DECOMPRESS;
         clr.layer = words[0][7:0];
@@ -1255,6 +1258,7 @@ module tb_cz_cmd;
     wait_free_ctx = 0;
     wait_query_slot = 0;
     wait_same_draw = 0;
+    draw_flags_seen = 4'b0000;
     perf_on = 1'b0;
     m_pwr = 16'($urandom);
     pwr_status_i = m_pwr;
@@ -1312,7 +1316,8 @@ module tb_cz_cmd;
         "max contexts in use %0d, wait cycles: free context %0d, same draw id %0d, query slot %0d, tile %0d",
         max_live, wait_free_ctx, wait_same_draw, wait_query_slot, tile_wait_cycles);
     if (err_cmds == 0 || queries_written == 0 || clr_count == 0 || resets_done == 0
-        || max_live != NumCtx || wait_free_ctx == 0 || wait_query_slot == 0 || wait_same_draw == 0)
+        || max_live != NumCtx || wait_free_ctx == 0 || wait_query_slot == 0 || wait_same_draw == 0
+        || draw_flags_seen != 4'b1111)
       fail("scenario not reached");
     $display(
         "commands %0d, command errors %0d, tiles %0d, clears %0d, query writes %0d, resets %0d, checks %0d, cycles %0d",
