@@ -379,11 +379,13 @@ module cz_hiz_test
     else if (accept && !reject) answer = HIZ_ACCEPT;
     else answer = HIZ_FINE;
 
-    if (bound_q.unusable || bound_q.c.depth_export || bound_q.c.late_z) answer = HIZ_FINE;
+    // Discard only removes samples, so a late-Z draw keeps its REJECT and ACCEPT
+    if (bound_q.unusable || bound_q.c.depth_export) answer = HIZ_FINE;
     if (answer == HIZ_REJECT && bound_q.c.guard) answer = HIZ_FINE;
 
     for (int s = 0; s < MaxBlocks; s++) begin
-      no_fill[s] = (answer == HIZ_ACCEPT) && !bound_q.c.late_z && bound_q.c.depth_write &&
+      no_fill[s] = (answer == HIZ_ACCEPT) && !bound_q.c.late_z && !bound_q.c.depth_export &&
+          bound_q.c.depth_write &&
           !bound_q.c.stencil_enable && !bound_q.c.bounds_enable &&
           bound_q.c.tm.tc.tile.full_cover[s] && (s < msaa_samples(surface_i.msaa));
     end

@@ -201,7 +201,7 @@ module tb_cz_hiz;
     if (rej && !acc) e.answer = HIZ_REJECT;
     else if (acc && !rej) e.answer = HIZ_ACCEPT;
     else e.answer = HIZ_FINE;
-    if (unusable || c.depth_export || c.late_z) e.answer = HIZ_FINE;
+    if (unusable || c.depth_export) e.answer = HIZ_FINE;
     face = t.tc.tile.back_facing ? c.state.back : c.state.front;
     guard = c.state.stencil_enable && face.write_mask != 0 &&
         (face.fail_op != SOP_KEEP || face.zfail_op != SOP_KEEP);
@@ -221,7 +221,7 @@ module tb_cz_hiz;
     end
 
     for (int s = 0; s < 4; s++) begin
-      e.no_fill[s] = e.answer == HIZ_ACCEPT && !c.late_z && c.state.depth_write &&
+      e.no_fill[s] = e.answer == HIZ_ACCEPT && !c.late_z && !c.depth_export && c.state.depth_write &&
           !c.state.stencil_enable && !c.state.bounds_enable && t.tc.tile.full_cover[s] &&
           s < (1 << surface.msaa);
     end
@@ -331,8 +331,8 @@ module tb_cz_hiz;
       c = '0;
       c.valid = 1'b1;
       c.draw_id = 8'($urandom());
-      c.late_z = ($urandom_range(0, 19) == 0);
-      c.depth_export = ($urandom_range(0, 19) == 0);
+      c.late_z = ($urandom_range(0, 4) == 0);
+      c.depth_export = ($urandom_range(0, 9) == 0);
       c.state.depth_func = cmp_e'($urandom_range(0, 7));
       c.state.depth_write = ($urandom_range(0, 3) != 0);
       c.state.bounds_enable = ($urandom_range(0, 4) == 0);
@@ -458,6 +458,9 @@ module tb_cz_hiz;
   longint first_answer_cycle, last_answer_cycle;
   int phase_answers;
   int tightened;
+  int late_answer[3];  // draws with late Z and no depth export
+  int late_accept_full;  // late-Z ACCEPT that would skip the fill without late Z
+  int export_tiles;
   int kept_for_waiting;
 
   // An index with nothing in flight may be tightened, as an eviction does
@@ -539,6 +542,14 @@ module tb_cz_hiz;
             history[int'(t.tc.tile_index)].push_back('{t.seq, e.wmin, e.wmax});
           end
           count_answer[e.answer]++;
+          if (ctx[t.tc.ctx].depth_export) export_tiles++;
+          else if (ctx[t.tc.ctx].late_z) begin
+            late_answer[e.answer]++;
+            if (e.answer == HIZ_ACCEPT && ctx[t.tc.ctx].state.depth_write &&
+                !ctx[t.tc.ctx].state.stencil_enable && !ctx[t.tc.ctx].state.bounds_enable &&
+                t.tc.tile.full_cover[0])
+              late_accept_full++;
+          end
         end
         r.req = rsv;
         r.seq = t.seq;
@@ -737,6 +748,9 @@ module tb_cz_hiz;
     widen_count = 0;
     tiles_to_send = 0;
     tightened = 0;
+    late_answer = '{0, 0, 0};
+    late_accept_full = 0;
+    export_tiles = 0;
     kept_for_waiting = 0;
     last_progress = 0;
     phase_reject_only = 0;
@@ -766,6 +780,11 @@ module tb_cz_hiz;
 
     $display("checked %0d answers, %0d widenings, %0d jobs, %0d events, %0d tightenings",
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
+    $display("late Z: reject %0d accept %0d fine %0d, %0d full-cover accepts; export tiles %0d",
+             late_answer[0], late_answer[1], late_answer[2], late_accept_full, export_tiles);
+    if (late_answer[HIZ_REJECT] == 0 || late_answer[HIZ_ACCEPT] == 0 || late_accept_full == 0 ||
+        export_tiles == 0)
+      fail("late-Z scenario not reached");
     $display("%0d cycles kept an entry for a waiting lookup", kept_for_waiting);
     $display("TEST PASSED");
     $finish;
