@@ -34,6 +34,7 @@ module cz_ds
 
     output logic [5:0] samples_tested_o,
     output logic [5:0] samples_passed_o,
+    output logic       quad_late_o,
 
     output logic idle_o
 );
@@ -54,6 +55,7 @@ module cz_ds
     logic force_pass;
     logic use_stencil;
     logic release_tile;
+    logic bubble;
     smask_t coverage;
     pkt_tag_t tag;
   } ctrl_t;
@@ -90,11 +92,13 @@ module cz_ds
 
   // ISSUE
   // A read is issued only with a free result entry, because read data cannot
-  // be stalled once the read is accepted.
+  // be stalled once the read is accepted. A bubble reads and tests like a
+  // packet with no coverage and gives its entry back at the write stage.
   logic [CreditWidth-1:0] credit_d, credit_q;
   logic issue_ok;
   logic issue;
   logic res_pop;
+  logic bubble_done;
   depth_state_t issue_state;
 
   assign issue_ok = (credit_q != '0);
@@ -103,7 +107,8 @@ module cz_ds
   assign req_ready_o = issue_ok && tc_rd_ready_i;
   assign issue = req_valid_i && req_ready_o;
 
-  assign credit_d = credit_q - CreditWidth'(issue) + CreditWidth'(res_pop);
+  assign credit_d = credit_q - CreditWidth'(issue) + CreditWidth'(res_pop) +
+      CreditWidth'(bubble_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +144,8 @@ module cz_ds
           force_pass: req_i.force_pass,
           use_stencil: req_i.use_stencil,
           release_tile: req_i.release_tile,
-          coverage: req_i.coverage,
+          bubble: req_i.bubble,
+          coverage: req_i.bubble ? '0 : req_i.coverage,
           tag: req_i.tag
       };
       rd1_state_q <= '{
@@ -379,11 +385,14 @@ module cz_ds
   end
 
   // RESULT QUEUE
+  logic res_push;
   logic res_push_ready;
   logic [$clog2(ResultDepth+1)-1:0] res_count;
-  result_t res_push;
+  result_t res_push_data;
 
-  assign res_push = '{
+  assign res_push = wb_valid_q && !wb_ctrl_q.bubble;
+  assign bubble_done = wb_valid_q && wb_ctrl_q.bubble;
+  assign res_push_data = '{
           tag: wb_ctrl_q.tag,
           is_quad: wb_ctrl_q.is_quad,
           quad_index: wb_ctrl_q.quad_index,
@@ -397,9 +406,9 @@ module cz_ds
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(wb_valid_q),
+      .push_valid_i(res_push),
       .push_ready_o(res_push_ready),
-      .push_data_i (res_push),
+      .push_data_i (res_push_data),
       .pop_valid_o (res_valid_o),
       .pop_ready_i (res_ready_i),
       .pop_data_o  (res_o),
@@ -418,12 +427,14 @@ module cz_ds
       .ctx_i            (wb_ctrl_q.ctx),
       .slot_i           (wb_ctrl_q.addr.slot),
       .release_tile_i   (wb_ctrl_q.release_tile),
+      .quad_i           (wb_ctrl_q.is_quad && !wb_ctrl_q.bubble),
       .coverage_i       (wb_ctrl_q.coverage),
       .pass_mask_i      (wb_pass),
       .ctx_count_o      (ctx_count_o),
       .ctx_count_clear_i(ctx_count_clear_i),
       .samples_tested_o (samples_tested_o),
       .samples_passed_o (samples_passed_o),
+      .quad_late_o      (quad_late_o),
       .release_valid_o  (release_valid_o),
       .release_o        (release_o),
       .idle_o           (count_idle)
@@ -459,7 +470,8 @@ module cz_ds
   `CZ_ASSERT_HANDSHAKE(tc_rd_hs, tc_rd_valid_o, tc_rd_ready_i, tc_rd_addr_o)
   `CZ_ASSERT_HANDSHAKE(res_hs, res_valid_o, res_ready_i, res_o)
   `CZ_ASSERT(read_data_on_time, tc_rd_data_valid_i == rd3_valid_q)
-  `CZ_ASSERT(result_room, wb_valid_q |-> res_push_ready)
+  `CZ_ASSERT(result_room, res_push |-> res_push_ready)
+  `CZ_ASSERT(bubble_untested, wb_valid_q && wb_ctrl_q.bubble |-> (wb_pass == '0) && !tc_wr_valid_o)
   `CZ_ASSERT(credit_range, credit_q <= CreditWidth'(ResultDepth))
   `CZ_ASSERT(clear_only_free_ctx, (busy_ctx & ctx_count_clear_i) == '0)
   `CZ_ASSERT(req_ctx_valid, req_valid_i |-> ctx_i[req_i.ctx].valid)
@@ -473,5 +485,7 @@ module cz_ds
   `CZ_COVER(credit_empty, req_valid_i && !issue_ok)
   `CZ_COVER(read_refused, tc_rd_valid_o && !tc_rd_ready_i)
   `CZ_COVER(back_to_back_word, ts_valid_q && ts_fwd_depth)
+  `CZ_COVER(bubble_release, bubble_done && wb_ctrl_q.release_tile)
+  `CZ_COVER(quad_result, res_push && wb_ctrl_q.is_quad)
 
 endmodule

@@ -6,10 +6,11 @@ module cz_ds_count
     input logic rst_ni,
 
     // Request leaving the write stage
-    input logic   valid_i,
-    input ctx_t   ctx_i,
-    input slot_t  slot_i,
-    input logic   release_tile_i,
+    input logic valid_i,
+    input ctx_t ctx_i,
+    input slot_t slot_i,
+    input logic release_tile_i,
+    input logic quad_i,  // late quad, not a bubble
     input smask_t coverage_i,
     input smask_t pass_mask_i,
 
@@ -18,6 +19,7 @@ module cz_ds_count
 
     output logic [5:0] samples_tested_o,
     output logic [5:0] samples_passed_o,
+    output logic       quad_late_o,
 
     output logic          release_valid_o,
     output tile_release_t release_o,
@@ -41,6 +43,7 @@ module cz_ds_count
   logic  add_release_q;
   logic [SampleCountWidth-1:0] tested_d, tested_q;
   logic [SampleCountWidth-1:0] passed_d, passed_q;
+  logic quad_q;
 
   assign add_valid_d = valid_i;
   assign tested_d = valid_i ? popcount(coverage_i) : '0;
@@ -51,10 +54,12 @@ module cz_ds_count
       add_valid_q <= 1'b0;
       tested_q    <= '0;
       passed_q    <= '0;
+      quad_q      <= 1'b0;
     end else begin
       add_valid_q <= add_valid_d;
       tested_q    <= tested_d;
       passed_q    <= passed_d;
+      quad_q      <= valid_i && quad_i;
     end
   end
 
@@ -68,6 +73,7 @@ module cz_ds_count
 
   assign samples_tested_o = tested_q;
   assign samples_passed_o = passed_q;
+  assign quad_late_o = quad_q;
 
   // CONTEXT COUNTERS
   logic [NumCtx-1:0][CtxCountWidth-1:0] count_d, count_q;

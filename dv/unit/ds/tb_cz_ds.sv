@@ -34,6 +34,7 @@ module tb_cz_ds;
   logic [NumCtx-1:0] ctx_count_clear;
   logic [5:0] samples_tested;
   logic [5:0] samples_passed;
+  logic quad_late;
   logic idle;
 
   cz_ds dut (
@@ -62,6 +63,7 @@ module tb_cz_ds;
       .ctx_count_clear_i (ctx_count_clear),
       .samples_tested_o  (samples_tested),
       .samples_passed_o  (samples_passed),
+      .quad_late_o       (quad_late),
       .idle_o            (idle)
   );
 
@@ -200,6 +202,9 @@ module tb_cz_ds;
   longint model_passed;
   longint seen_tested;
   longint seen_passed;
+  longint model_quads;
+  longint seen_quads;
+  longint total_bubbles;
 
   // STIMULUS STATE
   fmt_e fmt;
@@ -435,6 +440,12 @@ module tb_cz_ds;
 
     for (int i = 0; i < PktSamples; i++) req.depth[i] = incoming_depth(model_depth[index][i]);
     req.tag = 16'($urandom());
+
+    // A bubble keeps its random coverage, which must be ignored
+    if ($urandom_range(0, 14) == 0) begin
+      req.bubble = 1'b1;
+      if ($urandom_range(0, 3) != 0) req.release_tile = 1'b1;
+    end
   endfunction
 
   // REFERENCE MODEL OF ONE REQUEST
@@ -455,6 +466,18 @@ module tb_cz_ds;
     wr.addr = index;
     wr.use_stencil = r.use_stencil;
     wr.must = 1'b0;
+
+    // A bubble tests nothing, writes nothing and has no result
+    if (r.bubble) begin
+      if (r.release_tile) begin
+        rl.seq = seq;
+        rl.info.slot = r.slot;
+        rl.info.ctx = r.ctx;
+        exp_releases.push_back(rl);
+      end
+      total_bubbles++;
+      return;
+    end
 
     for (int i = 0; i < PktSamples; i++) begin
       stored = model_depth[index][i];
@@ -508,6 +531,7 @@ module tb_cz_ds;
     model_count[r.ctx] += longint'(popcount(pass));
     model_tested += longint'(popcount(r.coverage));
     model_passed += longint'(popcount(pass));
+    if (r.is_quad) model_quads++;
   endfunction
 
   // CHECKS OF DUT OUTPUTS
@@ -714,6 +738,7 @@ module tb_cz_ds;
 
     seen_tested += longint'(samples_tested);
     seen_passed += longint'(samples_passed);
+    seen_quads += longint'(quad_late);
 
     if (cycle > WatchdogCycles) fail("watchdog: cycle limit");
     if (cycle - last_progress > StallLimit) fail("watchdog: no progress");
@@ -802,6 +827,8 @@ module tb_cz_ds;
              ));
       end
     end
+    if (seen_quads != model_quads)
+      fail($sformatf("%s: late quads counted %0d, expected %0d", name, seen_quads, model_quads));
     if (seen_tested != model_tested || seen_passed != model_passed) begin
       fail($sformatf(
            "%s: perf samples tested %0d passed %0d, expected %0d %0d",
@@ -863,6 +890,7 @@ module tb_cz_ds;
     for (int c = 0; c < NumCtx; c++) model_count[c] = 0;
     model_tested = seen_tested;
     model_passed = seen_passed;
+    model_quads  = seen_quads;
     retire_state = RET_NONE;
     @(negedge clk);
     rst_n = 1'b1;
@@ -924,6 +952,8 @@ module tb_cz_ds;
         "requests %0d, writes %0d, results %0d, releases %0d, retires %0d, same-word pairs %0d",
         total_requests, total_writes, total_results, total_releases, retires_done,
         total_forward_pairs);
+    $display("bubbles %0d, late quads %0d", total_bubbles, model_quads);
+    if (total_bubbles == 0 || model_quads == 0) fail("scenario not reached");
     $display("TEST PASSED");
     $finish;
   end
