@@ -48,6 +48,11 @@ SET_DEPTH_STATE, NOP and QUERY_END never wait. Errors are reported in the
 execution clock, so the error of a command comes after every effect of the
 commands before it.
 
+DRAW_BEGIN copies the ``late_z`` and ``depth_export`` bits of its header into
+the new context beside the pending state. The front end does nothing else with
+them. The scoreboard, the HiZ tester and the export stage read them from
+``ctx_o``.
+
 Tile path
 ---------
 
@@ -94,8 +99,8 @@ Decisions
 Where the contract leaves a choice we took the following.
 
 - Error priority is unknown opcode, then reserved bits, then missing surface,
-  then field ranges, then unsupported. A range check against no surface has no
-  meaning, so the missing surface is reported first.
+  then field ranges, then unsupported (RESUMMARIZE only). A range check against
+  no surface has no meaning, so the missing surface is reported first.
 - An overflow records the top byte of the dropped word as the opcode. When a
   decoder error and an overflow fall in one clock, both are counted and the
   decoder error is kept as the first.
@@ -106,6 +111,9 @@ Where the contract leaves a choice we took the following.
   first SET_DEPTH_STATE the bounds and clamp ranges are 0 to 0x00FFFFFF for
   D24 and 0 to 0x7F800000 (+inf) for D32F.
 - The lowest free context is allocated.
+- A context retires on its count of committed minus released tiles alone. The
+  scoreboard holds a tile's release until its last late quad has been tested,
+  so late quads need no count of their own here.
 - A query result is written and QUERY_DONE set even when the write response
   carries an error. The error itself is reported by the AXI error capture.
 - STATUS[0] and PERF_BUSY_CYCLES follow ``block_idle_i``, the AND of every
@@ -127,7 +135,8 @@ fixed-seed random traffic and random backpressure on every output. It predicts
 every command's outcome from the command encoding alone: the expected error
 code, the order of clear requests, surface changes and context allocations,
 the context contents, the query results and the register values at each sync
-point. Models of ``cz_clear`` (random done delay), the commit and release
+point. A quarter of the draws set ``late_z``, ``depth_export`` or both, and
+the context contents are compared whole. Models of ``cz_clear`` (random done delay), the commit and release
 pipeline (random rejects, out-of-order releases) and the query memory (random
 response delay and errors) surround the unit, and the same models drive
 ``block_idle_i``.
@@ -155,7 +164,8 @@ response delay and errors) surround the unit, and the same models drive
    * - another unit busy for 40 clocks while the front end is idle
      - STATUS[0] set, then clear, and PERF_BUSY_CYCLES advances by exactly 40
 
-With the fixed seed the test runs about 80,000 clocks and passes. It sends
-1,577 random commands, of which 304 are malformed, 1,937 tiles, 348 clear
-requests and 80 query writes, with two resets, and performs 15,105 checks. It was run
-with Verilator 5.052 only. Coverage was not measured.
+With the fixed seed the test (``unit/cmd`` of ``make test-unit``) runs about
+74,000 clocks and passes. It sends 1,365 random commands, of which 266 are
+malformed, 1,713 tiles, 270 clear requests and 70 query writes, with two
+resets, and performs 13,959 checks. It was run with Verilator 5.052 only.
+Coverage was not measured.

@@ -356,7 +356,7 @@ module tb_cz_hiz;
         c.state.clamp_enable = 0;
         c.state.stencil_enable = 0;
       end else if (phase_reject_only == 2) begin
-        c.late_z = 0;
+        c.late_z = (k % 2 == 1);
         c.depth_export = 0;
         c.state.depth_func = CMP_ALWAYS;
       end
