@@ -14,9 +14,9 @@ module cz_pkt_join
     output logic    pkt_ready_o,
     input  packet_t pkt_i,
 
-    output logic    req_valid_o,
-    input  logic    req_ready_i,
-    output ds_req_t req_o,
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output pkt_req_t req_o,
 
     output logic idle_o
 );
@@ -49,26 +49,31 @@ module cz_pkt_join
   // JOIN
   logic out_push_ready;
   logic pkt_take;
-  ds_req_t req_d;
+  pkt_req_t req_d;
 
   assign pkt_ready_o = job_head_valid && out_push_ready;
   assign pkt_take = pkt_valid_i && pkt_ready_o;
   assign job_pop = pkt_take && pkt_i.last;
 
   assign req_d = '{
-          is_quad: 1'b0,
-          quad_index: '0,
-          slot: job_head.slot,
-          pkt_slot: pkt_i.pkt_slot,
-          ctx: job_head.ctx,
-          force_pass: (job_head.answer == HIZ_ACCEPT),
-          back_facing: job_head.back_facing,
-          use_stencil: job_head.use_stencil,
-          coverage: pkt_i.coverage,
-          depth: pkt_i.depth,
-          tag: pkt_i.tag,
-          release_tile: pkt_i.last,
-          bubble: 1'b0
+          req: '{
+              is_quad: 1'b0,
+              quad_index: '0,
+              slot: job_head.slot,
+              pkt_slot: pkt_i.pkt_slot,
+              ctx: job_head.ctx,
+              force_pass: (job_head.answer == HIZ_ACCEPT),
+              back_facing: job_head.back_facing,
+              use_stencil: job_head.use_stencil,
+              coverage: pkt_i.coverage,
+              depth: pkt_i.depth,
+              tag: pkt_i.tag,
+              release_tile: pkt_i.last,
+              bubble: 1'b0
+          },
+          layer: job_head.layer,
+          tile_x: job_head.tile_x,
+          tile_y: job_head.tile_y
       };
 
   // OUTPUT REGISTER
@@ -76,7 +81,7 @@ module cz_pkt_join
   logic [$clog2(OutDepth+1)-1:0] out_count;
 
   cz_fifo #(
-      .Width($bits(ds_req_t)),
+      .Width($bits(pkt_req_t)),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i       (clk_i),
@@ -93,9 +98,9 @@ module cz_pkt_join
 
   assign idle_o = (job_count == '0) && (out_count == '0);
 
-  // Tile position is not needed past the queue
+  // The surface is only used by the checks
   logic unused_inputs;
-  assign unused_inputs = ^{surface_i, job_head.layer, job_head.tile_x, job_head.tile_y};
+  assign unused_inputs = ^surface_i;
 
   // CHECKS
   `CZ_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)

@@ -93,6 +93,8 @@ module cz_top
       hiz_valid,
       pkt_ready,
       res_valid,
+      sh_req_valid,
+      sh_ret_ready,
       axi_ar_valid,
       axi_r_ready,
       axi_aw_valid,
@@ -105,6 +107,8 @@ module cz_top
   assign hiz_valid_o = rst_n && hiz_valid;
   assign pkt_ready_o = rst_n && pkt_ready;
   assign res_valid_o = rst_n && res_valid;
+  assign sh_req_valid_o = rst_n && sh_req_valid;
+  assign sh_ret_ready_o = rst_n && sh_ret_ready;
   assign axi_ar_valid_o = rst_n && axi_ar_valid;
   assign axi_r_ready_o = rst_n && axi_r_ready;
   assign axi_aw_valid_o = rst_n && axi_aw_valid;
@@ -135,6 +139,12 @@ module cz_top
   logic [1:0] tile_answer_evt;
   logic tile_answer_evt_valid;
 
+  // PACKET PATH
+  logic join_valid, join_ready;
+  pkt_req_t join_req;
+  logic sb_out_valid, sb_out_ready;
+  ds_req_t sb_out;
+
   // DATAPATH
   logic ds_req_valid, ds_req_ready;
   ds_req_t ds_req;
@@ -151,6 +161,7 @@ module cz_top
   logic [NumCtx-1:0][CtxCountWidth-1:0] ctx_count;
   logic [NumCtx-1:0] ctx_count_clear;
   logic [5:0] samples_tested, samples_passed;
+  logic quad_late;
 
   // MAINTENANCE
   logic clr_cmd_valid, clr_cmd_ready, clr_done;
@@ -180,14 +191,15 @@ module cz_top
   logic [NumStreams-1:0] rd_beat, wr_beat;
 
   // STATUS
-  logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, ds_idle, clear_idle, axi_idle;
+  logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, sb_idle, export_idle, ds_idle;
+  logic clear_idle, axi_idle;
   logic units_idle;
   logic cmd_pending, draw_open;
   logic [7:0] bank_ce;
   perf_evt_t perf_evt;
 
-  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && ds_idle &&
-                      clear_idle && axi_idle;
+  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && sb_idle &&
+                      export_idle && ds_idle && clear_idle && axi_idle;
 
   // COMMAND FRONT END
   cz_cmd u_cmd (
@@ -386,10 +398,46 @@ module cz_top
       .pkt_valid_i(pkt_valid_i),
       .pkt_ready_o(pkt_ready),
       .pkt_i      (pkt_i),
-      .req_valid_o(ds_req_valid),
-      .req_ready_i(ds_req_ready),
-      .req_o      (ds_req),
+      .req_valid_o(join_valid),
+      .req_ready_i(join_ready),
+      .req_o      (join_req),
       .idle_o     (join_idle)
+  );
+
+  // ORDERING SCOREBOARD
+  cz_sb u_sb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .surface_i     (surface),
+      .ctx_i         (ctx),
+      .in_valid_i    (join_valid),
+      .in_ready_o    (join_ready),
+      .in_i          (join_req),
+      .out_valid_o   (sb_out_valid),
+      .out_ready_i   (sb_out_ready),
+      .out_o         (sb_out),
+      .sh_req_valid_o(sh_req_valid),
+      .sh_req_ready_i(sh_req_ready_i),
+      .sh_req_o      (sh_req_o),
+      .sh_ret_valid_i(sh_ret_valid_i),
+      .sh_ret_ready_o(sh_ret_ready),
+      .sh_ret_i      (sh_ret_i),
+      .idle_o        (sb_idle)
+  );
+
+  // EXPORT CONVERSION
+  cz_ds_export u_ds_export (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .surface_i  (surface),
+      .ctx_i      (ctx),
+      .in_valid_i (sb_out_valid),
+      .in_ready_o (sb_out_ready),
+      .in_i       (sb_out),
+      .out_valid_o(ds_req_valid),
+      .out_ready_i(ds_req_ready),
+      .out_o      (ds_req),
+      .idle_o     (export_idle)
   );
 
   // DEPTH-STENCIL DATAPATH
@@ -419,6 +467,7 @@ module cz_top
       .ctx_count_clear_i (ctx_count_clear),
       .samples_tested_o  (samples_tested),
       .samples_passed_o  (samples_passed),
+      .quad_late_o       (quad_late),
       .idle_o            (ds_idle)
   );
 
@@ -511,18 +560,9 @@ module cz_top
     perf_evt.packet = pkt_valid_i && pkt_ready;
     perf_evt.samples_tested = samples_tested;
     perf_evt.samples_passed = samples_passed;
-    perf_evt.quad_late = 1'b0;
+    perf_evt.quad_late = quad_late;
     perf_evt.stall = pkt_valid_i && !pkt_ready;
   end
-
-  // LATE Z
-  // No scoreboard in this release, so the shader ports stay idle.
-  assign sh_req_valid_o = 1'b0;
-  assign sh_req_o = '0;
-  assign sh_ret_ready_o = 1'b0;
-
-  logic unused_shader;
-  assign unused_shader = sh_req_ready_i ^ (|sh_ret_i);
 
   // Q-CHANNEL
   // Without a power controller every request is denied once it is seen.
@@ -553,7 +593,8 @@ module cz_top
                                pkt_valid_i || sh_ret_valid_i);
 
   // CHECKS
-  `CZ_ASSERT(top_no_shader_request, !sh_req_valid_o)
+  `CZ_ASSERT_KNOWN(top_sh_req_valid_known, sh_req_valid_o)
+  `CZ_ASSERT_KNOWN(top_sh_ret_ready_known, sh_ret_ready_o)
   `CZ_ASSERT_KNOWN(top_irq_known, irq)
   `CZ_ASSERT(top_qaccept_idle, qaccept_no)
 

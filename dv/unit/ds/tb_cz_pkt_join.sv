@@ -16,7 +16,7 @@ module tb_cz_pkt_join;
   packet_t pkt;
   logic req_valid;
   logic req_ready;
-  ds_req_t req;
+  pkt_req_t req;
   logic idle;
 
   cz_pkt_join dut (
@@ -41,7 +41,7 @@ module tb_cz_pkt_join;
   // STATE
   tile_job_t jobs_sent[$];  // every job accepted, in order
   int packets_left[$];  // packets still to send per generated tile
-  ds_req_t exp_reqs[$];
+  pkt_req_t exp_reqs[$];
   int job_head;
   int tiles_generated;
   int tiles_done;
@@ -109,7 +109,7 @@ module tb_cz_pkt_join;
   endtask
 
   task automatic sample_outputs();
-    ds_req_t   exp;
+    pkt_req_t  exp;
     tile_job_t head;
 
     if (idle && (exp_reqs.size() != 0 || job_head < jobs_sent.size()))
@@ -128,16 +128,19 @@ module tb_cz_pkt_join;
       if (job_head >= jobs_sent.size()) fail("packet taken without a job");
       head = jobs_sent[job_head];
       exp = '0;
-      exp.slot = head.slot;
-      exp.pkt_slot = pkt.pkt_slot;
-      exp.ctx = head.ctx;
-      exp.force_pass = (head.answer == HIZ_ACCEPT);
-      exp.back_facing = head.back_facing;
-      exp.use_stencil = head.use_stencil;
-      exp.coverage = pkt.coverage;
-      exp.depth = pkt.depth;
-      exp.tag = pkt.tag;
-      exp.release_tile = pkt.last;
+      exp.req.slot = head.slot;
+      exp.req.pkt_slot = pkt.pkt_slot;
+      exp.req.ctx = head.ctx;
+      exp.req.force_pass = (head.answer == HIZ_ACCEPT);
+      exp.req.back_facing = head.back_facing;
+      exp.req.use_stencil = head.use_stencil;
+      exp.req.coverage = pkt.coverage;
+      exp.req.depth = pkt.depth;
+      exp.req.tag = pkt.tag;
+      exp.req.release_tile = pkt.last;
+      exp.layer = head.layer;
+      exp.tile_x = head.tile_x;
+      exp.tile_y = head.tile_y;
       exp_reqs.push_back(exp);
       if (pkt.last) begin
         job_head++;
@@ -158,15 +161,21 @@ module tb_cz_pkt_join;
       exp = exp_reqs.pop_front();
       if (req !== exp) begin
         fail($sformatf(
-             "request tag %h slot %h ctx %0d release %0b, expected %h %h %0d %0b",
-             req.tag,
-             req.slot,
-             req.ctx,
-             req.release_tile,
-             exp.tag,
-             exp.slot,
-             exp.ctx,
-             exp.release_tile
+             "request tag %h slot %h ctx %0d release %0b tile %0d/%0d,%0d, expected %h %h %0d %0b %0d/%0d,%0d",
+             req.req.tag,
+             req.req.slot,
+             req.req.ctx,
+             req.req.release_tile,
+             req.layer,
+             req.tile_x,
+             req.tile_y,
+             exp.req.tag,
+             exp.req.slot,
+             exp.req.ctx,
+             exp.req.release_tile,
+             exp.layer,
+             exp.tile_x,
+             exp.tile_y
              ));
       end
       total_reqs++;
