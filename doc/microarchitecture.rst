@@ -10,22 +10,36 @@ get a pinned slot and their fills start. Only after that does the HiZ commit
 stage send the answer, merge the tile's range into the metadata entry and hand
 a tile job to the packet side.
 
-Packets are paired with tile jobs in arrival order by ``cz_pkt_join`` and go
-to ``cz_ds``, which reads one bank word of depth and stencil, tests 32 lanes,
-writes the merged word back and sends the pass mask. A packet flagged ``last``
-releases its tile slot and counts toward retiring its draw context.
+Packets are paired with tile jobs in arrival order by ``cz_pkt_join`` and pass
+the ordering scoreboard ``cz_sb``. A packet of a draw without late Z or depth
+export, with no late quad outstanding on its quad positions, goes straight on
+as an early packet. Every other packet is split into quads, which go to the
+shader and come back in any order. The scoreboard releases them in primitive
+order per quad position and merges them with the early packets into one
+stream. ``cz_ds_export`` converts exported float depths of D24 surfaces, and
+``cz_ds`` reads one bank word of depth and stencil, tests 32 lanes, writes the
+merged word back and sends the pass mask.
+
+A tile's slot stays pinned until its last packet and its last late quad have
+left ``cz_ds``. The scoreboard puts ``release_tile`` on the request that ends
+a tile's visit, which is the packet flagged ``last`` when no late quad of the
+tile is outstanding, otherwise the tile's last released quad or a bubble
+request that tests nothing. The release unpins the slot and counts toward
+retiring the draw context, so a context, and a query over it, retires only
+after its late quads.
 
 ::
 
    tile port -> cz_cmd -> cz_meta_cache -> cz_hiz (test) -> cz_tile_cache (reserve)
             -> cz_hiz (commit) -> HiZ answer, widen, tile job
-   packet port -> cz_pkt_join -> cz_ds -> result port, tile release
+   packet port -> cz_pkt_join -> cz_sb -> cz_ds_export -> cz_ds -> result port, tile release
+   cz_sb <-> shader request and return ports
    cz_clear <- whole-surface commands, drives both caches
    cz_axi_mst <- streams TILE, META, CLEAR, QUERY
 
 Unit notes are in ``uarch_cmd.rst``, ``uarch_meta.rst``, ``uarch_hiz.rst``,
-``uarch_tile.rst``, ``uarch_ds.rst``, ``uarch_axi.rst`` and
-``uarch_clear.rst``.
+``uarch_tile.rst``, ``uarch_sb.rst``, ``uarch_ds.rst`` (with the packet join
+and the export stage), ``uarch_axi.rst`` and ``uarch_clear.rst``.
 
 Interfaces between units
 ------------------------
@@ -76,9 +90,22 @@ ready. The types are in ``cz_pkg``.
      - ``tile_commit``, ``eod`` strobes
      - Context bookkeeping
    * - ``cz_pkt_join``
+     - ``cz_sb``
+     - ``req_*`` (``pkt_req_t``)
+     - Packet with its slot, context and forced pass, and the tile's layer and
+       coordinates
+   * - ``cz_sb``
+     - shader ports
+     - ``sh_req_*`` (``shader_req_t``), ``sh_ret_*`` (``shader_ret_t``)
+     - One request per late quad with a covered lane, returns in any order
+   * - ``cz_sb``
+     - ``cz_ds_export``
+     - ``out_*`` (``ds_req_t``)
+     - Early packets, released late quads and bubbles, merged in order
+   * - ``cz_ds_export``
      - ``cz_ds``
      - ``req_*`` (``ds_req_t``)
-     - Packet with its slot, context and forced pass
+     - The same stream, exported D24 depths converted to integers
    * - ``cz_ds``
      - ``cz_tile_cache``
      - ``tc_rd_*``, ``tc_wr_*``
@@ -88,6 +115,10 @@ ready. The types are in ``cz_pkg``.
      - ``cz_tile_cache``, ``cz_cmd``
      - ``release`` strobe
      - A tile's last request has left
+   * - ``cz_ds``
+     - ``cz_cmd``
+     - ``samples_*``, ``quad_late`` strobes
+     - Performance events of the fine test
    * - ``cz_tile_cache``
      - ``cz_meta_cache``
      - ``evict_*`` (``meta_upd_t``)
@@ -120,3 +151,11 @@ Decisions
   tightened in this release.
 - End-of-draw beats and rejected tiles travel the full tile path so that
   context retirement and answers stay in tile order.
+- Tile releases stay on the datapath's request stream, also for late quads.
+  The scoreboard moves a deferred release onto a later request or a bubble
+  instead of signalling the tile cache itself, so a release can never pass a
+  request of its tile still in the datapath.
+- Exported depths are converted in a stage of their own in front of the
+  datapath, not in the scoreboard's return buffer, so the buffer stores the
+  shader's values as returned and the datapath sees only surface-format
+  depths.

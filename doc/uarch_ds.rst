@@ -1,12 +1,19 @@
 Depth-stencil datapath
 ======================
 
-The datapath (``cz_ds``) takes one request of 32 samples per clock from the
-packet join, reads the request's bank word from the tile cache, tests every
-lane, writes the merged word back and returns the pass mask on the result port.
-Requests are handled strictly in arrival order and never overtake each other.
-The packet join (``cz_pkt_join``) sits in front of it and pairs each packet with
-the tile job at the head of its queue.
+The datapath (``cz_ds``) takes one request of 32 samples per clock, reads the
+request's bank word from the tile cache, tests every lane, writes the merged
+word back and returns the pass mask on the result port. Requests are handled
+strictly in arrival order and never overtake each other. Three units sit in
+front of it. The packet join (``cz_pkt_join``) pairs each packet with the tile
+job at the head of its queue. The ordering scoreboard (``cz_sb``, described in
+its own note) sends late packets through the shader and merges early packets
+and released late quads into one stream. The export stage (``cz_ds_export``)
+converts exported depths of D24 surfaces to integers.
+
+A request is an early packet, a late quad or a bubble. A late quad carries
+``is_quad``, its ``quad_index`` and coverage on its own ``4m`` lanes only, and
+is tested like a packet. A bubble carries only a tile release.
 
 Pipeline
 --------
@@ -94,6 +101,23 @@ stencil of a younger request comes from an older source or from the read data.
 Every request enters the history, including those that skip the write, because
 its word is still the current content of that address.
 
+Bubbles and late quads
+----------------------
+
+A bubble (``bubble`` set) is issued like any request. Its coverage is cleared
+at issue, so it reads its word, tests no lane and writes nothing, and it
+leaves the write stage without a result. Its credit is returned at the write
+stage instead of at the result port. Its ``release_tile`` reaches the counters
+and the release pulse like that of a packet. A bubble costs one read slot,
+which is cheaper than a separate release path that would have to be ordered
+against the requests in flight.
+
+Late quads need nothing special. Their result carries ``is_quad`` and
+``quad_index`` from the request, their passing lanes are added to the context
+counter and so to the query counts, and they count in ``samples_tested_o`` and
+``samples_passed_o``. ``quad_late_o`` pulses with those counts for every late
+quad tested, bubbles excluded, and drives PERF_QUADS_LATE.
+
 Lane test
 ---------
 
@@ -131,7 +155,7 @@ the context being added to is a protocol error and is asserted against.
      - Timing after the write stage
    * - ``tc_wr_valid_o``
      - 0
-   * - ``samples_tested_o``, ``samples_passed_o``
+   * - ``samples_tested_o``, ``samples_passed_o``, ``quad_late_o``
      - 1
    * - ``ctx_count_o`` includes the request
      - 2
@@ -145,8 +169,49 @@ The join keeps a 64-entry queue of tile jobs. A packet is taken only when a job
 is at the head, and it leaves as a datapath request with the job's slot,
 context, facing and ``use_stencil``, and ``force_pass`` set for an ACCEPT tile.
 The packet with ``last`` set pops the job and carries ``release_tile``. The
-output is a two-entry queue, so ``pkt_ready_o`` does not depend on the
-datapath's ready in the same cycle, and one packet passes per clock.
+request leaves as a ``pkt_req_t`` with the job's layer and tile coordinates
+beside it, which the scoreboard needs for the quad positions of its shader
+requests. The output is a two-entry queue, so ``pkt_ready_o`` does not depend
+on the scoreboard's ready in the same cycle, and one packet passes per clock.
+
+Export conversion
+-----------------
+
+``cz_ds_export`` sits between the scoreboard and the datapath. A request is
+converted when it is a late quad (``is_quad`` set, not a bubble) of a context
+with ``depth_export`` on a D24 surface. Every other request, and every request
+on a D32F surface, passes unchanged, because the datapath canonicalizes every
+lane anyway. All 32 lanes of a converted request are converted. Lanes outside
+the quad are uncovered, so their values do not matter.
+
+For a float ``f`` in [0, 1) with mantissa ``M`` (hidden bit included) and
+biased exponent ``e``, ``f x 16777215`` is ``M x (2^24 - 1) / 2^s`` with
+``s = 150 - e``, at least 24. The product splits without a carry into a high
+half ``M - 1`` and a nonzero low half ``2^24 - M``. The integer part is
+therefore ``(M - 1) >> (s - 24)``, and the round bit is bit ``s - 25`` of
+``M - 1``. The low half makes the sticky bit set for every ``s`` above 24, so
+a tie is only possible at ``s = 24`` and happens exactly at 0.5, which rounds
+up to 8388608. Shifts above 24 give 0. Negative values, NaN, -0 and
+denormals give 0, and values of 1.0 and above, +infinity included, give
+0xFFFFFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Split
+     - Conversion decided from the context and format. Per lane, zero and
+       saturation classified, ``M - 1`` and the shift formed
+   * - Round
+     - Per lane, the barrel shift and the round bit
+   * - Output
+     - Per lane, the 24-bit increment, registered as the output
+
+A converting request keeps its per-lane intermediates in its depth field, so
+each stage holds one request. Each stage has its own valid, and a stage takes
+a new request when it is empty or its successor takes its own. One request
+passes per clock, and the ready chain to the scoreboard is three gates long.
 
 Decisions
 ---------
@@ -204,4 +269,18 @@ the whole tile cache contents after every phase.
      - 100, 100, 100, 60
 
 The rate phase must accept a request in every cycle that has one, that is 32
-samples per clock.
+samples per clock. A fifteenth of the requests are bubbles, with random
+coverage that must be ignored and usually with ``release_tile``, and a fifth
+are late quads. The PERF_QUADS_LATE strobe is summed and checked against the
+model.
+
+The export stage has its own testbench (``tb_cz_ds_export``, ``unit/ds_export``
+of ``make test-unit``). Its reference multiplies in double precision, where a
+float32 times 16777215 is exact, and rounds the fraction half to even. Random
+requests of all kinds pass with random valid and ready in D24 and D32F, and
+converted lanes draw from zeros, negative values, NaN, infinities, 1.0, 0.5,
+denormals, values near 1.0 and near steps of the D24 grid. Two sweeps convert
+every float of exponent 126 (the range [0.5, 1), where the only tie lies) and
+of exponent 102 (where the result turns from 0 to 1). With the fixed seed the
+test converts 16,959,072 lanes, 3,516 of them ties, and passes. A full-rate
+phase must pass one request per clock.
