@@ -1,0 +1,315 @@
+Ordering scoreboard microarchitecture
+=====================================
+
+The ordering scoreboard (``cz_sb``) sits between the packet join and the
+datapath. It sends every packet that needs no shader straight on as one early
+request, splits every late or converted packet into quads, keeps each quad in
+one of 256 entries from its shader request until it is released, and merges
+released quads with early packets into the single in-order request stream of
+``cz_ds``. Quads at one quad position are released in primitive order, and
+every tile visit drops its tile reference exactly once, after its last packet
+and its last quad.
+
+We build it from five parts:
+
+- the lookup pipeline ``cz_sb_lookup`` (stages C, R, S and W), which routes
+  packets, splits quads, allocates tags and links each new entry behind the
+  youngest older entry on its position;
+- the entry table ``cz_sb_table``, which holds the entry state, the free list,
+  the ready queue and the release pick (stage P);
+- the visit records ``cz_sb_visit``;
+- the release datapath ``cz_sb_release`` (stages M and F), with the entry
+  payload RAM and the return buffer behind ``cz_sb_ram``;
+- the merge and output queue in ``cz_sb`` itself.
+
+Every state element below is a register that is read at the start of a cycle
+and written at its end. "Same cycle" therefore means that a reader sees the old
+value and needs a bypass.
+
+Positions and keys
+------------------
+
+A quad position is fixed by the tile-cache slot, the packet slot and the quad
+index, because a tile's slot stays reserved while any of its quads is
+outstanding and two visits of one tile share the slot. The entry key is the
+11-bit ``{slot, pkt_slot}`` and the entry also keeps its 3-bit quad index. The
+packet lookup compares keys only. The quad lookup then narrows the packet match
+to one quad index.
+
+An early packet is converted when an entry with its key is valid, or one is
+about to be written, which means that some quad of its packet slot is
+outstanding. Its coverage does not enter the test, so a packet can be converted
+by a late quad on a quad it does not cover. A packet with zero coverage is
+never split, whatever its draw, and leaves as one early request with an empty
+mask.
+
+Lookup pipeline
+---------------
+
+Stages C and R move one packet per clock and stage S one quad per clock.
+Stage W never stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Holds
+     - Work
+   * - C (compare)
+     - the packet taken from ``in_i``
+     - key compared with all 256 entry keys, ANDed with valid. The 256-bit
+       match vector is corrected for this cycle's release and allocation and
+       registered into R. The late flag is taken from ``ctx_i``
+   * - R (route)
+     - the packet and its match vector ``V_R``
+     - conflict = OR of ``V_R``, or the entry in W has the key, or the packet in
+       S has the key. The packet goes to the early queue, or to S when it has
+       a covered quad and is late or in conflict. Visit records are updated
+   * - S (split)
+     - one packet being split, its vector ``V_S``, the mask of quads left
+     - lowest quad left is chosen. Tail = ``V_S AND tail AND (quad == q)``,
+       encoded to a tag, replaced by the W entry when it has the same key and
+       quad. A tag is allocated. Lanes are picked and canonicalized
+   * - W (write)
+     - one new entry with its tail
+     - entry written, old tail unmarked and linked, payload RAM written,
+       shader request pushed
+
+C holds while R holds. R holds when its target cannot take the packet: the
+early queue is full, or S is busy with a packet whose last quad does not leave
+this cycle, or the packet opens a visit record and none is free. S holds when
+no tag is free or when the shader request queue might overflow, that is when
+its count plus a valid W reaches its depth of four. A packet moves from R into
+S in the cycle in which the last quad of the previous packet leaves S, so a
+stream of late packets keeps S busy every clock.
+
+The held match vectors (``V_R``, ``V_S`` and the vector being loaded into R)
+always equal the set of valid entries with their key. Every cycle the entry
+released in P is cleared in all of them, and the entry written in W is set in
+each one whose key equals the W key. The compare in C reads the table as it was
+at the start of the cycle and gets the same two corrections on its way into R.
+
+Conflict is decided in R from ``V_R`` and two bypasses. The W entry is not yet in
+``V_R``, and the quads still waiting in S are not yet in the table. An early
+packet can therefore never pass a quad that was allocated or is still to be
+allocated before it.
+
+Shader requests
+~~~~~~~~~~~~~~~
+
+W pushes one ``shader_req_t`` per quad into a four-entry queue toward the
+port. ``quad_x`` is ``4 tile_x`` plus the quad column and ``quad_y`` is
+``4 tile_y`` plus the quad row in the tile.
+
+==== ========================== ========================
+MSAA Quad column                Quad row
+==== ========================== ========================
+1x   ``q mod 4``                ``2 pkt_slot + q div 4``
+2x   ``q``                      ``pkt_slot``
+4x   ``2 (pkt_slot mod 2) + q`` ``pkt_slot div 2``
+==== ========================== ========================
+
+The request carries lanes ``4mq`` to ``4mq+4m-1`` as elements 0 to ``4m-1``,
+with depths canonicalized in S, and zeros above. ``draw_id`` comes from
+``ctx_i`` in C.
+
+Tail lookup and linking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tail of a position is the youngest valid entry on it, and it carries the
+tail bit. S picks the tail from ``V_S`` and the tail bits. The only allocation
+S cannot see in the table is the one in W, so the W entry wins when its key and
+quad index match. W writes the new entry with its tail bit set and clears the
+tail bit of its predecessor ``T``.
+
+W links ``T`` only if ``T`` is still valid and is not released by P in the same
+cycle. It then sets ``T``'s successor pointer to the new tag and marks the new
+entry waiting. Otherwise the new entry starts with its predecessor done.
+
+Tag reuse
+~~~~~~~~~
+
+A tag released in cycle ``t`` enters the freed-tag queue at the end of ``t``.
+S can allocate it in ``t+1`` at the earliest and W writes it in ``t+2``. Every
+place that can name a tag from an earlier lookup is cleared or finished before
+that:
+
+- the match vectors lose the tag at the end of ``t``;
+- a tail found by S in ``t`` is used by W in ``t+1``, where the released tag
+  reads as not valid, so no link is made;
+- the ready queue and the chain register hold only returned entries that are
+  not released, and P removes a tag when it releases it;
+- both RAM reads of a released tag are issued in ``t``.
+
+A freed tag is therefore never matched, linked or read as its new use.
+
+Entry table
+-----------
+
+.. list-table:: Entry state, 256 entries in flops, indexed by tag
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - Allocated in W, cleared in P
+   * - ``key``
+     - 11
+     - ``{slot, pkt_slot}``
+   * - ``quad``
+     - 3
+     - Quad index in the packet
+   * - ``tail``
+     - 1
+     - Youngest valid entry on its position
+   * - ``returned``
+     - 1
+     - The shader return is in the return buffer
+   * - ``waiting``
+     - 1
+     - The predecessor is not yet released
+   * - ``has_succ``, ``succ``
+     - 1, 8
+     - Successor linked behind this entry
+   * - ``visit``
+     - 5
+     - Visit record of the quad
+
+.. list-table:: Other tables
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Contents
+   * - Free list
+     - counter of 9 bits and a 256 x 8 queue in flops
+     - Tags never used since reset are handed out by the counter, freed tags
+       by the queue. Only the pointers and the counter are reset
+   * - Ready queue
+     - 256 x 8 queue in flops
+     - Returned entries that were not waiting at their return
+   * - Chain register
+     - 1 + 8
+     - The returned successor of the entry released last cycle
+   * - Visit records
+     - 32 x (busy, count of 5 bits, last seen)
+     - One per visit that has had a late quad
+   * - Payload RAM
+     - 256 x 64 (52 used), two banks of 128 x 64
+     - Packet tag, quad index, slot, packet slot, context, ACCEPT, facing,
+       stencil use and the request coverage, written in W
+   * - Return buffer
+     - 256 x 576 (528 used), two banks of nine 128 x 64 slices
+     - Return coverage and 16 depths, written at the return
+
+Both RAMs are read once at release and written once per use of a tag. The
+banks are selected by tag bit 7 and each bank is a ``cz_ram_1r1w``, so a write
+and a read can happen in every cycle.
+
+Returns and release
+-------------------
+
+``sh_ret_ready_o`` is high in every cycle after reset, because each tag has its
+own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
+``returned`` and, when ``Y`` is not waiting, pushes ``Y`` into the ready queue.
+``Y`` also counts as not waiting when P releases its predecessor in the same
+cycle.
+
+Stage P releases at most one entry per clock. It takes the chain register if it
+is valid, else the head of the ready queue. P fires only when the release queue
+has room for the new entry and for those in M and F (depth four). When P
+releases ``X`` it:
+
+- clears ``valid`` and ``tail`` of ``X`` and clears ``X`` in every match vector;
+- clears ``waiting`` of ``X``'s successor and loads it into the chain register
+  when it has returned;
+- pushes ``X`` into the freed-tag queue;
+- counts the release in the release counter ``RL`` and in the visit record;
+- reads both RAMs at ``X``.
+
+M receives the RAM outputs and registers them. F builds the ``ds_req_t`` and
+pushes it into the four-entry release queue: ``is_quad`` set, the return
+coverage ANDed with the request coverage, and the coverage and 16 depths
+placed on lanes ``4mq`` to ``4mq+4m-1``. A fully discarded quad is released in
+its turn like any other and gives a request with an empty mask.
+
+Visits and tile release
+-----------------------
+
+Packets arrive in tile order, so the open visit is the one whose last packet has
+not yet passed R. A visit gets a record only when its first quad-producing
+packet reaches R. The record counts the visit's quads from R (all covered quads
+of the packet) to P and remembers that the last packet was seen.
+
+- A last packet that leaves early carries ``release_tile`` when its visit has
+  no record or a count of zero, with this cycle's release in P taken off. Its
+  record, if any, is freed in R.
+- Otherwise the last packet sets ``last seen``, and the release in P that takes
+  the count to zero carries ``release_tile`` and frees the record.
+
+Every visit thus releases exactly once. The release is never earlier in the
+output than the visit's last packet or last quad, because of the merge rule
+below. We never need a bubble request, so ``bubble`` is always zero.
+
+Merge
+-----
+
+Early packets wait in a two-entry early queue and released quads in the
+release queue. Both feed a two-entry output queue that drives ``out_o``. The
+order between the two queues follows the order of two events, the push into the
+early queue and the release in P. Each early entry stores ``rl``, the value of
+``RL`` including a release in P in the same cycle. ``RO`` counts the quads that
+have left the release queue. The early head leaves when ``RO`` equals its
+``rl``. Otherwise the release head leaves. Both counters have four bits, which
+is enough because at most seven releases can be between P and the merge.
+
+This order is the one the position rules need. A quad released before an early
+packet's R cycle leaves first, even though the packet saw no conflict. A quad
+allocated after an early packet left R is released later and leaves after it.
+An early packet waits only for quads already released, never for a shader
+return.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``surface_i``
+     - in
+     - ``msaa`` selects the quad layout
+   * - ``ctx_i``
+     - in
+     - ``late_z``, ``depth_export`` and ``draw_id`` per context
+   * - ``in_valid_i``, ``in_ready_o``, ``in_i``
+     - in
+     - Packets with their tile job, ``pkt_req_t``
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - out
+     - Early packets and released quads, ``ds_req_t``
+   * - ``sh_req_valid_o``, ``sh_req_ready_i``, ``sh_req_o``
+     - out
+     - Shader requests
+   * - ``sh_ret_valid_i``, ``sh_ret_ready_o``, ``sh_ret_i``
+     - in
+     - Shader returns
+   * - ``idle_o``
+     - out
+     - No packet in a stage or queue and no valid entry
+   * - ``late_quad_o``
+     - out
+     - One clock per quad allocated
+
+Assertions
+----------
+
+``cz_sb`` checks that a tag is allocated only when it is not valid and released
+only when it is valid, returned and not waiting, that a release never overtakes
+its predecessor (with a shadow predecessor pointer and a generation count per
+tag), that a return hits a valid entry that has not returned, and valid and
+ready stability on all four streaming ports.
