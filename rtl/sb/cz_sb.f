@@ -1,0 +1,7 @@
+rtl/sb/cz_sb_pkg.sv
+rtl/sb/cz_sb_ram.sv
+rtl/sb/cz_sb_table.sv
+rtl/sb/cz_sb_visit.sv
+rtl/sb/cz_sb_lookup.sv
+rtl/sb/cz_sb_release.sv
+rtl/sb/cz_sb.sv

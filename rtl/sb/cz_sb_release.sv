@@ -1,0 +1,162 @@
+// Scoreboard release datapath: payload RAM, return buffer and quad requests.
+module cz_sb_release
+  import cz_pkg::*;
+  import cz_sb_pkg::*;
+(
+    input logic  clk_i,
+    input logic  rst_ni,
+    input msaa_e msaa_i,
+
+    // Payload written in stage W
+    input logic        wr_valid_i,
+    input tag_t        wr_tag_i,
+    input sb_payload_t wr_payload_i,
+
+    // Shader return
+    input logic        ret_valid_i,
+    input shader_ret_t ret_i,
+
+    // Release in stage P
+    output logic credit_o,
+    input  logic rel_fire_i,
+    input  tag_t rel_tag_i,
+    input  logic rel_tile_i,
+
+    // Release queue toward the merge
+    output logic    rq_valid_o,
+    input  logic    rq_ready_i,
+    output ds_req_t rq_o,
+
+    output logic busy_o
+);
+  `include "cz_assert.svh"
+
+  localparam int unsigned RqCountWidth = $clog2(RelQueueDepth + 1);
+
+  // ===========================================================================
+  // RAMS
+  // ===========================================================================
+  sb_payload_t  payload_rdata;
+  sb_ret_word_t ret_rdata;
+  sb_ret_word_t ret_wdata;
+
+  assign ret_wdata = '{coverage: ret_i.coverage, depth: ret_i.depth};
+
+  cz_sb_ram #(
+      .Depth(NumEntries),
+      .Width($bits(sb_payload_t))
+  ) u_payload (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rel_fire_i),
+      .raddr_i(rel_tag_i),
+      .rdata_o(payload_rdata),
+      .we_i   (wr_valid_i),
+      .waddr_i(wr_tag_i),
+      .wdata_i(wr_payload_i)
+  );
+
+  cz_sb_ram #(
+      .Depth(NumEntries),
+      .Width($bits(sb_ret_word_t))
+  ) u_return (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rel_fire_i),
+      .raddr_i(rel_tag_i),
+      .rdata_o(ret_rdata),
+      .we_i   (ret_valid_i),
+      .waddr_i(ret_i.sb_tag),
+      .wdata_i(ret_wdata)
+  );
+
+  // ===========================================================================
+  // STAGES M AND F
+  // ===========================================================================
+  logic m_valid_q, f_valid_q;
+  logic m_tile_q, f_tile_q;
+  sb_payload_t  f_payload_q;
+  sb_ret_word_t f_ret_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      f_valid_q <= 1'b0;
+      m_tile_q  <= 1'b0;
+      f_tile_q  <= 1'b0;
+    end else begin
+      m_valid_q <= rel_fire_i;
+      f_valid_q <= m_valid_q;
+      m_tile_q  <= rel_tile_i;
+      f_tile_q  <= m_tile_q;
+    end
+  end
+
+  // RAM outputs are registered before use.
+  always_ff @(posedge clk_i) begin
+    if (m_valid_q) begin
+      f_payload_q <= payload_rdata;
+      f_ret_q <= ret_rdata;
+    end
+  end
+
+  // QUAD REQUEST
+  ds_req_t f_req;
+  logic [QuadSamples-1:0] f_cov;
+
+  assign f_cov = f_ret_q.coverage & f_payload_q.coverage;
+
+  always_comb begin
+    f_req = '0;
+    f_req.is_quad = 1'b1;
+    f_req.quad_index = f_payload_q.quad_index;
+    f_req.slot = f_payload_q.slot;
+    f_req.pkt_slot = f_payload_q.pkt_slot;
+    f_req.ctx = f_payload_q.ctx;
+    f_req.force_pass = f_payload_q.force_pass;
+    f_req.back_facing = f_payload_q.back_facing;
+    f_req.use_stencil = f_payload_q.use_stencil;
+    f_req.tag = f_payload_q.tag;
+    f_req.release_tile = f_tile_q;
+    f_req.bubble = 1'b0;
+    for (int lane = 0; lane < PktSamples; lane++) begin
+      if (lane_in_quad(lane, f_payload_q.quad_index, msaa_i)) begin
+        f_req.coverage[lane] = f_cov[lane_element(lane, msaa_i)];
+        f_req.depth[lane] = f_ret_q.depth[lane_element(lane, msaa_i)];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RELEASE QUEUE
+  // ===========================================================================
+  logic rq_push_ready;
+  logic [RqCountWidth-1:0] rq_count;
+
+  cz_fifo #(
+      .Width($bits(ds_req_t)),
+      .Depth(RelQueueDepth)
+  ) u_rel_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(f_valid_q),
+      .push_ready_o(rq_push_ready),
+      .push_data_i (f_req),
+      .pop_valid_o (rq_valid_o),
+      .pop_ready_i (rq_ready_i),
+      .pop_data_o  (rq_o),
+      .count_o     (rq_count)
+  );
+
+  // Room for the new release and the two in M and F
+  assign credit_o = (32'(rq_count) + 32'(m_valid_q) + 32'(f_valid_q)) < RelQueueDepth;
+  assign busy_o   = m_valid_q || f_valid_q || (rq_count != '0);
+
+  // CHECKS
+  `CZ_ASSERT(rel_queue_room, f_valid_q |-> rq_push_ready)
+  `CZ_ASSERT(release_credit, rel_fire_i |-> credit_o)
+  `CZ_COVER(release_discarded, f_valid_q && (f_cov == '0))
+  `CZ_COVER(release_tile_on_quad, f_valid_q && f_tile_q)
+
+endmodule
