@@ -10,7 +10,7 @@ package cz_sb_pkg;
   localparam int unsigned QuadIdxWidth = 3;
   localparam int unsigned PktSlotWidth = 3;
   localparam int unsigned KeyWidth = SlotWidth + PktSlotWidth;  // 11
-  localparam int unsigned NumVisits = 32;
+  localparam int unsigned NumVisits = 256;  // one per outstanding quad
   localparam int unsigned VisitWidth = $clog2(NumVisits);
   localparam int unsigned VisitCountWidth = 5;  // up to 16 quads per visit
   localparam int unsigned ShReqDepth = 4;

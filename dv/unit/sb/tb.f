@@ -1,0 +1,2 @@
+-f rtl/sb/cz_sb.f
+dv/unit/sb/tb_cz_sb.sv
