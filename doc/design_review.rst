@@ -90,7 +90,8 @@ the test plan describes each one. Rows whose part is not built yet say so.
      - medium
      - The shader return always carries 16 depths, and the return buffer is
        written once at return and read once at release.
-     - Not built yet (late Z). Listed in the test plan
+     - ``late_rate_zero_latency`` (``METRIC late_quads_per_clock_zero_latency``),
+       ``late_rate`` (``METRIC late_quads_per_clock``)
    * - 10
      - A fully covered cleared or accepted 4x tile costs exactly 1.0 byte per
        sample written as QUARTER, and a random-order scene gets little reuse
@@ -141,7 +142,7 @@ the test plan describes each one. Rows whose part is not built yet say so.
      - high
      - The shader request carries the packet tag, the quad index and the draw
        id, and a late quad's result carries the packet tag and quad index.
-     - Ports in the specification. Not built yet (late Z)
+     - Ports in the specification, ``shader_req_fields``
    * - 16
      - Moving blocks slice by slice through one staging buffer limits miss
        traffic to about 4 samples per clock, well below the 14 per clock the

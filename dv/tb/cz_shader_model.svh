@@ -33,6 +33,7 @@ class cz_shader_model;
   longint unsigned quads_discarded;
   longint unsigned samples_discarded;
   longint unsigned stalled_request_cycles;  // request valid with ready low
+  longint unsigned dropped_at_reset;
 
   local cz_shader_quad held[$];
   local longint unsigned cycle;
@@ -65,6 +66,7 @@ class cz_shader_model;
     first_return_cycle = 0;
     last_return_cycle = 0;
     max_held = 0;
+    dropped_at_reset = 0;
   endfunction
 
   function void flush();
@@ -88,6 +90,7 @@ class cz_shader_model;
 
       // Reset drops every quad, as the specification requires of the shader
       if (!vif.cb.rst_n) begin
+        dropped_at_reset += held.size() + (return_active ? 1 : 0);
         held.delete();
         return_active = 1'b0;
         ready_q = 1'b0;

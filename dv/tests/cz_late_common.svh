@@ -25,11 +25,13 @@ task automatic late_settle(cz_env env, cz_model_flow flow, string what);
   env.wait_cycles(32);
   env.check(env.shader_model.held_count() == 0, $sformatf(
             "%s: shader still holds %0d quads", what, env.shader_model.held_count()));
-  env.check(env.shader_model.requests_taken == env.shader_model.returns_taken, $sformatf(
-            "%s: %0d shader requests, %0d returns",
+  env.check(env.shader_model.requests_taken ==
+                env.shader_model.returns_taken + env.shader_model.dropped_at_reset, $sformatf(
+            "%s: %0d shader requests, %0d returns, %0d dropped at reset",
             what,
             env.shader_model.requests_taken,
-            env.shader_model.returns_taken
+            env.shader_model.returns_taken,
+            env.shader_model.dropped_at_reset
             ));
 endtask
 

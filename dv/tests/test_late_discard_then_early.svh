@@ -44,8 +44,12 @@ task automatic test_late_discard_then_early(cz_env env);
     env.check(flow.model.late_samples_discarded != 0, "late_discard_then_early: no sample discarded");
     flow.decompress_and_check(0, 1);
   end
-  $display("late_discard_then_early: %0d late quads, %0d quads and %0d samples discarded",
-           late_quads, env.shader_model.quads_discarded, flow.model.late_samples_discarded);
+  $display(
+      "late_discard_then_early: %0d late quads, %0d quads and %0d samples discarded, %0d packets converted",
+      late_quads, env.shader_model.quads_discarded, flow.model.late_samples_discarded,
+      flow.model.converted_packets);
+  env.check(flow.model.converted_packets != 0,
+            "late_discard_then_early: no early packet met a late quad in flight");
   flow.finish();
 endtask
 `CZ_TEST(late_discard_then_early)
