@@ -197,7 +197,8 @@ Tests
      - Conversion, early packets never wait for a late return
    * - ``depth_export``
      - Exporting draws with and without late Z under LESS and GREATER, clamp
-       off and on (0.25 to 0.75), D24 at 2x and D32F at 4x, 40 % special
+       off, on (0.25 to 0.75) and inverted (0.75 to 0.25), D24 at 2x and D32F
+       at 4x, 40 % special
        values (NaN, signed zeros, infinities, negative, above 1.0, the D24
        tie), each followed by an early draw reading the stored values
      - Exported depth conversion and clamp, HiZ FINE for exporting draws,

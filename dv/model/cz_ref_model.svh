@@ -257,8 +257,9 @@ class cz_ref_model;
     if (!state.clamp_enable) return value;
     low  = range_value(state.clamp_min);
     high = range_value(state.clamp_max);
-    if (order(value) < order(low)) return low;
-    if (order(value) > order(high)) return high;
+    // min(max(z, clamp_min), clamp_max), so an inverted range gives clamp_max
+    if (order(value) < order(low)) value = low;
+    if (order(value) > order(high)) value = high;
     return value;
   endfunction
 

@@ -21,12 +21,13 @@ task automatic test_depth_export(cz_env env);
     values.delete();
     repeat (12) values.push_back(flow.raster.random_depth());
     for (int func = 0; func < 2; func++) begin
-      for (int clamp = 0; clamp < 2; clamp++) begin
+      // Clamp off, on, and on with an inverted range, which clamps every lane to clamp_max
+      for (int clamp = 0; clamp < 3; clamp++) begin
         state = cz_ref_model::make_state(formats[format], funcs[func]);
-        if (clamp) begin
+        if (clamp != 0) begin
           state.clamp_enable = 1;
-          state.clamp_min = flow.raster.encode_depth(0.25);
-          state.clamp_max = flow.raster.encode_depth(0.75);
+          state.clamp_min = flow.raster.encode_depth(clamp == 1 ? 0.25 : 0.75);
+          state.clamp_max = flow.raster.encode_depth(clamp == 1 ? 0.75 : 0.25);
         end
         flow.set_state(state);
 
