@@ -200,7 +200,10 @@ Tests
        off, on (0.25 to 0.75) and inverted (0.75 to 0.25), D24 at 2x and D32F
        at 4x, 40 % special
        values (NaN, signed zeros, infinities, negative, above 1.0, the D24
-       tie), each followed by an early draw reading the stored values
+       tie), each followed by an early draw reading the stored values. Each
+       format starts with an exporting draw under an inverted clamp range on
+       freshly cleared bounds, followed by an unclamped GREATER draw just
+       above clamp_max that must not be rejected
      - Exported depth conversion and clamp, HiZ FINE for exporting draws,
        bounds after export
    * - ``sb_full``

@@ -7,6 +7,7 @@ task automatic test_depth_export(cz_env env);
   msaa_e modes[2] = '{MSAA_2X, MSAA_4X};
   cmp_e funcs[2] = '{CMP_LESS, CMP_GREATER};
   int unsigned draw_id;
+  longint unsigned rejects_before;
   flow = new(env, "depth_export");
   flow.stress();
   env.cfg.watchdog_cycles = 6_000_000;
@@ -20,6 +21,35 @@ task automatic test_depth_export(cz_env env);
     flow.clear(1, 1, flow.raster.encode_depth(0.5), 8'h00);
     values.delete();
     repeat (12) values.push_back(flow.raster.random_depth());
+
+    // Inverted clamp range on fresh bounds: every exported lane lands on
+    // clamp_max below the cleared value, and an unclamped GREATER draw above it
+    // must not be rejected
+    state = cz_ref_model::make_state(formats[format], CMP_LESS);
+    state.clamp_enable = 1;
+    state.clamp_min = flow.raster.encode_depth(0.75);
+    state.clamp_max = flow.raster.encode_depth(0.25);
+    flow.set_state(state);
+    shader_knobs(env, 1, 80, 0, 0);
+    draw_id++;
+    flow.draw_begin(draw_id, 0, 1);
+    for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
+      flow.raster.value_tile(draw_id, 0, tile_x, 0, values, 100, 0, 0);
+    flow.raster.end_draw(draw_id);
+    flow.send();
+    flow.set_state(cz_ref_model::make_state(formats[format], CMP_GREATER));
+    rejects_before = flow.model.tiles_answered[HIZ_REJECT];
+    draw_id++;
+    flow.draw_begin(draw_id);
+    for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
+      flow.raster.uniform_tile(draw_id, 0, tile_x, 0, flow.raster.encode_depth(0.3));
+    flow.raster.end_draw(draw_id);
+    flow.send();
+    late_settle(env, flow, "depth_export inverted clamp");
+    env.check(flow.model.tiles_answered[HIZ_REJECT] == rejects_before,
+              "depth_export: a tile was rejected after the inverted clamp export");
+    flow.decompress_and_check(0, 1);
+    flow.clear(1, 1, flow.raster.encode_depth(0.5), 8'h00);
     for (int func = 0; func < 2; func++) begin
       // Clamp off, on, and on with an inverted range, which clamps every lane to clamp_max
       for (int clamp = 0; clamp < 3; clamp++) begin
