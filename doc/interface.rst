@@ -410,7 +410,8 @@ register returns zero without error. Offsets are in bytes.
      - PERF[i]
      - RO
      - 0
-     - Performance counter ``i`` (``perf_idx_e``), 32 bits, wraps. Byte counters add 32 per beat
+     - Performance counter ``i`` (``perf_idx_e``), 32 bits, wraps. Byte counters add 32 per beat.
+       PERF_QUADS_LATE counts the results with ``is_quad`` set
    * - 0x1FC
      - PERF_CLEAR
      - WO
