@@ -725,7 +725,8 @@ the stencil test still apply.
 After a tile that is not rejected is answered, its range is merged into the
 tile's bounds: the clamped range in general, and the clamp range (clamp on) or
 the whole format range (clamp off) when the range is unusable or the draw
-exports depth. The bounds tighten only from exact contents, at eviction or
+exports depth. The clamp range is the set of values the clamp can produce,
+which is ``clamp_max`` alone when ``clamp_min`` lies above it. The bounds tighten only from exact contents, at eviction or
 write-back of a tile the cache no longer uses, at CLEAR and at RESUMMARIZE. In
 this release the bounds only widen, except at CLEAR.
 
@@ -748,7 +749,9 @@ order.
    ``(reference AND read_mask) FUNC (stored AND read_mask)``.
 3. Depth test: ``incoming FUNC stored`` by order, where ``incoming`` is the
    canonical lane depth, clamped by order to ``[clamp_min, clamp_max]`` when
-   depth clamp is on. It passes unconditionally on an ACCEPT tile.
+   depth clamp is on, that is ``min(max(incoming, clamp_min), clamp_max)``.
+   When ``clamp_min`` lies above ``clamp_max`` every lane therefore becomes
+   ``clamp_max``. It passes unconditionally on an ACCEPT tile.
 4. Stencil update, when the stencil test is enabled: the fail operation when
    the stencil test failed, the depth-fail operation when the stencil test
    passed and the depth test failed, and the pass operation when both passed.

@@ -45,7 +45,9 @@ per clock.
 An inverted clamp range clamps to ``clamp_max``, as the datapath does. The
 clamped range gives the widening as ``hiz_of`` of both ends. An unusable range
 or a depth-exporting draw widens to the clamp range when clamp is on, else to
-000000..FFFFFF. End-of-draw beats leave with answer REJECT, a zero ``no_fill``
+000000..FFFFFF. The clamp range of an inverted clamp is ``clamp_max`` alone,
+because widening from ``clamp_min`` would leave every stored sample below the
+new ``zmin``. End-of-draw beats leave with answer REJECT, a zero ``no_fill``
 and no stencil.
 
 The answer stage forces FINE for an unusable range and for a depth-exporting
@@ -111,8 +113,8 @@ depth, and in the accept stream every other context uses late Z. With the
 fixed seed (``unit/hiz`` of ``make test-unit``) the late-Z draws got 163
 REJECT, 744 ACCEPT and 4,469 FINE answers, 58 of the accepts on fully covered
 tiles that had to keep their fill, and 8,202 tiles of exporting draws were
-answered FINE with the wide widening. The test fails when any of these counts
-is zero.
+answered FINE with the wide widening. 207 wide widenings fell under an
+inverted clamp range. The test fails when any of these counts is zero.
 
 .. list-table::
    :header-rows: 1

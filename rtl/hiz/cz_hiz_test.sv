@@ -275,9 +275,12 @@ module cz_hiz_test
     // An inverted range carries no usable bounds and is tested as unusable
     range_d.unusable = clamp_q.c.tm.tc.tile.range_unusable || clamp_q.inverted;
 
+    // An inverted clamp range stores clamp_max alone, and widening from
+    // clamp_min would leave the stored samples below zmin.
     if (range_d.unusable || clamp_q.c.depth_export) begin
       if (clamp_q.c.clamp_enable) begin
-        range_d.widen_min = hiz_of(clamp_q.clamp_min, fmt);
+        range_d.widen_min =
+            hiz_of(clamp_q.clamp_inverted ? clamp_q.clamp_max : clamp_q.clamp_min, fmt);
         range_d.widen_max = hiz_of(clamp_q.clamp_max, fmt);
       end else begin
         range_d.widen_min = '0;

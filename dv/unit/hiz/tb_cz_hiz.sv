@@ -127,6 +127,7 @@ module tb_cz_hiz;
   int widen_ord[int];
   int widen_count;
   meta_entry_t meta_ref[int];
+  int inverted_clamp_widen;  // wide widening under an inverted clamp range
 
   function automatic expect_t ref_expect(tile_rec_t t);
     expect_t e;
@@ -208,9 +209,11 @@ module tb_cz_hiz;
     if (e.answer == HIZ_REJECT && guard) e.answer = HIZ_FINE;
 
     if (unusable || c.depth_export) begin
+      // The clamp range is what the clamp can store
       if (c.state.clamp_enable) begin
-        e.wmin = ref_hiz(cmin, fl);
-        e.wmax = ref_hiz(cmax, fl);
+        if (cmin > cmax) inverted_clamp_widen++;
+        e.wmin = ref_hiz(ref_clamp(cmin, cmin, cmax), fl);
+        e.wmax = ref_hiz(ref_clamp(cmax, cmin, cmax), fl);
       end else begin
         e.wmin = 24'h000000;
         e.wmax = 24'hFFFFFF;
@@ -751,6 +754,7 @@ module tb_cz_hiz;
     late_answer = '{0, 0, 0};
     late_accept_full = 0;
     export_tiles = 0;
+    inverted_clamp_widen = 0;
     kept_for_waiting = 0;
     last_progress = 0;
     phase_reject_only = 0;
@@ -782,8 +786,9 @@ module tb_cz_hiz;
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
     $display("late Z: reject %0d accept %0d fine %0d, %0d full-cover accepts; export tiles %0d",
              late_answer[0], late_answer[1], late_answer[2], late_accept_full, export_tiles);
+    $display("%0d wide widenings under an inverted clamp range", inverted_clamp_widen);
     if (late_answer[HIZ_REJECT] == 0 || late_answer[HIZ_ACCEPT] == 0 || late_accept_full == 0 ||
-        export_tiles == 0)
+        export_tiles == 0 || inverted_clamp_widen == 0)
       fail("late-Z scenario not reached");
     $display("%0d cycles kept an entry for a waiting lookup", kept_for_waiting);
     $display("TEST PASSED");
