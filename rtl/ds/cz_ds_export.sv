@@ -24,18 +24,18 @@ module cz_ds_export
   localparam logic [ShiftWidth-1:0] ShiftZero = ShiftWidth'(D24Width + 1);  // result is 0
   localparam logic [7:0] ExpHalf = 8'd126;  // biased exponent of [0.5, 1)
   localparam logic [7:0] ExpMax = 8'hFF;
+  localparam int unsigned SplitWidth = 1 + ShiftWidth + D24Width;
+  localparam int unsigned RoundWidth = 1 + D24Width;
 
   // A converting request carries its lane intermediates in the depth field,
   // so each stage holds one request word.
   typedef struct packed {
-    logic [1:0] spare;
     logic round_half;  // mantissa zero, used when shift is 0
     logic [ShiftWidth-1:0] shift;
     logic [D24Width-1:0] high;  // mantissa with hidden bit, minus one
   } split_lane_t;
 
   typedef struct packed {
-    logic [6:0] spare;
     logic round_up;
     logic [D24Width-1:0] quotient;
   } round_lane_t;
@@ -83,6 +83,10 @@ module cz_ds_export
     return r;
   endfunction
 
+  function automatic depth_t round(round_lane_t lane);
+    return {8'h00, lane.quotient + D24Width'(lane.round_up)};
+  endfunction
+
   typedef struct packed {
     ds_req_t req;
     logic convert;
@@ -117,7 +121,7 @@ module cz_ds_export
     split_d.convert = in_i.is_quad && !in_i.bubble && ctx_i[in_i.ctx].depth_export &&
         (surface_i.fmt == FMT_D24);
     if (split_d.convert) begin
-      for (int i = 0; i < PktSamples; i++) split_d.req.depth[i] = split(in_i.depth[i]);
+      for (int i = 0; i < PktSamples; i++) split_d.req.depth[i] = DepthWidth'(split(in_i.depth[i]));
     end
   end
 
@@ -132,7 +136,7 @@ module cz_ds_export
     round_d = split_q;
     if (split_q.convert) begin
       for (int i = 0; i < PktSamples; i++) begin
-        round_d.req.depth[i] = shift_round(split_lane_t'(split_q.req.depth[i]));
+        round_d.req.depth[i] = DepthWidth'(shift_round(split_q.req.depth[i][SplitWidth-1:0]));
       end
     end
   end
@@ -145,13 +149,10 @@ module cz_ds_export
   stage_t out_d, out_q;
 
   always_comb begin
-    round_lane_t lane;
     out_d = round_q;
     if (round_q.convert) begin
-      for (int i = 0; i < PktSamples; i++) begin
-        lane = round_lane_t'(round_q.req.depth[i]);
-        out_d.req.depth[i] = {8'h00, lane.quotient + D24Width'(lane.round_up)};
-      end
+      for (int i = 0; i < PktSamples; i++)
+      out_d.req.depth[i] = round(round_q.req.depth[i][RoundWidth-1:0]);
     end
   end
 
