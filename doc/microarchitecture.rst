@@ -23,10 +23,9 @@ merged word back and sends the pass mask.
 A tile's slot stays pinned until its last packet and its last late quad have
 left ``cz_ds``. The scoreboard puts ``release_tile`` on the request that ends
 a tile's visit, which is the packet flagged ``last`` when no late quad of the
-tile is outstanding, otherwise the tile's last released quad or a bubble
-request that tests nothing. The release unpins the slot and counts toward
-retiring the draw context, so a context, and a query over it, retires only
-after its late quads.
+tile is outstanding, otherwise the tile's last released quad. The release
+unpins the slot and counts toward retiring the draw context, so a context, and
+a query over it, retires only after its late quads.
 
 ::
 
@@ -152,9 +151,11 @@ Decisions
 - End-of-draw beats and rejected tiles travel the full tile path so that
   context retirement and answers stay in tile order.
 - Tile releases stay on the datapath's request stream, also for late quads.
-  The scoreboard moves a deferred release onto a later request or a bubble
+  The scoreboard moves a deferred release onto a later request of the visit
   instead of signalling the tile cache itself, so a release can never pass a
-  request of its tile still in the datapath.
+  request of its tile still in the datapath. ``cz_ds`` also takes a bubble
+  request that carries only a release, which the scoreboard does not need in
+  this release.
 - Exported depths are converted in a stage of their own in front of the
   datapath, not in the scoreboard's return buffer, so the buffer stores the
   shader's values as returned and the datapath sees only surface-format

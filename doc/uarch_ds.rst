@@ -13,7 +13,9 @@ converts exported depths of D24 surfaces to integers.
 
 A request is an early packet, a late quad or a bubble. A late quad carries
 ``is_quad``, its ``quad_index`` and coverage on its own ``4m`` lanes only, and
-is tested like a packet. A bubble carries only a tile release.
+is tested like a packet. A bubble carries only a tile release. The scoreboard
+always finds a packet or quad to carry a release and sends no bubble in this
+release, but the datapath handles one as described below.
 
 Pipeline
 --------
