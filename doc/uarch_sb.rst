@@ -174,7 +174,7 @@ Entry table
      - 1, 8
      - Successor linked behind this entry
    * - ``visit``
-     - 5
+     - 8
      - Visit record of the quad
 
 .. list-table:: Other tables
@@ -194,8 +194,8 @@ Entry table
      - 1 + 8
      - The returned successor of the entry released last cycle
    * - Visit records
-     - 32 x (busy, count of 5 bits, last seen)
-     - One per visit that has had a late quad
+     - 256 x (busy, count of 5 bits, last seen)
+     - One per visit that has had a late quad, the lowest free one taken
    * - Payload RAM
      - 256 x 64 (52 used), two banks of 128 x 64
      - Packet tag, quad index, slot, packet slot, context, ACCEPT, facing,
@@ -229,11 +229,12 @@ releases ``X`` it:
 - counts the release in the release counter ``RL`` and in the visit record;
 - reads both RAMs at ``X``.
 
-M receives the RAM outputs and registers them. F builds the ``ds_req_t`` and
-pushes it into the four-entry release queue: ``is_quad`` set, the return
-coverage ANDed with the request coverage, and the coverage and 16 depths
-placed on lanes ``4mq`` to ``4mq+4m-1``. A fully discarded quad is released in
-its turn like any other and gives a request with an empty mask.
+M receives the RAM outputs and registers them, and F pushes the two words into
+the four-entry release queue. The ``ds_req_t`` is built at the queue head, so
+the queue holds 581 bits per entry rather than a whole request: ``is_quad``
+set, the return coverage ANDed with the request coverage, and the coverage and
+16 depths placed on lanes ``4mq`` to ``4mq+4m-1``. A fully discarded quad is
+released in its turn like any other and gives a request with an empty mask.
 
 Visits and tile release
 -----------------------
@@ -241,7 +242,12 @@ Visits and tile release
 Packets arrive in tile order, so the open visit is the one whose last packet has
 not yet passed R. A visit gets a record only when its first quad-producing
 packet reaches R. The record counts the visit's quads from R (all covered quads
-of the packet) to P and remembers that the last packet was seen.
+of the packet) to P and remembers that the last packet was seen. A tile has at
+most 16 quads, so five bits hold the count.
+
+Every busy record other than the open one has a quad outstanding, so 256
+records never hold up the split before the tags run out. With 32 records a
+stream of small late visits stops at about 220 quads in flight.
 
 - A last packet that leaves early carries ``release_tile`` when its visit has
   no record or a count of zero, with this cycle's release in P taken off. Its
@@ -263,7 +269,8 @@ early queue and the release in P. Each early entry stores ``rl``, the value of
 ``RL`` including a release in P in the same cycle. ``RO`` counts the quads that
 have left the release queue. The early head leaves when ``RO`` equals its
 ``rl``. Otherwise the release head leaves. Both counters have four bits, which
-is enough because at most seven releases can be between P and the merge.
+is enough because the release credit keeps at most four releases between P
+and the merge.
 
 This order is the one the position rules need. A quad released before an early
 packet's R cycle leaves first, even though the packet saw no conflict. A quad
@@ -313,3 +320,57 @@ only when it is valid, returned and not waiting, that a release never overtakes
 its predecessor (with a shadow predecessor pointer and a generation count per
 tag), that a return hits a valid entry that has not returned, and valid and
 ready stability on all four streaming ports.
+
+Decisions where the contract is silent
+--------------------------------------
+
+- We route a packet before any quad of it is allocated. A converted packet is
+  then split like a late one and never re-enters the pipeline, which keeps
+  every younger packet behind it in order.
+- Request depths are canonicalized, as the shader port requires. Quad requests
+  carry the returned depths, so the export conversion sees the shader's
+  float32 values, and early packets keep their raw lane depths for the
+  datapath to canonicalize.
+- The return coverage is cut by the request coverage at the release-queue
+  head rather than at the return write. Both give the same mask.
+- ``sh_ret_ready_o`` comes from a register and rises in the first clock edge
+  after reset.
+
+Verification
+------------
+
+The unit testbench (``tb_cz_sb``, run by ``make test`` as ``unit/sb``) drives
+random visits on a few hot tiles in every MSAA mode and both formats, with an
+out-of-order shader of random latency and backpressure, random discards,
+backpressure on the output, a full scoreboard with the shader stalled, and a
+reset in mid-traffic followed by traffic from the first cycle. Its checker
+is written from the specification and checks:
+
+- per quad position, the packet order of everything that leaves on ``out_o``,
+  and the packet order of early requests;
+- every covered quad of a split packet exactly once, with its returned depths
+  and the cut coverage on its own lanes, and nothing else of that packet;
+- a conversion only while an older quad of the packet slot has not left;
+- shader request fields, including ``quad_x``, ``quad_y`` and canonical depths;
+- ``release_tile`` exactly once per visit, after every packet and quad of it;
+- ``idle_o`` only without work.
+
+Two targeted phases alternate a late quad with a converted visit on one tile,
+so that an early last packet leaves R in the cycle in which P releases the
+visit's last quad.
+
+.. list-table:: Figures measured by ``make test`` (``unit/sb``)
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Late quads per clock, zero-latency shader, 4x and 1x
+     - 1
+     - 1.000
+   * - Early packets per clock without conflict, 4x and 1x
+     - 1
+     - 1.000
+   * - Quads held with the shader stalled
+     - 256
+     - 256

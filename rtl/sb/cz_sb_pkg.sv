@@ -47,6 +47,13 @@ package cz_sb_pkg;
     quad_depth_t depth;
   } sb_ret_word_t;
 
+  // Release queue entry
+  typedef struct packed {
+    sb_payload_t payload;
+    sb_ret_word_t ret;
+    logic release_tile;
+  } sb_release_t;
+
   // Early queue entry
   typedef struct packed {
     ds_req_t req;

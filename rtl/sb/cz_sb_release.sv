@@ -100,41 +100,19 @@ module cz_sb_release
     end
   end
 
-  // QUAD REQUEST
-  ds_req_t f_req;
-  logic [QuadSamples-1:0] f_cov;
-
-  assign f_cov = f_ret_q.coverage & f_payload_q.coverage;
-
-  always_comb begin
-    f_req = '0;
-    f_req.is_quad = 1'b1;
-    f_req.quad_index = f_payload_q.quad_index;
-    f_req.slot = f_payload_q.slot;
-    f_req.pkt_slot = f_payload_q.pkt_slot;
-    f_req.ctx = f_payload_q.ctx;
-    f_req.force_pass = f_payload_q.force_pass;
-    f_req.back_facing = f_payload_q.back_facing;
-    f_req.use_stencil = f_payload_q.use_stencil;
-    f_req.tag = f_payload_q.tag;
-    f_req.release_tile = f_tile_q;
-    f_req.bubble = 1'b0;
-    for (int lane = 0; lane < PktSamples; lane++) begin
-      if (lane_in_quad(lane, f_payload_q.quad_index, msaa_i)) begin
-        f_req.coverage[lane] = f_cov[lane_element(lane, msaa_i)];
-        f_req.depth[lane] = f_ret_q.depth[lane_element(lane, msaa_i)];
-      end
-    end
-  end
-
   // ===========================================================================
   // RELEASE QUEUE
   // ===========================================================================
+  // The queue keeps the RAM words, and the request is built at its head.
+  sb_release_t f_entry;
+  sb_release_t head;
   logic rq_push_ready;
   logic [RqCountWidth-1:0] rq_count;
 
+  assign f_entry = '{payload: f_payload_q, ret: f_ret_q, release_tile: f_tile_q};
+
   cz_fifo #(
-      .Width($bits(ds_req_t)),
+      .Width($bits(sb_release_t)),
       .Depth(RelQueueDepth)
   ) u_rel_queue (
       .clk_i       (clk_i),
@@ -142,12 +120,38 @@ module cz_sb_release
       .flush_i     (1'b0),
       .push_valid_i(f_valid_q),
       .push_ready_o(rq_push_ready),
-      .push_data_i (f_req),
+      .push_data_i (f_entry),
       .pop_valid_o (rq_valid_o),
       .pop_ready_i (rq_ready_i),
-      .pop_data_o  (rq_o),
+      .pop_data_o  (head),
       .count_o     (rq_count)
   );
+
+  // QUAD REQUEST
+  logic [QuadSamples-1:0] head_cov;
+
+  assign head_cov = head.ret.coverage & head.payload.coverage;
+
+  always_comb begin
+    rq_o = '0;
+    rq_o.is_quad = 1'b1;
+    rq_o.quad_index = head.payload.quad_index;
+    rq_o.slot = head.payload.slot;
+    rq_o.pkt_slot = head.payload.pkt_slot;
+    rq_o.ctx = head.payload.ctx;
+    rq_o.force_pass = head.payload.force_pass;
+    rq_o.back_facing = head.payload.back_facing;
+    rq_o.use_stencil = head.payload.use_stencil;
+    rq_o.tag = head.payload.tag;
+    rq_o.release_tile = head.release_tile;
+    rq_o.bubble = 1'b0;
+    for (int lane = 0; lane < PktSamples; lane++) begin
+      if (lane_in_quad(lane, head.payload.quad_index, msaa_i)) begin
+        rq_o.coverage[lane] = head_cov[lane_element(lane, msaa_i)];
+        rq_o.depth[lane] = head.ret.depth[lane_element(lane, msaa_i)];
+      end
+    end
+  end
 
   // Room for the new release and the two in M and F
   assign credit_o = (32'(rq_count) + 32'(m_valid_q) + 32'(f_valid_q)) < RelQueueDepth;
@@ -156,7 +160,7 @@ module cz_sb_release
   // CHECKS
   `CZ_ASSERT(rel_queue_room, f_valid_q |-> rq_push_ready)
   `CZ_ASSERT(release_credit, rel_fire_i |-> credit_o)
-  `CZ_COVER(release_discarded, f_valid_q && (f_cov == '0))
-  `CZ_COVER(release_tile_on_quad, f_valid_q && f_tile_q)
+  `CZ_COVER(release_discarded, rq_valid_o && (head_cov == '0))
+  `CZ_COVER(release_tile_on_quad, rq_valid_o && head.release_tile)
 
 endmodule

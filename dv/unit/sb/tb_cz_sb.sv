@@ -67,6 +67,10 @@ module tb_cz_sb;
   int full_pct;  // packets with every lane covered
   int hot_tiles;  // tiles the visits are drawn from
   bit gen_enable;
+  bit pattern;  // alternate late and converted visits on one tile
+  bit out_bursts;  // out_ready in runs of one to eight cycles
+  int out_run;
+  bit out_state;
   int visit_budget;
 
   // ===========================================================================
@@ -275,6 +279,13 @@ module tb_cz_sb;
       order[j] = t;
     end
     late = ($urandom_range(0, 99) < late_pct);
+    if (pattern) begin
+      // a late quad on slot 0, then an early visit converted on slot 0 whose
+      // other packets stay early
+      late  = (visits_made % 2 == 0);
+      count = late ? 1 : pkt_slots();
+      for (int i = 0; i < 8; i++) order[i] = i;
+    end
     c = late ? $urandom_range(4, 7) : $urandom_range(0, 3);
     fp = ($urandom_range(0, 3) == 0);
     bf = $urandom_range(0, 1);
@@ -296,6 +307,14 @@ module tb_cz_sb;
       p.req.back_facing = bf;
       p.req.use_stencil = us;
       p.req.coverage = random_coverage();
+      if (pattern) begin
+        // quad 0 for the late packet, quad 1 for the converted one
+        smask_t quad0;
+        quad0 = smask_t'((64'd1 << (4 * samples())) - 1);
+        if (late) p.req.coverage = quad0;
+        else if (k == 0) p.req.coverage = quad0 << (4 * samples());
+        else p.req.coverage = '1;
+      end
       for (int lane = 0; lane < PktSamples; lane++) p.req.depth[lane] = random_depth();
       p.req.tag = 16'(idx);
       p.req.release_tile = (k == count - 1);
@@ -668,7 +687,16 @@ module tb_cz_sb;
       end
       sh_ret_valid <= presenting;
 
-      out_ready <= ($urandom_range(0, 99) < out_pct);
+      if (out_bursts) begin
+        if (out_run == 0) begin
+          out_state = ($urandom_range(0, 99) < out_pct);
+          out_run   = $urandom_range(1, 8);
+        end
+        out_run--;
+        out_ready <= out_state;
+      end else begin
+        out_ready <= ($urandom_range(0, 99) < out_pct);
+      end
       sh_req_ready <= ($urandom_range(0, 99) < req_pct);
     end
   end
@@ -701,6 +729,8 @@ module tb_cz_sb;
     zero_pct = 8;
     full_pct = 20;
     hot_tiles = 3;
+    pattern = 1'b0;
+    out_bursts = 1'b0;
   endfunction
 
   task automatic wait_drained(string name);
@@ -775,6 +805,8 @@ module tb_cz_sb;
       tile_ty[t] = 9'($urandom());
     end
     cycle = 0;
+    out_run = 0;
+    out_state = 1'b1;
     stat_packets = 0;
     stat_quads = 0;
     stat_converted = 0;
@@ -805,6 +837,31 @@ module tb_cz_sb;
     out_pct   = 30;
     req_pct   = 40;
     run_phase("hot_tile_4x", MSAA_4X, FMT_D32F, 600);
+
+    // short visits on one tile, so early last packets meet the release of
+    // their visit's last quad
+    default_knobs();
+    hot_tiles = 1;
+    late_pct = 40;
+    lat_max = 4;
+    out_pct = 50;
+    in_pct = 90;
+    full_pct = 30;
+    run_phase("short_visits_1x", MSAA_1X, FMT_D24, 3000);
+    hot_tiles = 2;
+    run_phase("short_visits_2x", MSAA_2X, FMT_D32F, 2000);
+    default_knobs();
+    pattern = 1'b1;
+    hot_tiles = 1;
+    lat_max = 8;
+    out_pct = 95;
+    req_pct = 95;
+    in_pct = 100;
+    run_phase("converted_then_early_4x", MSAA_4X, FMT_D32F, 2000);
+    out_bursts = 1'b1;
+    out_pct = 50;
+    lat_max = 20;
+    run_phase("converted_then_early_2x", MSAA_2X, FMT_D24, 2000);
 
     // mostly early traffic between rare late quads
     default_knobs();
