@@ -359,6 +359,13 @@ Two targeted phases alternate a late quad with a converted visit on one tile,
 so that an early last packet leaves R in the cycle in which P releases the
 visit's last quad.
 
+The cycle model of this pipeline (``make model``) found four hazards, each
+with one of the same-cycle rules above taken out: a link behind a tail that P
+releases, a return in the cycle its predecessor is released, an early last
+packet in R while P releases its visit's last quad (for the visit count and for
+``rl``). The testbench replays each one as a directed case at 4x and 1x, with
+the deciding return swept from 0 to 12 cycles after its request.
+
 .. list-table:: Figures measured by ``make test`` (``unit/sb``)
    :header-rows: 1
 

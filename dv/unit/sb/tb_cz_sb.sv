@@ -110,6 +110,9 @@ module tb_cz_sb;
   bit rv_done[int];
   longint qk_depart[int];
 
+  int lat_fixed[int];  // shader latency of chosen quads
+  bit discard_all[int];  // chosen quads come back without coverage
+
   // per visit
   int vis_first[int];
   int vis_last[int];
@@ -338,6 +341,58 @@ module tb_cz_sb;
     visits_made++;
   endfunction
 
+  // One packet of tile 0 in a directed case. A visit opens with the first
+  // packet after a last one.
+  bit case_open;
+
+  function automatic int case_packet(int c, int pkt_slot, smask_t coverage, bit last);
+    pkt_req_t p;
+    int idx;
+    idx = next_idx++;
+    if (!case_open) begin
+      vis_first[visits_made] = idx;
+      vis_released[visits_made] = 0;
+      case_open = 1'b1;
+    end
+    p = '0;
+    p.req.slot = tile_slot[0];
+    p.req.pkt_slot = 3'(pkt_slot);
+    p.req.ctx = ctx_t'(c);
+    p.req.coverage = coverage;
+    for (int lane = 0; lane < PktSamples; lane++) p.req.depth[lane] = random_depth();
+    p.req.tag = 16'(idx);
+    p.req.release_tile = last;
+    p.layer = tile_layer[0];
+    p.tile_x = tile_tx[0];
+    p.tile_y = tile_ty[0];
+    pk[idx] = p;
+    pk_visit[idx] = visits_made;
+    pk_lz[idx] = ctx[c].late_z;
+    pk_exp[idx] = ctx[c].depth_export;
+    pk_late[idx] = ctx[c].late_z || ctx[c].depth_export;
+    pk_covq[idx] = covered_quads(coverage);
+    pk_reqq[idx] = '0;
+    pk_outq[idx] = '0;
+    pk_early[idx] = 1'b0;
+    pk_done[idx] = 1'b0;
+    tag_idx[idx] = idx;
+    send_q.push_back(idx);
+    if (last) begin
+      vis_last[visits_made] = idx;
+      visits_made++;
+      case_open = 1'b0;
+    end
+    return idx;
+  endfunction
+
+  // Lanes of quad q at the current mode
+  function automatic smask_t quad_lanes(int q);
+    smask_t lanes;
+    lanes = '0;
+    for (int j = 0; j < 4 * samples(); j++) lanes[4*samples()*q+j] = 1'b1;
+    return lanes;
+  endfunction
+
   // ===========================================================================
   // CHECKS
   // ===========================================================================
@@ -452,7 +507,9 @@ module tb_cz_sb;
     ret.sb_tag = entry.sb_tag;
     ret.coverage = r.coverage;
     ret.depth = r.depth;
-    if (pk_lz[idx]) begin
+    if (discard_all.exists(entry.qk)) begin
+      ret.coverage = '0;
+    end else if (pk_lz[idx]) begin
       if ($urandom_range(0, 99) < discard_pct) ret.coverage = 16'($urandom()) & ~r.coverage;
       else ret.coverage = 16'($urandom()) | ($urandom_range(0, 1) ? r.coverage : '0);
     end
@@ -582,9 +639,12 @@ module tb_cz_sb;
     vis_released.delete();
     last_pos.delete();
     key_split.delete();
+    lat_fixed.delete();
+    discard_all.delete();
     pool.delete();
     for (int t = 0; t < NumTags; t++) sh_busy[t] = 1'b0;
     presenting = 1'b0;
+    case_open = 1'b0;
     last_early = -1;
     incomplete = 0;
     next_idx = 0;
@@ -617,9 +677,10 @@ module tb_cz_sb;
         pool_t entry;
         int lat;
         check_request(sh_req);
-        lat = $urandom_range(lat_min, lat_max);
         entry.sb_tag = sh_req.sb_tag;
         entry.qk = tag_idx[int'(sh_req.pkt_tag)] * 8 + int'(sh_req.quad_index);
+        if (lat_fixed.exists(entry.qk)) lat = lat_fixed[entry.qk];
+        else lat = $urandom_range(lat_min, lat_max);
         entry.ready = cycle + longint'(lat);
         req_of[entry.qk] = sh_req;
         pool.push_back(entry);
@@ -794,6 +855,59 @@ module tb_cz_sb;
     rate = real'(meas_count - 1) / real'(meas_last - meas_first);
   endtask
 
+  // Model counterexamples, with the deciding return swept over the cycles
+  // around the collision
+  task automatic run_cases(msaa_e msaa);
+    int a, b, c, d;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = msaa;
+    surface.fmt  = FMT_D32F;
+    for (int sweep = 0; sweep <= 12; sweep++) begin
+      // link-release: W links behind a tail that P releases in the same cycle
+      a = case_packet(4, 0, quad_lanes(0) | quad_lanes(1), 1'b1);
+      b = case_packet(0, 0, quad_lanes(0), 1'b0);
+      c = case_packet(0, 1, '0, 1'b1);
+      lat_fixed[a*8+0] = sweep;
+      discard_all[a*8+0] = 1'b1;
+      lat_fixed[a*8+1] = 20;
+      lat_fixed[b*8+0] = 20;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_link_release_%0d", sweep));
+
+      // merge-rl: the early last packet leaves R as P releases the visit's quad
+      a = case_packet(4, 0, quad_lanes(1), 1'b1);
+      b = case_packet(0, 0, quad_lanes(0), 1'b0);
+      c = case_packet(0, 1, quad_lanes(0), 1'b1);
+      lat_fixed[a*8+1] = 30;
+      lat_fixed[b*8+0] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_merge_rl_%0d", sweep));
+
+      // return-release: a return in the cycle its predecessor is released
+      a = case_packet(0, 0, quad_lanes(0), 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = 4;
+      lat_fixed[c*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_return_release_%0d", sweep));
+
+      // visit-release: last packet in R as the visit's last quad is released
+      a = case_packet(4, 0, quad_lanes(1), 1'b1);
+      b = case_packet(0, 0, quad_lanes(1), 1'b0);
+      d = case_packet(0, 1, '0, 1'b1);
+      lat_fixed[a*8+1] = 4;
+      lat_fixed[b*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_visit_release_%0d", sweep));
+    end
+    $display("tb_cz_sb: model cases done at %0dx, cycle %0d", samples(), cycle);
+  endtask
+
   initial begin
     real late_rate_4x, late_rate_1x, early_rate_4x, early_rate_1x;
     int hold_cycles;
@@ -824,6 +938,11 @@ module tb_cz_sb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // counterexamples of the pipeline model
+    case_open = 1'b0;
+    run_cases(MSAA_4X);
+    run_cases(MSAA_1X);
 
     // random mixes in every mode
     run_phase("mix_4x_d32f", MSAA_4X, FMT_D32F, 1500);
