@@ -111,6 +111,8 @@ module tb_cz_sb;
   longint qk_depart[int];
 
   int lat_fixed[int];  // shader latency of chosen quads
+  int gap_before[int];  // idle input cycles before chosen packets
+  int gap_left;
   bit discard_all[int];  // chosen quads come back without coverage
 
   // per visit
@@ -640,6 +642,8 @@ module tb_cz_sb;
     last_pos.delete();
     key_split.delete();
     lat_fixed.delete();
+    gap_before.delete();
+    gap_left = 0;
     discard_all.delete();
     pool.delete();
     for (int t = 0; t < NumTags; t++) sh_busy[t] = 1'b0;
@@ -670,6 +674,7 @@ module tb_cz_sb;
         incomplete++;
         stat_packets++;
         cur_in = -1;
+        if (send_q.size() > 0 && gap_before.exists(send_q[0])) gap_left = gap_before[send_q[0]];
       end
 
       // shader request
@@ -715,7 +720,10 @@ module tb_cz_sb;
       // next input
       if (cur_in < 0) begin
         if (send_q.size() == 0 && gen_enable && visits_made < visit_budget) gen_visit();
-        if (send_q.size() > 0 && $urandom_range(0, 99) < in_pct) begin
+        if (gap_left > 0) begin
+          gap_left--;
+          in_valid <= 1'b0;
+        end else if (send_q.size() > 0 && $urandom_range(0, 99) < in_pct) begin
           cur_in = send_q.pop_front();
           in_pkt   <= pk[cur_in];
           in_valid <= 1'b1;
@@ -867,25 +875,37 @@ module tb_cz_sb;
     surface.msaa = msaa;
     surface.fmt  = FMT_D32F;
     for (int sweep = 0; sweep <= 12; sweep++) begin
-      // link-release: W links behind a tail that P releases in the same cycle
-      a = case_packet(4, 0, quad_lanes(0) | quad_lanes(1), 1'b1);
-      b = case_packet(0, 0, quad_lanes(0), 1'b0);
-      c = case_packet(0, 1, '0, 1'b1);
-      lat_fixed[a*8+0] = sweep;
-      discard_all[a*8+0] = 1'b1;
-      lat_fixed[a*8+1] = 20;
-      lat_fixed[b*8+0] = 20;
-      visit_budget = visits_made;
-      wait_drained($sformatf("case_link_release_%0d", sweep));
+      // link-release: W links behind a tail that P releases in the same
+      // cycle. Late packets on another slot hold S, so the link meets the
+      // release.
+      for (int pad = 0; pad <= 3; pad++) begin
+        a = case_packet(4, 0, quad_lanes(0) | quad_lanes(1), 1'b1);
+        for (int k = 0; k < pad; k++) begin
+          d = case_packet(5, pkt_slots() - 1, '1, 1'b1);
+          for (int q = 0; q < 8; q++) lat_fixed[d*8+q] = 20;
+        end
+        b = case_packet(0, 0, quad_lanes(0), 1'b0);
+        c = case_packet(0, 1, '0, 1'b1);
+        lat_fixed[a*8+0] = sweep;
+        discard_all[a*8+0] = 1'b1;
+        lat_fixed[a*8+1] = 20;
+        lat_fixed[b*8+0] = 20;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_link_release_%0d_%0d", pad, sweep));
+      end
 
-      // merge-rl: the early last packet leaves R as P releases the visit's quad
-      a = case_packet(4, 0, quad_lanes(1), 1'b1);
-      b = case_packet(0, 0, quad_lanes(0), 1'b0);
-      c = case_packet(0, 1, quad_lanes(0), 1'b1);
-      lat_fixed[a*8+1] = 30;
-      lat_fixed[b*8+0] = sweep;
-      visit_budget = visits_made;
-      wait_drained($sformatf("case_merge_rl_%0d", sweep));
+      // merge-rl: the early last packet leaves R as P releases the visit's
+      // quad. The gap before it moves its R cycle.
+      for (int gap = 0; gap <= 8; gap++) begin
+        a = case_packet(4, 0, quad_lanes(1), 1'b1);
+        b = case_packet(0, 0, quad_lanes(0), 1'b0);
+        c = case_packet(0, 1, quad_lanes(0), 1'b1);
+        lat_fixed[a*8+1] = 30;
+        lat_fixed[b*8+0] = sweep;
+        gap_before[c] = gap;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_merge_rl_%0d_%0d", gap, sweep));
+      end
 
       // return-release: a return in the cycle its predecessor is released
       a = case_packet(0, 0, quad_lanes(0), 1'b1);
@@ -897,13 +917,16 @@ module tb_cz_sb;
       wait_drained($sformatf("case_return_release_%0d", sweep));
 
       // visit-release: last packet in R as the visit's last quad is released
-      a = case_packet(4, 0, quad_lanes(1), 1'b1);
-      b = case_packet(0, 0, quad_lanes(1), 1'b0);
-      d = case_packet(0, 1, '0, 1'b1);
-      lat_fixed[a*8+1] = 4;
-      lat_fixed[b*8+1] = sweep;
-      visit_budget = visits_made;
-      wait_drained($sformatf("case_visit_release_%0d", sweep));
+      for (int gap = 0; gap <= 8; gap++) begin
+        a = case_packet(4, 0, quad_lanes(1), 1'b1);
+        b = case_packet(0, 0, quad_lanes(1), 1'b0);
+        d = case_packet(0, 1, '0, 1'b1);
+        lat_fixed[a*8+1] = 4;
+        lat_fixed[b*8+1] = sweep;
+        gap_before[d] = gap;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_visit_release_%0d_%0d", gap, sweep));
+      end
     end
     $display("tb_cz_sb: model cases done at %0dx, cycle %0d", samples(), cycle);
   endtask
@@ -943,6 +966,10 @@ module tb_cz_sb;
     case_open = 1'b0;
     run_cases(MSAA_4X);
     run_cases(MSAA_1X);
+    if ($test$plusargs("cases_only")) begin
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // random mixes in every mode
     run_phase("mix_4x_d32f", MSAA_4X, FMT_D32F, 1500);
