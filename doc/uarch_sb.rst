@@ -211,8 +211,8 @@ and a read can happen in every cycle.
 Returns and release
 -------------------
 
-``sh_ret_ready_o`` is high in every cycle after reset, because each tag has its
-own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
+``sh_ret_ready_o`` is ``rst_ni`` itself, high in every cycle out of reset,
+because each tag has its own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
 ``returned`` and, when ``Y`` is not waiting, pushes ``Y`` into the ready queue.
 ``Y`` also counts as not waiting when P releases its predecessor in the same
 cycle.
@@ -333,8 +333,14 @@ Decisions where the contract is silent
   datapath to canonicalize.
 - The return coverage is cut by the request coverage at the release-queue
   head rather than at the return write. Both give the same mask.
-- ``sh_ret_ready_o`` comes from a register and rises in the first clock edge
-  after reset.
+- ``sh_ret_ready_o`` is taken from ``rst_ni`` without a register, so that the
+  top level, which holds its readies low for two cycles after reset, opens
+  the port in the third cycle as the specification requires.
+- Packets are taken in arrival order. An early packet behind a late or
+  converted packet therefore waits until that packet has entered S, which
+  needs a free tag and room in the shader request queue. With all 256 tags in
+  use this is a wait for a shader return. We propose that the specification
+  name this exception in its ordering rules.
 
 Verification
 ------------

@@ -35,16 +35,12 @@ module cz_sb
   // ===========================================================================
   // RETURN PORT
   // ===========================================================================
-  logic ret_ready_q;
+  // Ready follows the reset itself, because a register behind it would keep
+  // the port closed for one more cycle than the specification allows.
   logic ret_fire;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ret_ready_q <= 1'b0;
-    else ret_ready_q <= 1'b1;
-  end
-
-  assign sh_ret_ready_o = ret_ready_q;
-  assign ret_fire = sh_ret_valid_i && ret_ready_q;
+  assign sh_ret_ready_o = rst_ni;
+  assign ret_fire = sh_ret_valid_i && sh_ret_ready_o;
 
   // ===========================================================================
   // ENTRY TABLE

@@ -67,6 +67,7 @@ module tb_cz_sb;
   int full_pct;  // packets with every lane covered
   int hot_tiles;  // tiles the visits are drawn from
   bit gen_enable;
+  bit return_oldest;  // return the oldest held quad once
   bit pattern;  // alternate late and converted visits on one tile
   bit out_bursts;  // out_ready in runs of one to eight cycles
   int out_run;
@@ -347,7 +348,7 @@ module tb_cz_sb;
   // packet after a last one.
   bit case_open;
 
-  function automatic int case_packet(int c, int pkt_slot, smask_t coverage, bit last);
+  function automatic int case_packet(int c, int pkt_slot, smask_t coverage, bit last, int tile = 0);
     pkt_req_t p;
     int idx;
     idx = next_idx++;
@@ -357,16 +358,16 @@ module tb_cz_sb;
       case_open = 1'b1;
     end
     p = '0;
-    p.req.slot = tile_slot[0];
+    p.req.slot = tile_slot[tile];
     p.req.pkt_slot = 3'(pkt_slot);
     p.req.ctx = ctx_t'(c);
     p.req.coverage = coverage;
     for (int lane = 0; lane < PktSamples; lane++) p.req.depth[lane] = random_depth();
     p.req.tag = 16'(idx);
     p.req.release_tile = last;
-    p.layer = tile_layer[0];
-    p.tile_x = tile_tx[0];
-    p.tile_y = tile_ty[0];
+    p.layer = tile_layer[tile];
+    p.tile_x = tile_tx[tile];
+    p.tile_y = tile_ty[tile];
     pk[idx] = p;
     pk_visit[idx] = visits_made;
     pk_lz[idx] = ctx[c].late_z;
@@ -732,6 +733,18 @@ module tb_cz_sb;
         end
       end
 
+      // one return of the oldest quad while the others are held
+      if (!presenting && return_oldest && pool.size() > 0) begin
+        int chosen;
+        chosen = 0;
+        foreach (pool[n]) if (pool[n].qk < pool[chosen].qk) chosen = n;
+        present = pool[chosen];
+        presenting = 1'b1;
+        pool.delete(chosen);
+        return_oldest = 1'b0;
+        sh_ret <= make_return(present, req_of[present.qk]);
+      end
+
       // next return, any ready quad in any order
       if (!presenting && !shader_hold && pool.size() > 0) begin
         int ready_count;
@@ -894,6 +907,23 @@ module tb_cz_sb;
         wait_drained($sformatf("case_link_release_%0d_%0d", pad, sweep));
       end
 
+      // s-bypass: an early packet right behind a late one on its quad
+      a = case_packet(4, 0, '0, 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_s_bypass_%0d", sweep));
+
+      // w-bypass: two quads back to back on one position, the younger back first
+      a = case_packet(0, 0, '0, 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = 20;
+      lat_fixed[c*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_w_bypass_%0d", sweep));
+
       // merge-rl: the early last packet leaves R as P releases the visit's
       // quad. The gap before it moves its R cycle.
       for (int gap = 0; gap <= 8; gap++) begin
@@ -931,6 +961,65 @@ module tb_cz_sb;
     $display("tb_cz_sb: model cases done at %0dx, cycle %0d", samples(), cycle);
   endtask
 
+  // Early packets on free slots pass late packets whose quads the shader holds,
+  // and wait for a return only when every tag is in use
+  task automatic run_early_held();
+    int plain[$];
+    int last_late;
+    longint start;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = MSAA_4X;
+
+    // early not held
+    shader_hold  = 1'b1;
+    for (int k = 0; k < 20; k++) begin
+      void'(case_packet(4, 0, random_coverage() | quad_lanes(0), 1'b1));
+    end
+    for (int k = 0; k < 20; k++) begin
+      plain.push_back(case_packet(k % 4, 1 + k % 7, random_coverage(), 1'b1, 1 + k % 3));
+    end
+    visit_budget = visits_made;
+    start = cycle;
+    while (cycle - start < 2000) @(posedge clk);
+    foreach (plain[n]) begin
+      if (!pk_done[plain[n]]) fail($sformatf("early packet %0d held by late quads", plain[n]));
+    end
+    shader_hold = 1'b0;
+    wait_drained("early_not_held");
+
+    // every tag in use
+    shader_hold = 1'b1;
+    for (int k = 0; k < NumTags / 2; k++) begin
+      void'(case_packet(4, k % 8, quad_lanes(0) | quad_lanes(1), 1'b1, k % NumTiles));
+    end
+    last_late = case_packet(5, 0, quad_lanes(0), 1'b1, 0);
+    void'(case_packet(5, 1, quad_lanes(1), 1'b1, 0));
+    plain.delete();
+    plain.push_back(case_packet(0, 3, '1, 1'b1, 1));
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (300) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    // Waiting here is allowed, passing would be better, so only report it.
+    $display("tb_cz_sb: with every tag in use the early packet %s",
+             pk_done[plain[0]] ? "passed the late packets" : "waits for a return");
+    return_oldest = 1'b1;
+    start = cycle;
+    while (!(pk_done[plain[0]] && pk_reqq[last_late] != '0) && cycle - start < 200) begin
+      @(posedge clk);
+    end
+    if (!pk_done[plain[0]]) fail("early packet still held after a tag came free");
+    if (pk_reqq[last_late] == '0) fail("late packet not split after a tag came free");
+    shader_hold = 1'b0;
+    wait_drained("early_behind_full_tags");
+    $display("tb_cz_sb: early packets beside held late quads done, cycle %0d", cycle);
+  endtask
+
   initial begin
     real late_rate_4x, late_rate_1x, early_rate_4x, early_rate_1x;
     int hold_cycles;
@@ -953,6 +1042,7 @@ module tb_cz_sb;
     max_pool = 0;
     measuring = 1'b0;
     gen_enable = 1'b0;
+    return_oldest = 1'b0;
     visit_budget = 0;
     surface = '0;
     surface.valid = 1'b1;
@@ -966,6 +1056,7 @@ module tb_cz_sb;
     case_open = 1'b0;
     run_cases(MSAA_4X);
     run_cases(MSAA_1X);
+    run_early_held();
     if ($test$plusargs("cases_only")) begin
       $display("TEST PASSED");
       $finish;
