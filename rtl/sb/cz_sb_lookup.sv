@@ -62,6 +62,7 @@ module cz_sb_lookup
   `include "cz_assert.svh"
 
   localparam int unsigned ReqCountWidth = $clog2(ShReqDepth + 1);
+  localparam int unsigned LaneWidth = $clog2(PktSamples);
 
   function automatic tag_t encode(entry_vec_t vec);
     tag_t tag;
@@ -267,19 +268,19 @@ module cz_sb_lookup
       case (msaa_i)
         MSAA_1X: begin
           if (j < 4) begin
-            s_cov[j]   = s_pkt_q.req.coverage[5'(4*s_quad)+5'(j)];
-            s_depth[j] = depth_canon(s_pkt_q.req.depth[5'(4*s_quad)+5'(j)], fmt_i);
+            s_cov[j]   = s_pkt_q.req.coverage[LaneWidth'(4*s_quad)+LaneWidth'(j)];
+            s_depth[j] = depth_canon(s_pkt_q.req.depth[LaneWidth'(4*s_quad)+LaneWidth'(j)], fmt_i);
           end
         end
         MSAA_2X: begin
           if (j < 8) begin
-            s_cov[j]   = s_pkt_q.req.coverage[5'(8*s_quad)+5'(j)];
-            s_depth[j] = depth_canon(s_pkt_q.req.depth[5'(8*s_quad)+5'(j)], fmt_i);
+            s_cov[j]   = s_pkt_q.req.coverage[LaneWidth'(8*s_quad)+LaneWidth'(j)];
+            s_depth[j] = depth_canon(s_pkt_q.req.depth[LaneWidth'(8*s_quad)+LaneWidth'(j)], fmt_i);
           end
         end
         default: begin
-          s_cov[j]   = s_pkt_q.req.coverage[5'(16*s_quad)+5'(j)];
-          s_depth[j] = depth_canon(s_pkt_q.req.depth[5'(16*s_quad)+5'(j)], fmt_i);
+          s_cov[j]   = s_pkt_q.req.coverage[LaneWidth'(16*s_quad)+LaneWidth'(j)];
+          s_depth[j] = depth_canon(s_pkt_q.req.depth[LaneWidth'(16*s_quad)+LaneWidth'(j)], fmt_i);
         end
       endcase
     end

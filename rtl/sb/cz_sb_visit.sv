@@ -34,16 +34,13 @@ module cz_sb_visit
   logic   free_any;
   visit_t free_index;
 
-  always_comb begin
-    free_any   = 1'b0;
-    free_index = '0;
-    for (int v = NumVisits - 1; v >= 0; v--) begin
-      if (!busy_q[v]) begin
-        free_any   = 1'b1;
-        free_index = visit_t'(v);
-      end
-    end
-  end
+  cz_sb_pick #(
+      .Width(NumVisits)
+  ) u_free_pick (
+      .bits_i (~busy_q),
+      .any_o  (free_any),
+      .index_o(free_index)
+  );
 
   assign split_ok_o = cur_valid_q || free_any;
   assign visit_o = cur_valid_q ? cur_q : free_index;

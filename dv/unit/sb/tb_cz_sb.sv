@@ -1006,8 +1006,8 @@ module tb_cz_sb;
     repeat (300) @(posedge clk);
     if (pool.size() != NumTags) fail("shader does not hold every tag");
     // Waiting here is allowed, passing would be better, so only report it.
-    $display("tb_cz_sb: with every tag in use the early packet %s",
-             pk_done[plain[0]] ? "passed the late packets" : "waits for a return");
+    if (pk_done[plain[0]]) $display("tb_cz_sb: with every tag in use the early packet passed");
+    else $display("tb_cz_sb: with every tag in use the early packet waits for a return");
     return_oldest = 1'b1;
     start = cycle;
     while (!(pk_done[plain[0]] && pk_reqq[last_late] != '0) && cycle - start < 200) begin
@@ -1018,6 +1018,37 @@ module tb_cz_sb;
     shader_hold = 1'b0;
     wait_drained("early_behind_full_tags");
     $display("tb_cz_sb: early packets beside held late quads done, cycle %0d", cycle);
+  endtask
+
+  // The only free tag comes from the release of a position's tail while the
+  // next quad on that position waits in S for a tag
+  task automatic run_freed_tag();
+    int tail;
+    longint start;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = MSAA_4X;
+    shader_hold = 1'b1;
+    tail = case_packet(4, 0, quad_lanes(1), 1'b1, 0);
+    for (int k = 0; k < NumTags / 2 - 1; k++) begin
+      void'(case_packet(4, k % 8, '1, 1'b1, 1 + k % (NumTiles - 1)));
+    end
+    void'(case_packet(4, 1, quad_lanes(0), 1'b1, 0));
+    for (int k = 0; k < 3; k++) void'(case_packet(5, 0, quad_lanes(1), 1'b1, 0));
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    return_oldest = 1'b1;
+    repeat (50) @(posedge clk);
+    if (rv_done.exists(tail * 8 + 1) && !pk_done[tail]) fail("position tail not released");
+    shader_hold = 1'b0;
+    wait_drained("freed_tag");
+    $display("tb_cz_sb: freed tag behind a released tail done, cycle %0d", cycle);
   endtask
 
   initial begin
@@ -1057,6 +1088,7 @@ module tb_cz_sb;
     run_cases(MSAA_4X);
     run_cases(MSAA_1X);
     run_early_held();
+    run_freed_tag();
     if ($test$plusargs("cases_only")) begin
       $display("TEST PASSED");
       $finish;
