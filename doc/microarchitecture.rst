@@ -100,7 +100,7 @@ ready. The types are in ``cz_pkg``.
    * - ``cz_sb``
      - ``cz_ds_export``
      - ``out_*`` (``ds_req_t``)
-     - Early packets, released late quads and bubbles, merged in order
+     - Early packets and released late quads, merged in order
    * - ``cz_ds_export``
      - ``cz_ds``
      - ``req_*`` (``ds_req_t``)
