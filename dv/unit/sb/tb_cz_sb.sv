@@ -67,6 +67,11 @@ module tb_cz_sb;
   int full_pct;  // packets with every lane covered
   int hot_tiles;  // tiles the visits are drawn from
   bit gen_enable;
+  bit return_oldest;  // return the oldest held quad once
+  bit pattern;  // alternate late and converted visits on one tile
+  bit out_bursts;  // out_ready in runs of one to eight cycles
+  int out_run;
+  bit out_state;
   int visit_budget;
 
   // ===========================================================================
@@ -105,6 +110,11 @@ module tb_cz_sb;
   quad_depth_t rv_depth[int];
   bit rv_done[int];
   longint qk_depart[int];
+
+  int lat_fixed[int];  // shader latency of chosen quads
+  int gap_before[int];  // idle input cycles before chosen packets
+  int gap_left;
+  bit discard_all[int];  // chosen quads come back without coverage
 
   // per visit
   int vis_first[int];
@@ -275,6 +285,13 @@ module tb_cz_sb;
       order[j] = t;
     end
     late = ($urandom_range(0, 99) < late_pct);
+    if (pattern) begin
+      // a late quad on slot 0, then an early visit converted on slot 0 whose
+      // other packets stay early
+      late  = (visits_made % 2 == 0);
+      count = late ? 1 : pkt_slots();
+      for (int i = 0; i < 8; i++) order[i] = i;
+    end
     c = late ? $urandom_range(4, 7) : $urandom_range(0, 3);
     fp = ($urandom_range(0, 3) == 0);
     bf = $urandom_range(0, 1);
@@ -296,6 +313,14 @@ module tb_cz_sb;
       p.req.back_facing = bf;
       p.req.use_stencil = us;
       p.req.coverage = random_coverage();
+      if (pattern) begin
+        // quad 0 for the late packet, quad 1 for the converted one
+        smask_t quad0;
+        quad0 = smask_t'((64'd1 << (4 * samples())) - 1);
+        if (late) p.req.coverage = quad0;
+        else if (k == 0) p.req.coverage = quad0 << (4 * samples());
+        else p.req.coverage = '1;
+      end
       for (int lane = 0; lane < PktSamples; lane++) p.req.depth[lane] = random_depth();
       p.req.tag = 16'(idx);
       p.req.release_tile = (k == count - 1);
@@ -317,6 +342,58 @@ module tb_cz_sb;
       send_q.push_back(idx);
     end
     visits_made++;
+  endfunction
+
+  // One packet of tile 0 in a directed case. A visit opens with the first
+  // packet after a last one.
+  bit case_open;
+
+  function automatic int case_packet(int c, int pkt_slot, smask_t coverage, bit last, int tile = 0);
+    pkt_req_t p;
+    int idx;
+    idx = next_idx++;
+    if (!case_open) begin
+      vis_first[visits_made] = idx;
+      vis_released[visits_made] = 0;
+      case_open = 1'b1;
+    end
+    p = '0;
+    p.req.slot = tile_slot[tile];
+    p.req.pkt_slot = 3'(pkt_slot);
+    p.req.ctx = ctx_t'(c);
+    p.req.coverage = coverage;
+    for (int lane = 0; lane < PktSamples; lane++) p.req.depth[lane] = random_depth();
+    p.req.tag = 16'(idx);
+    p.req.release_tile = last;
+    p.layer = tile_layer[tile];
+    p.tile_x = tile_tx[tile];
+    p.tile_y = tile_ty[tile];
+    pk[idx] = p;
+    pk_visit[idx] = visits_made;
+    pk_lz[idx] = ctx[c].late_z;
+    pk_exp[idx] = ctx[c].depth_export;
+    pk_late[idx] = ctx[c].late_z || ctx[c].depth_export;
+    pk_covq[idx] = covered_quads(coverage);
+    pk_reqq[idx] = '0;
+    pk_outq[idx] = '0;
+    pk_early[idx] = 1'b0;
+    pk_done[idx] = 1'b0;
+    tag_idx[idx] = idx;
+    send_q.push_back(idx);
+    if (last) begin
+      vis_last[visits_made] = idx;
+      visits_made++;
+      case_open = 1'b0;
+    end
+    return idx;
+  endfunction
+
+  // Lanes of quad q at the current mode
+  function automatic smask_t quad_lanes(int q);
+    smask_t lanes;
+    lanes = '0;
+    for (int j = 0; j < 4 * samples(); j++) lanes[4*samples()*q+j] = 1'b1;
+    return lanes;
   endfunction
 
   // ===========================================================================
@@ -433,7 +510,9 @@ module tb_cz_sb;
     ret.sb_tag = entry.sb_tag;
     ret.coverage = r.coverage;
     ret.depth = r.depth;
-    if (pk_lz[idx]) begin
+    if (discard_all.exists(entry.qk)) begin
+      ret.coverage = '0;
+    end else if (pk_lz[idx]) begin
       if ($urandom_range(0, 99) < discard_pct) ret.coverage = 16'($urandom()) & ~r.coverage;
       else ret.coverage = 16'($urandom()) | ($urandom_range(0, 1) ? r.coverage : '0);
     end
@@ -563,9 +642,14 @@ module tb_cz_sb;
     vis_released.delete();
     last_pos.delete();
     key_split.delete();
+    lat_fixed.delete();
+    gap_before.delete();
+    gap_left = 0;
+    discard_all.delete();
     pool.delete();
     for (int t = 0; t < NumTags; t++) sh_busy[t] = 1'b0;
     presenting = 1'b0;
+    case_open = 1'b0;
     last_early = -1;
     incomplete = 0;
     next_idx = 0;
@@ -591,6 +675,7 @@ module tb_cz_sb;
         incomplete++;
         stat_packets++;
         cur_in = -1;
+        if (send_q.size() > 0 && gap_before.exists(send_q[0])) gap_left = gap_before[send_q[0]];
       end
 
       // shader request
@@ -598,9 +683,10 @@ module tb_cz_sb;
         pool_t entry;
         int lat;
         check_request(sh_req);
-        lat = $urandom_range(lat_min, lat_max);
         entry.sb_tag = sh_req.sb_tag;
         entry.qk = tag_idx[int'(sh_req.pkt_tag)] * 8 + int'(sh_req.quad_index);
+        if (lat_fixed.exists(entry.qk)) lat = lat_fixed[entry.qk];
+        else lat = $urandom_range(lat_min, lat_max);
         entry.ready = cycle + longint'(lat);
         req_of[entry.qk] = sh_req;
         pool.push_back(entry);
@@ -635,13 +721,28 @@ module tb_cz_sb;
       // next input
       if (cur_in < 0) begin
         if (send_q.size() == 0 && gen_enable && visits_made < visit_budget) gen_visit();
-        if (send_q.size() > 0 && $urandom_range(0, 99) < in_pct) begin
+        if (gap_left > 0) begin
+          gap_left--;
+          in_valid <= 1'b0;
+        end else if (send_q.size() > 0 && $urandom_range(0, 99) < in_pct) begin
           cur_in = send_q.pop_front();
           in_pkt   <= pk[cur_in];
           in_valid <= 1'b1;
         end else begin
           in_valid <= 1'b0;
         end
+      end
+
+      // one return of the oldest quad while the others are held
+      if (!presenting && return_oldest && pool.size() > 0) begin
+        int chosen;
+        chosen = 0;
+        foreach (pool[n]) if (pool[n].qk < pool[chosen].qk) chosen = n;
+        present = pool[chosen];
+        presenting = 1'b1;
+        pool.delete(chosen);
+        return_oldest = 1'b0;
+        sh_ret <= make_return(present, req_of[present.qk]);
       end
 
       // next return, any ready quad in any order
@@ -668,7 +769,16 @@ module tb_cz_sb;
       end
       sh_ret_valid <= presenting;
 
-      out_ready <= ($urandom_range(0, 99) < out_pct);
+      if (out_bursts) begin
+        if (out_run == 0) begin
+          out_state = ($urandom_range(0, 99) < out_pct);
+          out_run   = $urandom_range(1, 8);
+        end
+        out_run--;
+        out_ready <= out_state;
+      end else begin
+        out_ready <= ($urandom_range(0, 99) < out_pct);
+      end
       sh_req_ready <= ($urandom_range(0, 99) < req_pct);
     end
   end
@@ -701,6 +811,8 @@ module tb_cz_sb;
     zero_pct = 8;
     full_pct = 20;
     hot_tiles = 3;
+    pattern = 1'b0;
+    out_bursts = 1'b0;
   endfunction
 
   task automatic wait_drained(string name);
@@ -764,6 +876,181 @@ module tb_cz_sb;
     rate = real'(meas_count - 1) / real'(meas_last - meas_first);
   endtask
 
+  // Model counterexamples, with the deciding return swept over the cycles
+  // around the collision
+  task automatic run_cases(msaa_e msaa);
+    int a, b, c, d;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = msaa;
+    surface.fmt  = FMT_D32F;
+    for (int sweep = 0; sweep <= 12; sweep++) begin
+      // link-release: W links behind a tail that P releases in the same
+      // cycle. Late packets on another slot hold S, so the link meets the
+      // release.
+      for (int pad = 0; pad <= 3; pad++) begin
+        a = case_packet(4, 0, quad_lanes(0) | quad_lanes(1), 1'b1);
+        for (int k = 0; k < pad; k++) begin
+          d = case_packet(5, pkt_slots() - 1, '1, 1'b1);
+          for (int q = 0; q < 8; q++) lat_fixed[d*8+q] = 20;
+        end
+        b = case_packet(0, 0, quad_lanes(0), 1'b0);
+        c = case_packet(0, 1, '0, 1'b1);
+        lat_fixed[a*8+0] = sweep;
+        discard_all[a*8+0] = 1'b1;
+        lat_fixed[a*8+1] = 20;
+        lat_fixed[b*8+0] = 20;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_link_release_%0d_%0d", pad, sweep));
+      end
+
+      // s-bypass: an early packet right behind a late one on its quad
+      a = case_packet(4, 0, '0, 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_s_bypass_%0d", sweep));
+
+      // w-bypass: two quads back to back on one position, the younger back first
+      a = case_packet(0, 0, '0, 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = 20;
+      lat_fixed[c*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_w_bypass_%0d", sweep));
+
+      // merge-rl: the early last packet leaves R as P releases the visit's
+      // quad. The gap before it moves its R cycle.
+      for (int gap = 0; gap <= 8; gap++) begin
+        a = case_packet(4, 0, quad_lanes(1), 1'b1);
+        b = case_packet(0, 0, quad_lanes(0), 1'b0);
+        c = case_packet(0, 1, quad_lanes(0), 1'b1);
+        lat_fixed[a*8+1] = 30;
+        lat_fixed[b*8+0] = sweep;
+        gap_before[c] = gap;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_merge_rl_%0d_%0d", gap, sweep));
+      end
+
+      // return-release: a return in the cycle its predecessor is released
+      a = case_packet(0, 0, quad_lanes(0), 1'b1);
+      b = case_packet(4, 0, quad_lanes(1), 1'b1);
+      c = case_packet(0, 0, quad_lanes(1), 1'b1);
+      lat_fixed[b*8+1] = 4;
+      lat_fixed[c*8+1] = sweep;
+      visit_budget = visits_made;
+      wait_drained($sformatf("case_return_release_%0d", sweep));
+
+      // visit-release: last packet in R as the visit's last quad is released
+      for (int gap = 0; gap <= 8; gap++) begin
+        a = case_packet(4, 0, quad_lanes(1), 1'b1);
+        b = case_packet(0, 0, quad_lanes(1), 1'b0);
+        d = case_packet(0, 1, '0, 1'b1);
+        lat_fixed[a*8+1] = 4;
+        lat_fixed[b*8+1] = sweep;
+        gap_before[d] = gap;
+        visit_budget = visits_made;
+        wait_drained($sformatf("case_visit_release_%0d_%0d", gap, sweep));
+      end
+    end
+    $display("tb_cz_sb: model cases done at %0dx, cycle %0d", samples(), cycle);
+  endtask
+
+  // Early packets on free slots pass late packets whose quads the shader holds,
+  // and wait for a return only when every tag is in use
+  task automatic run_early_held();
+    int plain[$];
+    int last_late;
+    longint start;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = MSAA_4X;
+
+    // early not held
+    shader_hold  = 1'b1;
+    for (int k = 0; k < 20; k++) begin
+      void'(case_packet(4, 0, random_coverage() | quad_lanes(0), 1'b1));
+    end
+    for (int k = 0; k < 20; k++) begin
+      plain.push_back(case_packet(k % 4, 1 + k % 7, random_coverage(), 1'b1, 1 + k % 3));
+    end
+    visit_budget = visits_made;
+    start = cycle;
+    while (cycle - start < 2000) @(posedge clk);
+    foreach (plain[n]) begin
+      if (!pk_done[plain[n]]) fail($sformatf("early packet %0d held by late quads", plain[n]));
+    end
+    shader_hold = 1'b0;
+    wait_drained("early_not_held");
+
+    // every tag in use
+    shader_hold = 1'b1;
+    for (int k = 0; k < NumTags / 2; k++) begin
+      void'(case_packet(4, k % 8, quad_lanes(0) | quad_lanes(1), 1'b1, k % NumTiles));
+    end
+    last_late = case_packet(5, 0, quad_lanes(0), 1'b1, 0);
+    void'(case_packet(5, 1, quad_lanes(1), 1'b1, 0));
+    plain.delete();
+    plain.push_back(case_packet(0, 3, '1, 1'b1, 1));
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (300) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    // Waiting here is allowed, passing would be better, so only report it.
+    if (pk_done[plain[0]]) $display("tb_cz_sb: with every tag in use the early packet passed");
+    else $display("tb_cz_sb: with every tag in use the early packet waits for a return");
+    return_oldest = 1'b1;
+    start = cycle;
+    while (!(pk_done[plain[0]] && pk_reqq[last_late] != '0) && cycle - start < 200) begin
+      @(posedge clk);
+    end
+    if (!pk_done[plain[0]]) fail("early packet still held after a tag came free");
+    if (pk_reqq[last_late] == '0) fail("late packet not split after a tag came free");
+    shader_hold = 1'b0;
+    wait_drained("early_behind_full_tags");
+    $display("tb_cz_sb: early packets beside held late quads done, cycle %0d", cycle);
+  endtask
+
+  // The only free tag comes from the release of a position's tail while the
+  // next quad on that position waits in S for a tag
+  task automatic run_freed_tag();
+    int tail;
+    longint start;
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = MSAA_4X;
+    shader_hold = 1'b1;
+    tail = case_packet(4, 0, quad_lanes(1), 1'b1, 0);
+    for (int k = 0; k < NumTags / 2 - 1; k++) begin
+      void'(case_packet(4, k % 8, '1, 1'b1, 1 + k % (NumTiles - 1)));
+    end
+    void'(case_packet(4, 1, quad_lanes(0), 1'b1, 0));
+    for (int k = 0; k < 3; k++) void'(case_packet(5, 0, quad_lanes(1), 1'b1, 0));
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    return_oldest = 1'b1;
+    repeat (50) @(posedge clk);
+    if (rv_done.exists(tail * 8 + 1) && !pk_done[tail]) fail("position tail not released");
+    shader_hold = 1'b0;
+    wait_drained("freed_tag");
+    $display("tb_cz_sb: freed tag behind a released tail done, cycle %0d", cycle);
+  endtask
+
   initial begin
     real late_rate_4x, late_rate_1x, early_rate_4x, early_rate_1x;
     int hold_cycles;
@@ -775,6 +1062,8 @@ module tb_cz_sb;
       tile_ty[t] = 9'($urandom());
     end
     cycle = 0;
+    out_run = 0;
+    out_state = 1'b1;
     stat_packets = 0;
     stat_quads = 0;
     stat_converted = 0;
@@ -784,6 +1073,7 @@ module tb_cz_sb;
     max_pool = 0;
     measuring = 1'b0;
     gen_enable = 1'b0;
+    return_oldest = 1'b0;
     visit_budget = 0;
     surface = '0;
     surface.valid = 1'b1;
@@ -792,6 +1082,17 @@ module tb_cz_sb;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // counterexamples of the pipeline model
+    case_open = 1'b0;
+    run_cases(MSAA_4X);
+    run_cases(MSAA_1X);
+    run_early_held();
+    run_freed_tag();
+    if ($test$plusargs("cases_only")) begin
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // random mixes in every mode
     run_phase("mix_4x_d32f", MSAA_4X, FMT_D32F, 1500);
@@ -805,6 +1106,31 @@ module tb_cz_sb;
     out_pct   = 30;
     req_pct   = 40;
     run_phase("hot_tile_4x", MSAA_4X, FMT_D32F, 600);
+
+    // short visits on one tile, so early last packets meet the release of
+    // their visit's last quad
+    default_knobs();
+    hot_tiles = 1;
+    late_pct = 40;
+    lat_max = 4;
+    out_pct = 50;
+    in_pct = 90;
+    full_pct = 30;
+    run_phase("short_visits_1x", MSAA_1X, FMT_D24, 3000);
+    hot_tiles = 2;
+    run_phase("short_visits_2x", MSAA_2X, FMT_D32F, 2000);
+    default_knobs();
+    pattern = 1'b1;
+    hot_tiles = 1;
+    lat_max = 8;
+    out_pct = 95;
+    req_pct = 95;
+    in_pct = 100;
+    run_phase("converted_then_early_4x", MSAA_4X, FMT_D32F, 2000);
+    out_bursts = 1'b1;
+    out_pct = 50;
+    lat_max = 20;
+    run_phase("converted_then_early_2x", MSAA_2X, FMT_D24, 2000);
 
     // mostly early traffic between rare late quads
     default_knobs();
