@@ -275,9 +275,12 @@ module cz_hiz_test
     // An inverted range carries no usable bounds and is tested as unusable
     range_d.unusable = clamp_q.c.tm.tc.tile.range_unusable || clamp_q.inverted;
 
+    // An inverted clamp range stores clamp_max alone, and widening from
+    // clamp_min would leave the stored samples below zmin.
     if (range_d.unusable || clamp_q.c.depth_export) begin
       if (clamp_q.c.clamp_enable) begin
-        range_d.widen_min = hiz_of(clamp_q.clamp_min, fmt);
+        range_d.widen_min =
+            hiz_of(clamp_q.clamp_inverted ? clamp_q.clamp_max : clamp_q.clamp_min, fmt);
         range_d.widen_max = hiz_of(clamp_q.clamp_max, fmt);
       end else begin
         range_d.widen_min = '0;
@@ -379,11 +382,13 @@ module cz_hiz_test
     else if (accept && !reject) answer = HIZ_ACCEPT;
     else answer = HIZ_FINE;
 
-    if (bound_q.unusable || bound_q.c.depth_export || bound_q.c.late_z) answer = HIZ_FINE;
+    // Discard only removes samples, so a late-Z draw keeps its REJECT and ACCEPT
+    if (bound_q.unusable || bound_q.c.depth_export) answer = HIZ_FINE;
     if (answer == HIZ_REJECT && bound_q.c.guard) answer = HIZ_FINE;
 
     for (int s = 0; s < MaxBlocks; s++) begin
-      no_fill[s] = (answer == HIZ_ACCEPT) && !bound_q.c.late_z && bound_q.c.depth_write &&
+      no_fill[s] = (answer == HIZ_ACCEPT) && !bound_q.c.late_z && !bound_q.c.depth_export &&
+          bound_q.c.depth_write &&
           !bound_q.c.stencil_enable && !bound_q.c.bounds_enable &&
           bound_q.c.tm.tc.tile.full_cover[s] && (s < msaa_samples(surface_i.msaa));
     end
