@@ -281,8 +281,11 @@ of ``make test-unit``). Its reference multiplies in double precision, where a
 float32 times 16777215 is exact, and rounds the fraction half to even. Random
 requests of all kinds pass with random valid and ready in D24 and D32F, and
 converted lanes draw from zeros, negative values, NaN, infinities, 1.0, 0.5,
-denormals, values near 1.0 and near steps of the D24 grid. Two sweeps convert
-every float of exponent 126 (the range [0.5, 1), where the only tie lies) and
-of exponent 102 (where the result turns from 0 to 1). With the fixed seed the
-test converts 16,959,072 lanes, 3,516 of them ties, and passes. A full-rate
-phase must pass one request per clock.
+denormals, values near 1.0, values near steps of the D24 grid and values
+where a float32 multiply would round differently from the exact product
+(0x3E800002 gives 4194305). The reference is first checked against four
+values worked out by hand. Two sweeps convert every float of exponent 126
+(the range [0.5, 1), where the only tie lies) and of exponent 102 (where the
+result turns from 0 to 1). With the fixed seed the test converts 16,959,776
+lanes, 4,304 of them ties, and passes. A full-rate phase must pass one request
+per clock.

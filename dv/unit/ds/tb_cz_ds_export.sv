@@ -101,6 +101,19 @@ module tb_cz_ds_export;
     return {1'b0, 8'(126 - shift), mantissa[22:0]};
   endfunction
 
+  // Values where a float32 multiply and the exact product round apart, the
+  // tie and its neighbours, and the smallest values that round to 0 and 1
+  localparam logic [31:0] Directed[8] = '{
+      32'h3E80_0002,
+      32'h3E80_0006,
+      32'h3D80_0003,
+      32'h3F00_0000,
+      32'h3F00_0001,
+      32'h3EFF_FFFF,
+      32'h3300_0000,
+      32'h3300_0001
+  };
+
   function automatic logic [31:0] random_float();
     int pick;
     pick = $urandom_range(0, 99);
@@ -115,10 +128,11 @@ module tb_cz_ds_export;
     if (pick < 28) return {1'b1, 31'($urandom)};
     if (pick < 33) return {1'b0, 8'($urandom_range(127, 254)), 23'($urandom)};
     if (pick < 40) return {1'b0, 8'($urandom_range(95, 104)), 23'($urandom)};
-    if (pick < 50) begin
+    if (pick < 47) begin
       // Near an integer step of the D24 grid
       return near_step($urandom_range(1, 32'hFF_FFFF));
     end
+    if (pick < 50) return Directed[$urandom_range(0, $size(Directed)-1)];
     return {1'b0, 8'($urandom_range(103, 126)), 23'($urandom)};
   endfunction
 
@@ -255,6 +269,19 @@ module tb_cz_ds_export;
     reqs_passed = 0;
     sweep_exponent = -1;
     void'($urandom(32'd4511));
+
+    // The reference against values worked out by hand
+    if (ref_d24(
+            32'h3E80_0002
+        ) != 32'd4194305 || ref_d24(
+            32'h3F00_0000
+        ) != 32'd8388608 || ref_d24(
+            32'h3300_0000
+        ) != 32'd0 || ref_d24(
+            32'h3300_0001
+        ) != 32'd1)
+      fail("reference conversion");
+    lanes_tie = 0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
