@@ -195,7 +195,8 @@ Entry table
      - The returned successor of the entry released last cycle
    * - Visit records
      - 256 x (busy, count of 5 bits, last seen)
-     - One per visit that has had a late quad, the lowest free one taken
+     - One per visit that has had a late quad. The lowest free record is
+       found by a balanced tree (``cz_sb_pick``)
    * - Payload RAM
      - 256 x 64 (52 used), two banks of 128 x 64
      - Packet tag, quad index, slot, packet slot, context, ACCEPT, facing,
@@ -214,8 +215,10 @@ Returns and release
 ``sh_ret_ready_o`` is ``rst_ni`` itself, high in every cycle out of reset,
 because each tag has its own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
 ``returned`` and, when ``Y`` is not waiting, pushes ``Y`` into the ready queue.
-``Y`` also counts as not waiting when P releases its predecessor in the same
-cycle.
+When P releases ``Y``'s predecessor in the same cycle, ``Y`` still reads as
+waiting on the return side, and P takes ``Y`` into the chain register instead.
+We put this bypass on the P side so that the release pick does not feed the
+ready-queue push.
 
 Stage P releases at most one entry per clock. It takes the chain register if it
 is valid, else the head of the ready queue. P fires only when the release queue
@@ -224,7 +227,7 @@ releases ``X`` it:
 
 - clears ``valid`` and ``tail`` of ``X`` and clears ``X`` in every match vector;
 - clears ``waiting`` of ``X``'s successor and loads it into the chain register
-  when it has returned;
+  when it has returned or returns in this cycle;
 - pushes ``X`` into the freed-tag queue;
 - counts the release in the release counter ``RL`` and in the visit record;
 - reads both RAMs at ``X``.

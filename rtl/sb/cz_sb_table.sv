@@ -113,7 +113,6 @@ module cz_sb_table
   tag_t cand_tag;
   logic rel_has_succ;
   tag_t rel_succ;
-  logic ret_waiting;
 
   assign cand_valid = chain_valid_q || ready_valid;
   assign cand_tag = chain_valid_q ? chain_tag_q : ready_head;
@@ -123,13 +122,15 @@ module cz_sb_table
   assign rel_has_succ = has_succ_q[cand_tag];
   assign rel_succ = succ_q[cand_tag];
 
-  // A successor released into the chain register goes next.
+  // A returned successor goes next through the chain register. One returning
+  // in this very cycle is taken here too, which keeps the release pick out of
+  // the ready-queue push.
   always_comb begin
     chain_valid_d = chain_valid_q;
     chain_tag_d   = chain_tag_q;
     if (rel_fire_o) begin
-      chain_valid_d = rel_has_succ && returned_q[rel_succ];
-      chain_tag_d   = rel_succ;
+      chain_valid_d = rel_has_succ && (returned_q[rel_succ] || (ret_valid_i && (ret_tag_i == rel_succ)));
+      chain_tag_d = rel_succ;
     end
   end
 
@@ -143,9 +144,7 @@ module cz_sb_table
     end
   end
 
-  // Releasing the predecessor in the same cycle counts as done.
-  assign ret_waiting = waiting_q[ret_tag_i] && !(rel_fire_o && rel_has_succ && (rel_succ == ret_tag_i));
-  assign ready_push = ret_valid_i && !ret_waiting;
+  assign ready_push = ret_valid_i && !waiting_q[ret_tag_i];
 
   cz_fifo #(
       .Width(TagWidth),
