@@ -188,11 +188,13 @@ Entry table
      - Tags never used since reset are handed out by the counter, freed tags
        by the queue. Only the pointers and the counter are reset
    * - Ready queue
-     - 256 x 8 queue in flops
-     - Returned entries that were not waiting at their return
+     - 256 x 16 queue in flops and a head register
+     - Returned entries that were not waiting at their return, each tag with
+       its visit record. P takes the registered head
    * - Chain register
-     - 1 + 8
-     - The returned successor of the entry released last cycle
+     - 1 + 8 + 8
+     - The returned successor of the entry released last cycle, with its visit
+       record
    * - Visit records
      - 256 x (busy, count of 5 bits, last seen)
      - One per visit that has had a late quad. The lowest free record is
@@ -221,7 +223,10 @@ We put this bypass on the P side so that the release pick does not feed the
 ready-queue push.
 
 Stage P releases at most one entry per clock. It takes the chain register if it
-is valid, else the head of the ready queue. P fires only when the release queue
+is valid, else the registered head of the ready queue. Both hold the visit
+record next to the tag, so P reads no 256-entry array before it updates the
+visit count. The head register adds a cycle from a return to its release but
+refills every clock. P fires only when the release queue
 has room for the new entry and for those in M and F (depth four). When P
 releases ``X`` it:
 

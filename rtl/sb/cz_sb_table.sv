@@ -102,52 +102,69 @@ module cz_sb_table
   // ===========================================================================
   // RELEASE PICK
   // ===========================================================================
+  // Both candidates come from registers that carry the visit with the tag, so
+  // the pick feeds the table and the visit records without a RAM-sized mux.
+  typedef struct packed {
+    tag_t   tag;
+    visit_t visit;
+  } ready_t;
+
   logic chain_valid_d, chain_valid_q;
-  tag_t chain_tag_d, chain_tag_q;
-  logic ready_valid;
+  ready_t chain_d, chain_q;
+  logic head_valid_q;
+  ready_t head_q;
+  logic head_pop;
+  logic queue_valid;
+  logic queue_pop;
   logic ready_push;
   logic ready_push_ready;
-  tag_t ready_head;
+  ready_t queue_head;
   logic [QueueCountWidth-1:0] ready_count;
   logic cand_valid;
-  tag_t cand_tag;
+  ready_t cand;
   logic rel_has_succ;
   tag_t rel_succ;
 
-  assign cand_valid = chain_valid_q || ready_valid;
-  assign cand_tag = chain_valid_q ? chain_tag_q : ready_head;
+  assign cand_valid = chain_valid_q || head_valid_q;
+  assign cand = chain_valid_q ? chain_q : head_q;
   assign rel_fire_o = cand_valid && rel_credit_i;
-  assign rel_tag_o = cand_tag;
-  assign rel_visit_o = visit_q[cand_tag];
-  assign rel_has_succ = has_succ_q[cand_tag];
-  assign rel_succ = succ_q[cand_tag];
+  assign rel_tag_o = cand.tag;
+  assign rel_visit_o = cand.visit;
+  assign rel_has_succ = has_succ_q[cand.tag];
+  assign rel_succ = succ_q[cand.tag];
 
   // A returned successor goes next through the chain register. One returning
   // in this very cycle is taken here too, which keeps the release pick out of
   // the ready-queue push.
   always_comb begin
     chain_valid_d = chain_valid_q;
-    chain_tag_d   = chain_tag_q;
+    chain_d = chain_q;
     if (rel_fire_o) begin
       chain_valid_d = rel_has_succ && (returned_q[rel_succ] || (ret_valid_i && (ret_tag_i == rel_succ)));
-      chain_tag_d = rel_succ;
+      chain_d = '{tag: rel_succ, visit: visit_q[rel_succ]};
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_valid_q <= 1'b0;
-      chain_tag_q   <= '0;
+      chain_q <= '0;
     end else begin
       chain_valid_q <= chain_valid_d;
-      chain_tag_q   <= chain_tag_d;
+      chain_q <= chain_d;
     end
   end
 
+  // READY QUEUE
+  ready_t ret_entry;
+
+  assign ret_entry  = '{tag: ret_tag_i, visit: visit_q[ret_tag_i]};
   assign ready_push = ret_valid_i && !waiting_q[ret_tag_i];
+  assign head_pop   = rel_fire_o && !chain_valid_q;
+  assign queue_pop  = queue_valid && (!head_valid_q || head_pop);
 
   cz_fifo #(
-      .Width(TagWidth),
+      .Width($bits(ready_t)),
       .Depth(NumEntries)
   ) u_ready (
       .clk_i       (clk_i),
@@ -155,12 +172,25 @@ module cz_sb_table
       .flush_i     (1'b0),
       .push_valid_i(ready_push),
       .push_ready_o(ready_push_ready),
-      .push_data_i (ret_tag_i),
-      .pop_valid_o (ready_valid),
-      .pop_ready_i (rel_fire_o && !chain_valid_q),
-      .pop_data_o  (ready_head),
+      .push_data_i (ret_entry),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
       .count_o     (ready_count)
   );
+
+  // The queue head is registered before the pick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q <= '0;
+    end else if (queue_pop) begin
+      head_valid_q <= 1'b1;
+      head_q <= queue_head;
+    end else if (head_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
 
   // ===========================================================================
   // ENTRY UPDATE
@@ -239,7 +269,11 @@ module cz_sb_table
              rel_fire_o |-> valid_q[rel_tag_o] && returned_q[rel_tag_o] && !waiting_q[rel_tag_o])
   `CZ_ASSERT(return_outstanding, ret_valid_i |-> valid_q[ret_tag_i] && !returned_q[ret_tag_i])
   `CZ_ASSERT(succ_is_valid, rel_fire_o && rel_has_succ |-> valid_q[rel_succ] && waiting_q[rel_succ])
-  `CZ_ASSERT(chain_is_ready, chain_valid_q |-> valid_q[chain_tag_q] && returned_q[chain_tag_q])
+  `CZ_ASSERT(chain_is_ready, chain_valid_q |-> valid_q[chain_q.tag] && returned_q[chain_q.tag])
+  `CZ_ASSERT(
+      head_is_ready,
+      head_valid_q |-> valid_q[head_q.tag] && returned_q[head_q.tag] && !waiting_q[head_q.tag])
+  `CZ_ASSERT(candidate_visit, cand_valid |-> (cand.visit == visit_q[cand.tag]))
   `CZ_COVER(release_chained, rel_fire_o && chain_valid_q)
   `CZ_COVER(return_meets_release,
             ret_valid_i && rel_fire_o && rel_has_succ && (rel_succ == ret_tag_i))
