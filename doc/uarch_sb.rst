@@ -215,20 +215,19 @@ Returns and release
 -------------------
 
 ``sh_ret_ready_o`` is ``rst_ni`` itself, high in every cycle out of reset,
-because each tag has its own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
-``returned`` and, when ``Y`` is not waiting, pushes ``Y`` into the ready queue.
-When P releases ``Y``'s predecessor in the same cycle, ``Y`` still reads as
-waiting on the return side, and P takes ``Y`` into the chain register instead.
-We put this bypass on the P side so that the release pick does not feed the
-ready-queue push.
+because each tag has its own place in the return buffer. A return with tag
+``Y`` writes the buffer, sets ``returned`` and, when ``Y`` is not waiting,
+pushes ``Y`` into the ready queue. When P releases ``Y``'s predecessor in the
+same cycle, ``Y`` still reads as waiting on the return side, and P takes ``Y``
+into the chain register instead. We put this bypass on the P side so that the
+release pick does not feed the ready-queue push.
 
 Stage P releases at most one entry per clock. It takes the chain register if it
 is valid, else the registered head of the ready queue. Both hold the visit
 record next to the tag, so P reads no 256-entry array before it updates the
 visit count. The head register adds a cycle from a return to its release but
-refills every clock. P fires only when the release queue
-has room for the new entry and for those in M and F (depth four). When P
-releases ``X`` it:
+refills every clock. P fires only when the release queue has room for the new
+entry and for those in M and F (depth four). When P releases ``X`` it:
 
 - clears ``valid`` and ``tail`` of ``X`` and clears ``X`` in every match vector;
 - clears ``waiting`` of ``X``'s successor and loads it into the chain register
@@ -238,8 +237,8 @@ releases ``X`` it:
 - reads both RAMs at ``X``.
 
 M receives the RAM outputs and registers them, and F pushes the two words into
-the four-entry release queue. The ``ds_req_t`` is built at the queue head, so
-the queue holds 581 bits per entry rather than a whole request: ``is_quad``
+the four-entry release queue, which keeps 581 bits per entry rather than a
+whole request. The ``ds_req_t`` is built at the queue head. It has ``is_quad``
 set, the return coverage ANDed with the request coverage, and the coverage and
 16 depths placed on lanes ``4mq`` to ``4mq+4m-1``. A fully discarded quad is
 released in its turn like any other and gives a request with an empty mask.
