@@ -188,11 +188,13 @@ Entry table
      - Tags never used since reset are handed out by the counter, freed tags
        by the queue. Only the pointers and the counter are reset
    * - Ready queue
-     - 256 x 8 queue in flops
-     - Returned entries that were not waiting at their return
+     - 256 x 16 queue in flops and a head register
+     - Returned entries that were not waiting at their return, each tag with
+       its visit record. P takes the registered head
    * - Chain register
-     - 1 + 8
-     - The returned successor of the entry released last cycle
+     - 1 + 8 + 8
+     - The returned successor of the entry released last cycle, with its visit
+       record
    * - Visit records
      - 256 x (busy, count of 5 bits, last seen)
      - One per visit that has had a late quad. The lowest free record is
@@ -213,17 +215,19 @@ Returns and release
 -------------------
 
 ``sh_ret_ready_o`` is ``rst_ni`` itself, high in every cycle out of reset,
-because each tag has its own place in the return buffer. A return with tag ``Y`` writes the buffer, sets
-``returned`` and, when ``Y`` is not waiting, pushes ``Y`` into the ready queue.
-When P releases ``Y``'s predecessor in the same cycle, ``Y`` still reads as
-waiting on the return side, and P takes ``Y`` into the chain register instead.
-We put this bypass on the P side so that the release pick does not feed the
-ready-queue push.
+because each tag has its own place in the return buffer. A return with tag
+``Y`` writes the buffer, sets ``returned`` and, when ``Y`` is not waiting,
+pushes ``Y`` into the ready queue. When P releases ``Y``'s predecessor in the
+same cycle, ``Y`` still reads as waiting on the return side, and P takes ``Y``
+into the chain register instead. We put this bypass on the P side so that the
+release pick does not feed the ready-queue push.
 
 Stage P releases at most one entry per clock. It takes the chain register if it
-is valid, else the head of the ready queue. P fires only when the release queue
-has room for the new entry and for those in M and F (depth four). When P
-releases ``X`` it:
+is valid, else the registered head of the ready queue. Both hold the visit
+record next to the tag, so P reads no 256-entry array before it updates the
+visit count. The head register adds a cycle from a return to its release but
+refills every clock. P fires only when the release queue has room for the new
+entry and for those in M and F (depth four). When P releases ``X`` it:
 
 - clears ``valid`` and ``tail`` of ``X`` and clears ``X`` in every match vector;
 - clears ``waiting`` of ``X``'s successor and loads it into the chain register
@@ -233,8 +237,8 @@ releases ``X`` it:
 - reads both RAMs at ``X``.
 
 M receives the RAM outputs and registers them, and F pushes the two words into
-the four-entry release queue. The ``ds_req_t`` is built at the queue head, so
-the queue holds 581 bits per entry rather than a whole request: ``is_quad``
+the four-entry release queue, which keeps 581 bits per entry rather than a
+whole request. The ``ds_req_t`` is built at the queue head. It has ``is_quad``
 set, the return coverage ANDed with the request coverage, and the coverage and
 16 depths placed on lanes ``4mq`` to ``4mq+4m-1``. A fully discarded quad is
 released in its turn like any other and gives a request with an empty mask.
