@@ -1,4 +1,4 @@
-// Sizes of the DDPCM codec as functions of the block side and sample width.
+// Sizes and field positions of the DDPCM block formats as functions of the block side and sample width.
 package cz_ddpcm_pkg;
 
   // ===========================================================================
@@ -25,6 +25,61 @@ package cz_ddpcm_pkg;
     return 2 * chunk_bits(side, width);
   endfunction
 
+  function automatic int unsigned index_width(int unsigned count);
+    return (count > 1) ? $clog2(count) : 1;
+  endfunction
+
+  // ===========================================================================
+  // FIELDS
+  // ===========================================================================
+  // QUARTER: anchor, row step, column step, then one residual per sample
+  function automatic int unsigned quarter_residual_width(int unsigned side, int unsigned width);
+    return (quarter_bits(side, width) - 3 * width) / samples(side);
+  endfunction
+
+  function automatic int unsigned quarter_residual_base(int unsigned width);
+    return 3 * width;
+  endfunction
+
+  // HALF: anchor and steps of side 0 and side 1, side mask, one residual per sample
+  function automatic int unsigned half_residual_width(int unsigned side, int unsigned width);
+    return (half_bits(side, width) - samples(side) - 6 * width) / samples(side);
+  endfunction
+
+  function automatic int unsigned half_mask_base(int unsigned width);
+    return 6 * width;
+  endfunction
+
+  function automatic int unsigned half_residual_base(int unsigned side, int unsigned width);
+    return 6 * width + samples(side);
+  endfunction
+
+  // Candidate X compares the top ExponentWidth + 1 bits with the maximum
+  function automatic int unsigned exponent_width(int unsigned width);
+    return width / 4;
+  endfunction
+
+  // Largest weight of a QUARTER residual in the decoded correction
+  function automatic int unsigned correction_weight(int unsigned side);
+    return (side - 1) * (2 * side - 3);
+  endfunction
+
+  // Signed width that holds every QUARTER correction, one bit spare
+  function automatic int unsigned correction_width(int unsigned side, int unsigned width);
+    int unsigned bits;
+    bits = quarter_residual_width(side, width) + $clog2(correction_weight(side)) + 1;
+    return (bits < width) ? bits : width;
+  endfunction
+
+  // ===========================================================================
+  // PIPELINE DEPTHS
+  // ===========================================================================
+  localparam int unsigned QuarterLatency = 3;  // steps, residuals, fit
+  localparam int unsigned HalfLatency = 7;  // after the minimum and maximum
+
+  // ===========================================================================
+  // TREES
+  // ===========================================================================
   // Levels of a pairwise tree over count inputs
   function automatic int unsigned tree_levels(int unsigned count);
     int unsigned levels = 0;
@@ -41,11 +96,6 @@ package cz_ddpcm_pkg;
     int unsigned n = count;
     for (int unsigned l = 0; l < level; l++) n = (n + 1) / 2;
     return n;
-  endfunction
-
-  // Minimum and maximum tree: pair compare, then one tree each
-  function automatic int unsigned minmax_latency(int unsigned count);
-    return tree_levels(count);
   endfunction
 
 endpackage
