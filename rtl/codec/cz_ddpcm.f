@@ -7,3 +7,5 @@ rtl/codec/cz_ddpcm_enc_quarter.sv
 rtl/codec/cz_ddpcm_enc_cand.sv
 rtl/codec/cz_ddpcm_enc_half.sv
 rtl/codec/cz_ddpcm_enc.sv
+rtl/codec/cz_ddpcm_dec_corr.sv
+rtl/codec/cz_ddpcm_dec.sv

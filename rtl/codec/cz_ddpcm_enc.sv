@@ -33,8 +33,8 @@ module cz_ddpcm_enc
 
   // Register stages: take, tree levels, HALF candidates
   localparam int unsigned TreeStage = 1 + tree_levels(Count);
-  localparam int unsigned Latency = TreeStage + HalfLatency;
-  localparam int unsigned QuarterStage = Latency - QuarterLatency;
+  localparam int unsigned Latency = TreeStage + half_latency();
+  localparam int unsigned QuarterStage = Latency - quarter_latency();
 
   typedef logic [Count-1:0][Width-1:0] block_t;
   typedef logic [Width-1:0] value_t;
@@ -121,7 +121,7 @@ module cz_ddpcm_enc
 
   cz_ddpcm_delay #(
       .Width(2 * Width),
-      .Depth(HalfLatency)
+      .Depth(half_latency())
   ) u_bounds (
       .clk_i   (clk_i),
       .enable_i(advance),

@@ -74,8 +74,15 @@ package cz_ddpcm_pkg;
   // ===========================================================================
   // PIPELINE DEPTHS
   // ===========================================================================
-  localparam int unsigned QuarterLatency = 3;  // steps, residuals, fit
-  localparam int unsigned HalfLatency = 7;  // after the minimum and maximum
+  // Encoder QUARTER: steps, residuals, fit
+  function automatic int unsigned quarter_latency();
+    return 3;
+  endfunction
+
+  // Encoder HALF after the bounds: midpoint, mask, products, origin, rows, residuals, fit
+  function automatic int unsigned half_latency();
+    return 7;
+  endfunction
 
   // ===========================================================================
   // TREES
