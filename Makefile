@@ -13,7 +13,7 @@ export TMPDIR ?= /tmp
 TOP_F := rtl/cz_top.f
 UNITS := cmd axi clear meta hiz tile ds
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top regs-check mutants model clean help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top regs-check mutants model formal clean help
 
 all: lint elab test
 
@@ -52,6 +52,25 @@ test-top:
 # MUTANTS
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants dv/mutants.tsv
+
+# FORMAL
+# DDPCM decode of encode at Side 4, Width 16. Anything but PASS fails.
+SBY ?= sby
+FORMAL_DDPCM := dv/formal/ddpcm
+FORMAL_WORK := $(abspath $(BUILD)/formal)
+FORMAL_TASKS := prove
+
+formal:
+	@mkdir -p $(FORMAL_WORK)
+	@for task in $(FORMAL_TASKS); do \
+	  echo "sby ddpcm $$task"; \
+	  ( cd $(FORMAL_DDPCM) && $(SBY) -f -d $(FORMAL_WORK)/ddpcm_$$task cz_ddpcm.sby $$task ) \
+	    > $(FORMAL_WORK)/ddpcm_$$task.log 2>&1; \
+	  tail -n 4 $(FORMAL_WORK)/ddpcm_$$task.log; \
+	  grep -qx "PASS.*" $(FORMAL_WORK)/ddpcm_$$task/status 2>/dev/null \
+	    || { echo "ddpcm $$task: no PASS (see $(FORMAL_WORK)/ddpcm_$$task.log)"; exit 1; }; \
+	done
+	@echo "formal proofs passed"
 
 # PROTOCOL MODELS (outside CI)
 -include model/model.mk

@@ -31,10 +31,12 @@ module cz_ddpcm_enc
   localparam int unsigned QuarterWidth = quarter_bits(Side, Width);
   localparam int unsigned HalfWidth = half_bits(Side, Width);
 
-  // Register stages: take, tree levels, HALF candidates
+  // Register stages: take, then the longer of the bounds trees and HALF
   localparam int unsigned TreeStage = 1 + tree_levels(Count);
-  localparam int unsigned Latency = TreeStage + half_latency();
+  localparam int unsigned HalfStage = 1 + half_latency();
+  localparam int unsigned Latency = (TreeStage > HalfStage) ? TreeStage : HalfStage;
   localparam int unsigned QuarterStage = Latency - quarter_latency();
+  localparam int unsigned CornerStage = Latency - half_latency();
 
   typedef logic [Count-1:0][Width-1:0] block_t;
   typedef logic [Width-1:0] value_t;
@@ -103,7 +105,7 @@ module cz_ddpcm_enc
   // MINIMUM AND MAXIMUM
   // ===========================================================================
   value_t tree_min, tree_max;
-  logic [IndexWidth-1:0] tree_min_index, tree_max_index;
+  logic [IndexWidth-1:0] unused_min_index, unused_max_index;
   value_t [1:0] bounds;
 
   cz_ddpcm_minmax #(
@@ -115,13 +117,13 @@ module cz_ddpcm_enc
       .value_i    (sample_q[1]),
       .min_o      (tree_min),
       .max_o      (tree_max),
-      .min_index_o(tree_min_index),
-      .max_index_o(tree_max_index)
+      .min_index_o(unused_min_index),
+      .max_index_o(unused_max_index)
   );
 
   cz_ddpcm_delay #(
       .Width(2 * Width),
-      .Depth(half_latency())
+      .Depth(Latency - TreeStage)
   ) u_bounds (
       .clk_i   (clk_i),
       .enable_i(advance),
@@ -156,17 +158,12 @@ module cz_ddpcm_enc
       .Side (Side),
       .Width(Width)
   ) u_half (
-      .clk_i        (clk_i),
-      .enable_i     (advance),
-      .sample_i     (sample_q[TreeStage]),
-      .min_i        (tree_min),
-      .max_i        (tree_max),
-      .min_index_i  (tree_min_index),
-      .max_index_i  (tree_max_index),
-      .mask_sample_i(sample_q[TreeStage+1]),
-      .row_sample_i (sample_q[TreeStage+5]),
-      .fit_o        (half_fit),
-      .image_o      (half_image)
+      .clk_i       (clk_i),
+      .enable_i    (advance),
+      .sample_i    (sample_q[CornerStage]),
+      .row_sample_i(sample_q[CornerStage+4]),
+      .fit_o       (half_fit),
+      .image_o     (half_image)
   );
 
   // ===========================================================================

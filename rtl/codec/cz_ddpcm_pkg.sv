@@ -79,7 +79,7 @@ package cz_ddpcm_pkg;
     return 3;
   endfunction
 
-  // Encoder HALF after the bounds: midpoint, mask, products, origin, rows, residuals, fit
+  // Encoder HALF: steps, products, origin, rows, residuals, fit, pair choice
   function automatic int unsigned half_latency();
     return 7;
   endfunction

@@ -1,0 +1,14 @@
+cz_pkg.sv
+cz_fifo.sv
+cz_ddpcm_pkg.sv
+cz_ddpcm_delay.sv
+cz_ddpcm_flow.sv
+cz_ddpcm_minmax.sv
+cz_ddpcm_prefix.sv
+cz_ddpcm_enc_quarter.sv
+cz_ddpcm_enc_corner.sv
+cz_ddpcm_enc_half.sv
+cz_ddpcm_enc.sv
+cz_ddpcm_dec_corr.sv
+cz_ddpcm_dec.sv
+cz_ddpcm_formal.sv
