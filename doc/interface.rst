@@ -671,14 +671,123 @@ and ``zmax`` 0xFFFFFF bracket any tile.
 Compressed block formats
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The DDPCM layouts of QUARTER and HALF blocks are not defined in this release.
-The block writes every block as RAW, and a QUARTER or HALF state is never
-produced. QUARTER will hold one plane as an anchor, first differences and
-second differences in fixed-width fields. HALF will hold a block crossed by
-one edge as a 64-bit side mask and, for each side, an anchor with row and
-column steps and small exact residuals, because second differences across an
-edge between two depths do not fit fixed fields of half size. Both must
-reconstruct every sample exactly, and a block that fits neither is RAW.
+The codec works on the orders of a block's samples (see Depth values), so D24
+blocks compress as integers and D32F blocks as ordered bit patterns. A block is
+an ``N x N`` grid of ``W``-bit orders, ``N = 8`` and ``W = 32`` in the product,
+and ``z(x, y)`` is the order of sample ``p = y x N + x``. Every sum, difference
+and product below is taken modulo ``2^W``, so every difference has a ``W``-bit
+field. A residual field of ``k`` bits holds the low ``k`` bits of a difference
+whose signed ``W``-bit value lies in ``-2^(k-1)`` to ``2^(k-1) - 1``, and the
+decoder sign-extends it. Compression is lossless because the encoder only picks
+a format in which every sample is reconstructed exactly.
+
+The fields below are numbered in the block's *image*, a little-endian bit
+string in which chunk ``k`` is bits ``[512k + 511 : 512k]`` (a chunk has
+``N^2 x W/4`` bits in general) and byte ``b`` of a chunk is bits
+``[8b + 7 : 8b]``. A RAW image holds ``z`` of sample ``p`` at
+bits ``[W x p + W - 1 : W x p]``, which is the word order of the RAW layout in
+Depth surface, and the stored word is converted back from its order. The
+encoder sets every image bit that no field of the state uses to zero, and the
+decoder ignores those bits.
+
+Two residual widths follow from ``N`` and ``W``, so the same design can be
+built and proved at a smaller size.
+
+======== ======================================== ================ ================
+Width    Formula                                  N = 8, W = 32    N = 4, W = 16
+======== ======================================== ================ ================
+``kQ``   ``floor((N^2 x W/4 - 3W) / N^2)``        6                1
+``kH``   ``floor((N^2 x W/2 - N^2 - 6W) / N^2)``  12               1
+======== ======================================== ================ ================
+
+Both widths must be at least 1, so ``N = 4`` needs ``W >= 16``. The
+measurements behind these widths and the HALF rule are in the DDPCM format
+study.
+
+QUARTER
+^^^^^^^
+
+A QUARTER block is one plane whose second differences are small. It uses
+``N^2 x W/4`` bits (512, chunk 0).
+
+========================= ================== ========= ========================================
+Bits (formula)            Bits (N=8, W=32)   Field     Value
+========================= ================== ========= ========================================
+``[W-1:0]``               [31:0]             ``A``     ``z(0,0)``
+``[2W-1:W]``              [63:32]            ``DX``    ``z(1,0) - z(0,0)``
+``[3W-1:2W]``             [95:64]            ``DY``    ``z(0,1) - z(0,0)``
+``[3W + kQ x p +: kQ]``   ``[96 + 6p +: 6]`` ``e[p]``  Residual of sample ``p``, zero for
+                                                       ``p = 0, 1, N``
+``[N^2 W/4-1:3W+kQ N^2]``  [511:480]                    Zero
+========================= ================== ========= ========================================
+
+The residuals are second differences along the columns, except in rows 0 and
+1, which hold second differences along the row and differences of the column
+steps:
+
+- ``e(x, 0) = z(x, 0) - 2 z(x-1, 0) + z(x-2, 0)`` for ``x >= 2``
+- ``e(x, 1) = z(x, 1) - z(x, 0) - z(x-1, 1) + z(x-1, 0)`` for ``x >= 1``
+- ``e(x, y) = z(x, y) - 2 z(x, y-1) + z(x, y-2)`` for ``y >= 2``
+
+A planar block rounded to integers has residuals between -2 and 2. The decoder
+adds a plane to a narrow correction made of prefix sums of the residuals:
+
+``z(x, y) = A + x DX + y DY + S(x) + y T(x) + C(x, y)``
+
+with ``S(x)`` the sum of ``(x - k + 1) e(k, 0)`` over ``k = 2 .. x``, ``T(x)``
+the sum of ``e(k, 1)`` over ``k = 1 .. x``, and ``C(x, y)`` the sum of
+``(y - k + 1) e(x, k)`` over ``k = 2 .. y``. At ``N = 8`` the correction is at
+most ``91 x 2^(kQ-1)`` in magnitude.
+
+HALF
+^^^^
+
+A HALF block is two planes, side 0 and side 1, separated by an edge, and every
+sample has a residual against the plane of its side. It uses ``N^2 x W/2``
+bits (1,024, chunks 0 and 1).
+
+=========================== ====================== ========= ========================================
+Bits (formula)              Bits (N=8, W=32)       Field     Value
+=========================== ====================== ========= ========================================
+``[W-1:0]``                 [31:0]                 ``A0``    Side 0 plane at ``(0,0)``
+``[2W-1:W]``                [63:32]                ``DX0``   Side 0 step along ``x``
+``[3W-1:2W]``               [95:64]                ``DY0``   Side 0 step along ``y``
+``[4W-1:3W]``               [127:96]               ``A1``    Side 1 plane at ``(0,0)``
+``[5W-1:4W]``               [159:128]              ``DX1``   Side 1 step along ``x``
+``[6W-1:5W]``               [191:160]              ``DY1``   Side 1 step along ``y``
+``[6W + p]``                ``[192 + p]``          ``m[p]``  Side of sample ``p``
+``[6W+N^2+kH x p +: kH]``   ``[256 + 12p +: 12]``  ``r[p]``  Residual of sample ``p``
+=========================== ====================== ========= ========================================
+
+The decoder computes ``z(x, y) = As + x DXs + y DYs + r[p]`` with
+``s = m[p]``.
+
+The encoder takes its planes from the four corners, numbered 0 for
+``(0, 0)``, 1 for ``(N-1, 0)``, 2 for ``(0, N-1)`` and 3 for ``(N-1, N-1)``.
+The plane of a corner ``(xc, yc)`` has the steps to the corner's neighbours
+inside the block, and its anchor is extrapolated to ``(0, 0)``:
+
+- ``DX = z(1, yc) - z(0, yc)`` when ``xc = 0``, else ``z(N-1, yc) - z(N-2, yc)``
+- ``DY = z(xc, 1) - z(xc, 0)`` when ``yc = 0``, else ``z(xc, N-1) - z(xc, N-2)``
+- ``A = z(xc, yc) - xc DX - yc DY``
+
+A sample *fits* a corner when its residual against that corner's plane fits
+``kH`` bits. The encoder tries the corner pairs ``(c0, c1)`` in the order
+(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), and takes the first pair for
+which every sample fits ``c0`` or ``c1``. Side 0 is the plane of ``c0`` and side
+1 the plane of ``c1``. A sample that fits ``c0`` is on side 0, even when it also
+fits ``c1``, and every other sample is on side 1. Both planes are written even
+when side 1 has no sample. Because a straight edge leaves at least one corner on
+each side, an edge between two planes is covered whenever each side's corner has
+its step neighbours on its own side.
+
+Encoder choice
+^^^^^^^^^^^^^^
+
+The encoder writes QUARTER when every residual ``e`` fits ``kQ`` bits, else
+HALF when a corner pair covers the block, else RAW. The state is never CLEARED.
+Its min and max outputs are the exact smallest and largest order of the block
+in every state. The encoder and the decoder each take one block per clock.
 
 Hierarchical Z test
 -------------------
