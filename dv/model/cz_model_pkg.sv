@@ -20,5 +20,6 @@ package cz_model_pkg;
   `include "cz_raster.svh"
   `include "cz_scene.svh"
   `include "cz_ref_model.svh"
+  `include "cz_ddpcm_model.svh"
 
 endpackage
