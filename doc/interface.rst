@@ -688,7 +688,8 @@ string in which chunk ``k`` is bits ``[512k + 511 : 512k]`` (a chunk has
 bits ``[W x p + W - 1 : W x p]``, which is the word order of the RAW layout in
 Depth surface, and the stored word is converted back from its order. The
 encoder sets every image bit that no field of the state uses to zero, and the
-decoder ignores those bits.
+decoder ignores those bits, including the three QUARTER residual slots that
+are always zero.
 
 Two residual widths follow from ``N`` and ``W``, so the same design can be
 built and proved at a smaller size.
