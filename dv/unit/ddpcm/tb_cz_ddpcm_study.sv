@@ -131,7 +131,7 @@ module tb_cz_ddpcm_study;
 
   function automatic void fail(string message);
     failures++;
-    if (failures <= 20) $error("%s", message);
+    if (failures <= 20) $display("ERROR %s", message);
   endfunction
 
   // ===========================================================================
