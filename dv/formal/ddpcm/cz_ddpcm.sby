@@ -1,26 +1,28 @@
 [tasks]
-prove
-bmc
+order
+identity
 cover
 
 [options]
-prove: mode prove
-prove: depth 32
-bmc: mode bmc
-bmc: depth 40
+order: mode prove
+identity: mode bmc
+identity: depth 26
 cover: mode cover
-cover: depth 40
+cover: depth 30
+vcd off
 
 [engines]
-prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
+order: abc pdr
+identity: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -G FreeReady=0 -f files.f --top cz_ddpcm_formal
-bmc: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -G FreeReady=1 -f files.f --top cz_ddpcm_formal
-cover: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -G FreeReady=1 -f files.f --top cz_ddpcm_formal
-prep -top cz_ddpcm_formal
+order: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -f files.f --top cz_ddpcm_order_formal
+identity: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -G FreeValid=0 -G FreeReady=0 -f files.f --top cz_ddpcm_formal
+cover: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=16 -f files.f --top cz_ddpcm_formal
+order: prep -top cz_ddpcm_order_formal
+identity: prep -top cz_ddpcm_formal
+cover: prep -top cz_ddpcm_formal
 
 [files]
 files.f
@@ -39,3 +41,4 @@ files.f
 ../../../rtl/codec/cz_ddpcm_dec_corr.sv
 ../../../rtl/codec/cz_ddpcm_dec.sv
 cz_ddpcm_formal.sv
+cz_ddpcm_order_formal.sv

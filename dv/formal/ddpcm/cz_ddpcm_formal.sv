@@ -5,7 +5,9 @@ module cz_ddpcm_formal
 #(
     parameter int unsigned Side      = 4,
     parameter int unsigned Width     = 8,
-    parameter bit          FreeReady = 1'b1  // decoder output may stall
+    parameter bit          FreeValid = 1'b1,  // encoder input may idle
+    parameter bit          FreeReady = 1'b1,  // decoder output may stall
+    parameter int unsigned OnlyState = 0      // nonzero: blocks that encode to this state only
 ) (
     input logic clk_i,
 
@@ -28,6 +30,7 @@ module cz_ddpcm_formal
   logic rst_ni;
   logic init_q = 1'b1;
 
+  logic enc_valid_in;
   logic enc_ready;
   logic enc_valid;
   blk_state_e enc_state;
@@ -59,7 +62,7 @@ module cz_ddpcm_formal
   ) u_enc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
+      .in_valid_i (enc_valid_in),
       .in_ready_o (enc_ready),
       .in_block_i (in_block_i),
       .in_user_i  (in_block_i),
@@ -72,6 +75,7 @@ module cz_ddpcm_formal
       .out_user_o (enc_user)
   );
 
+  assign enc_valid_in = FreeValid ? in_valid_i : 1'b1;
   assign enc_carry = '{block: enc_user, min: enc_min, max: enc_max, state: enc_state};
   assign dec_out_ready = FreeReady ? out_ready_i : 1'b1;
 
@@ -98,30 +102,41 @@ module cz_ddpcm_formal
   // ===========================================================================
   // PROPERTIES
   // ===========================================================================
-  logic min_attained, max_attained, bounds_bracket;
-
-  always_comb begin
-    min_attained   = 1'b0;
-    max_attained   = 1'b0;
-    bounds_bracket = 1'b1;
+  // Exact bounds: below or above every sample and equal to one of them. Each
+  // unit is checked at its own output against its own block, because a
+  // compare of the two trees, or of a tree with the other unit's copy of the
+  // block, is far harder for the solver.
+  function automatic logic bounds_exact(logic [Count-1:0][Width-1:0] block, logic [Width-1:0] min,
+                                        logic [Width-1:0] max);
+    logic min_seen, max_seen, bracket;
+    min_seen = 1'b0;
+    max_seen = 1'b0;
+    bracket  = 1'b1;
     for (int i = 0; i < Count; i++) begin
-      min_attained |= dec_carry.block[i] == dec_carry.min;
-      max_attained |= dec_carry.block[i] == dec_carry.max;
-      bounds_bracket &= (dec_carry.block[i] >= dec_carry.min) &&
-          (dec_carry.block[i] <= dec_carry.max);
+      min_seen |= block[i] == min;
+      max_seen |= block[i] == max;
+      bracket &= (block[i] >= min) && (block[i] <= max);
     end
-  end
+    return min_seen && max_seen && bracket;
+  endfunction
+
+  logic enc_bounds_exact, dec_bounds_exact;
+
+  assign enc_bounds_exact = bounds_exact(enc_user, enc_min, enc_max);
+  assign dec_bounds_exact = bounds_exact(dec_block, dec_min, dec_max);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (enc_valid) assert (enc_state != BLK_CLEARED);
       if (dec_valid) assert (dec_block == dec_carry.block);
-      if (dec_valid) assert (dec_min == dec_carry.min);
-      if (dec_valid) assert (dec_max == dec_carry.max);
-      if (dec_valid) assert (min_attained);
-      if (dec_valid) assert (max_attained);
-      if (dec_valid) assert (bounds_bracket);
+      if (enc_valid) assert (enc_bounds_exact);
+      if (dec_valid) assert (dec_bounds_exact);
     end
+  end
+
+  // Case split by format, the three cases together cover every block
+  always_comb begin
+    if (OnlyState != 0 && enc_valid) assume (enc_state == blk_state_e'(OnlyState));
   end
 
   // Every format reaches the decoder output

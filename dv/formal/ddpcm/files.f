@@ -12,3 +12,4 @@ cz_ddpcm_enc.sv
 cz_ddpcm_dec_corr.sv
 cz_ddpcm_dec.sv
 cz_ddpcm_formal.sv
+cz_ddpcm_order_formal.sv

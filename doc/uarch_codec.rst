@@ -1,0 +1,243 @@
+DDPCM codec microarchitecture
+=============================
+
+The codec is two independent pipelines, the encoder ``cz_ddpcm_enc`` and the
+decoder ``cz_ddpcm_dec``. Each takes one ``N x N`` block of ``W``-bit orders
+per clock and implements the formats of the interface specification, section
+"Compressed block formats". Both are parameterized in ``Side`` (``N``),
+``Width`` (``W``) and ``UserWidth``. The product size is ``N = 8``,
+``W = 32``, and the proofs run at ``N = 4``, ``W = 16``. Every field width and
+position comes from functions of ``N`` and ``W`` in ``cz_ddpcm_pkg``, so the
+two sizes are the same RTL.
+
+The encoder evaluates QUARTER and HALF side by side on every block and writes
+the first that fits in the order QUARTER, HALF, RAW. It also returns the exact
+minimum and maximum order of the block. The decoder rebuilds the samples of a
+QUARTER, HALF or RAW image and returns them with their exact minimum and
+maximum. The user bits pass through both pipelines unchanged.
+
+Flow control
+------------
+
+All stages of a pipeline move together on one enable (``advance``). The last
+stage feeds a two-entry skid buffer (``cz_fifo``), and the pipeline moves
+whenever that buffer has a free entry. The enable and ``in_ready_o`` depend
+only on the buffer's registered count, so ``out_ready_i`` never reaches the
+input side in the same cycle. Two entries are enough for one block per clock,
+because the entry that is popped in a cycle is refilled in the next one.
+
+A stall freezes every stage, so the pipelines carry one valid bit per stage and
+no per-stage handshake. ``in_ready_o`` stays low in reset and for the first
+cycle after it (``running_q``), so no block is taken while the logic behind
+the port is in reset. The data registers have no reset.
+
+``cz_ddpcm_flow`` holds the valid bits, the skid buffer and the flow
+assertions. The encoder and the decoder each instantiate it.
+
+Encoder pipeline
+----------------
+
+Three branches start from the registered input block and end in the same
+stage. The HALF branch is the longest at ``N = 8`` and sets the depth. The
+samples travel beside the branches, because the RAW image is formed in the
+last stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Bounds
+     - HALF (per corner, four corners)
+     - QUARTER
+   * - 1
+     - block and user registered
+     -
+     -
+   * - 2
+     - pair compare, one compare per pair for both trees
+     - ``DX`` and ``DY`` of the corner
+     -
+   * - 3
+     - tree level
+     - ``xc DX``, ``yc DY``, ``x DX`` and ``y DY`` for every row and column
+     -
+   * - 4
+     - tree level
+     - ``A = z(xc, yc) - xc DX - yc DY``
+     -
+   * - 5
+     - tree level
+     - row bases ``A + y DY``
+     -
+   * - 6
+     - tree level
+     - residual of every sample, ``z - (A + y DY) - x DX``
+     - first differences
+   * - 7
+     - tree level, bounds final
+     - ``kH``-bit fit of every residual, low ``kH`` bits kept
+     - second differences
+   * - 8
+     - bounds delayed
+     - six pair covers, first covering pair, side mask, residual select, HALF image
+     - ``kQ``-bit fit, QUARTER image
+   * - out
+     - format choice QUARTER, HALF, RAW into the skid buffer
+     -
+     -
+
+A block leaves 9 cycles after it is taken. The register stages are
+``max(1 + log2(N^2), 8)``, so 8 at both sizes. The trees keep the lowest index
+of the minimum and maximum. The encoder does not use them, but the decoder's
+tree is the same module.
+
+Each stage holds one 32-bit add, subtract or compare in depth, with two
+exceptions that are a carry-save step in front of the adder: the products
+``x DX`` sum up to three shifted copies of a step, and the anchor, origin and
+residual subtracts have three operands. The fit tests are an all-equal test
+of the top ``W - kH + 1`` bits followed by a 64-input AND. The pair stage is an
+AND over ``N^2`` ORs, a six-way priority pick and a two-way select per sample.
+
+Decoder pipeline
+----------------
+
+The decoder splits a sample into a plane term, shared by HALF and QUARTER, and
+an addend per sample. The addend is the sign-extended HALF residual, the RAW
+word (with a zero plane), or the QUARTER correction
+``S(x) + y T(x) + C(x, y)``. The correction is built from prefix sums in
+``correction_width`` bits, which is ``kQ + ceil(log2((N-1)(2N-3))) + 1``
+(14 bits at ``N = 8``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Plane and addend
+     - QUARTER correction
+   * - 1
+     - state and image registered
+     -
+   * - 2
+     - ``x DXs`` and ``y DYs`` for both sides
+     - prefix level 1 of row 0, row 1 and every column
+   * - 3
+     - row bases ``As + y DYs``
+     - prefix level 2
+   * - 4
+     - delayed
+     - prefix level 3, giving ``P(x)``, ``T(x)`` and column sums
+   * - 5
+     - delayed
+     - second prefix level 1 of row 0 and columns, ``y T(x)``
+   * - 6, 7
+     - delayed
+     - second prefix levels 2 and 3, giving ``S(x)`` and ``C(x, y)``
+   * - 8
+     - delayed
+     - ``S(x) + y T(x) + C(x, y)``
+   * - 9
+     - sample ``= (As + y DYs) + x DXs + addend``
+     -
+   * - 10 to 15
+     - bounds trees over the samples, samples delayed
+     -
+   * - out
+     - skid buffer
+     -
+
+A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``.
+The prefix sums are Kogge-Stone trees with one add level per stage
+(``cz_ddpcm_prefix``). The decoder never reads image bits that the state does
+not use, so random bits in unused chunks or in the QUARTER slots 0, 1 and
+``N`` do not change the result.
+
+Modules
+-------
+
+======================== ================================================================
+Module                   Contents
+======================== ================================================================
+``cz_ddpcm_pkg``         widths, field positions and branch depths as functions of N and W
+``cz_ddpcm_flow``        valid bits, stall, skid buffer, flow assertions
+``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices
+``cz_ddpcm_prefix``      pipelined prefix sum
+``cz_ddpcm_delay``       enable-gated delay line
+``cz_ddpcm_enc``         encoder top, sample delay, format choice
+``cz_ddpcm_enc_quarter`` QUARTER residuals, fit and image
+``cz_ddpcm_enc_corner``  plane, residuals and fit of one corner
+``cz_ddpcm_enc_half``    four corners, pair choice and HALF image
+``cz_ddpcm_dec``         decoder top, planes, addends, sum, bounds
+``cz_ddpcm_dec_corr``    QUARTER correction
+======================== ================================================================
+
+Cost
+----
+
+We synthesized each pipeline alone at ``N = 8``, ``W = 32``, ``UserWidth = 8``
+with Yosys into its generic gate library. This is not yet a make target; the
+command is
+
+``yosys -p "read_slang -DSYNTHESIS -I rtl/common -G Side=8 -G Width=32
+-G UserWidth=8 rtl/pkg/cz_pkg.sv rtl/common/cz_fifo.sv <files of
+rtl/codec/cz_ddpcm.f> --top cz_ddpcm_enc; synth -flatten -top cz_ddpcm_enc; stat"``
+
+and the same with ``cz_ddpcm_dec``.
+
+=========== ============ ============ ======================================
+Pipeline    Cells        Flip-flops   Largest parts
+=========== ============ ============ ======================================
+Encoder     202,678      46,361       sample delay (8 x 2,048), four corners
+Decoder     118,943      49,608       addend and sample delays, skid buffer
+=========== ============ ============ ======================================
+
+The flip-flops dominate both. In the encoder the samples wait 8 stages for the
+RAW image and the corner residuals are registered at full width before the
+fit. In the decoder the per-sample addend (``W + 1`` bits) waits 7 stages for
+the QUARTER correction and the samples wait 6 stages for the bounds trees.
+Holding the RAW words in a small RAM instead of flip-flops, or registering only
+the fit bits and the low residual bits of each corner, would cut this if area
+becomes a concern. ORFS timing on ASAP7 has not been run for the codec.
+
+Assertions
+----------
+
+Every module includes ``cz_assert.svh``. ``cz_ddpcm_flow`` checks that no block
+leaves that was not taken (a count of blocks in flight), that the count equals
+the valid stages plus the skid entries, that nothing is taken in reset, and
+that the output holds valid and payload until it is taken. The encoder checks
+its input handshake, that it never outputs CLEARED, that ``min <= max``, and
+that the chunks a QUARTER or HALF image does not use are zero. The decoder
+checks its input handshake and that it is never given CLEARED.
+
+Decode of encode
+----------------
+
+The identity is stated twice, once for SymbiYosys at a small size and once as
+concurrent SVA in simulation at any size.
+
+Proof harness
+~~~~~~~~~~~~~
+
+``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
+``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
+original block and the encoder's bounds ride through both pipelines in the
+user bits, so no reference queue is needed. Reset is held in the first cycle.
+The assertions are one-expression immediate asserts:
+
+- the encoder never outputs CLEARED,
+- the decoded block equals the original block,
+- the encoder's bounds are exact for its own block, and the decoder's for its
+  own output (each is below or above every sample and equal to one of them).
+
+A block takes 23 cycles from the encoder's input to the decoder's output, so
+depth 24 is the first at which the identity is checked on a real block.
+
+Simulation checker
+~~~~~~~~~~~~~~~~~~
+
+``cz_ddpcm_check`` is bound to, or instantiated beside, an encoder. It queues
+every block the encoder takes, decodes every block it sends with its own
+``cz_ddpcm_dec`` (whose output is always taken, so it never stalls), and
+asserts that the decoded block equals the queued one and that the bounds are
+exact and attained. It is simulation only. We ran it bound into every encoder
+of the encoder unit testbench at both sizes, where it passed.
