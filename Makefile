@@ -54,11 +54,11 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants dv/mutants.tsv
 
 # FORMAL
-# DDPCM decode of encode at Side 4, Width 16. Anything but PASS fails.
+# DDPCM codec at Side 4, Width 16 (see the codec microarchitecture note). Anything but PASS fails.
 SBY ?= sby
 FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
-FORMAL_TASKS := prove
+FORMAL_TASKS := flow bounds order identity_raw
 
 formal:
 	@mkdir -p $(FORMAL_WORK)

@@ -209,35 +209,67 @@ its input handshake, that it never outputs CLEARED, that ``min <= max``, and
 that the chunks a QUARTER or HALF image does not use are zero. The decoder
 checks its input handshake and that it is never given CLEARED.
 
-Decode of encode
-----------------
+Formal proofs
+-------------
 
-The identity is stated twice, once for SymbiYosys at a small size and once as
-concurrent SVA in simulation at any size.
+``make formal`` runs the SymbiYosys tasks of ``dv/formal/ddpcm/cz_ddpcm.sby``
+one after the other and fails unless every one reports PASS. The harnesses
+hold reset in the first cycle and state every property as a one-expression
+immediate assert.
 
-Proof harness
-~~~~~~~~~~~~~
+================ ========================================== ============== ============ ===============
+Task             Property                                   Size           Engine       Kind
+================ ========================================== ============== ============ ===============
+``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof
+                 duplicated, none without input, at most
+                 ``Latency + 2`` held, bounded gap between
+                 outputs while ready, not ready in reset
+``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof
+                 are attained at their index, and that      16 bits        bitwuzla     (k-induction,
+                 index is the lowest                                                    depth 8)
+``order``        encoder into decoder: same order checks    N=4, W=16      smtbmc       bounded,
+                 as ``flow`` with free valid and ready                     bitwuzla     depth 40
+``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,
+                 the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
+                 blocks that encode as RAW
+``identity``     the same for every block                   N=4, W=16      smtbmc       not decided,
+                                                                           bitwuzla     not in
+                                                                                        ``make formal``
+================ ========================================== ============== ============ ===============
 
 ``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
 ``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
-original block and the encoder's bounds ride through both pipelines in the
-user bits, so no reference queue is needed. Reset is held in the first cycle.
-The assertions are one-expression immediate asserts:
+original block rides through both pipelines in the user bits, so no reference
+queue is needed. A block takes 23 cycles from the encoder's input to the
+decoder's output, so depth 24 is the first at which a decoded block is
+checked, and depth 26 checks three blocks. The identity tasks hold the input
+valid and the output ready, so a new block enters every cycle. Stalls are
+covered by ``flow`` and ``order``, which carry sequence numbers instead of
+samples. The ``cover`` task shows that a QUARTER, a HALF and a RAW block each
+reach the decoder's output.
 
-- the encoder never outputs CLEARED,
-- the decoded block equals the original block,
-- the encoder's bounds are exact for its own block, and the decoder's for its
-  own output (each is below or above every sample and equal to one of them).
+``flow`` proves the flow module with an enable-driven payload at three stages.
+At the encoder's eight stages the same PDR run did not converge within 500 s,
+so the pipelines at their real depths are covered by the bounded ``order``
+task only.
 
-A block takes 23 cycles from the encoder's input to the decoder's output, so
-depth 24 is the first at which the identity is checked on a real block.
+The identity for QUARTER and HALF blocks is not proved. At depth 24 the solver
+did not decide the first check within 30 minutes with bitwuzla, yices or
+ABC ``bmc3``, alone or split by state. The arithmetic itself is easy: the
+HALF residual round trip on 16 free samples is proved in seconds. What the
+solver cannot do quickly is match the decoder's planes, rebuilt from the image
+fields of the chosen corner pair, with the encoder's per-corner planes through
+both pipelines. The bounds are checked on the tree itself for the same reason.
+The identity of every format is checked at full size in simulation (below).
 
 Simulation checker
-~~~~~~~~~~~~~~~~~~
+------------------
 
-``cz_ddpcm_check`` is bound to, or instantiated beside, an encoder. It queues
-every block the encoder takes, decodes every block it sends with its own
-``cz_ddpcm_dec`` (whose output is always taken, so it never stalls), and
-asserts that the decoded block equals the queued one and that the bounds are
-exact and attained. It is simulation only. We ran it bound into every encoder
-of the encoder unit testbench at both sizes, where it passed.
+``cz_ddpcm_check`` states the identity as concurrent SVA. It is bound to, or
+instantiated beside, an encoder. It queues every block the encoder takes,
+decodes every block it sends with its own ``cz_ddpcm_dec`` (whose output is
+always taken, so it never stalls), and asserts that the decoded block equals
+the queued one and that the bounds are exact and attained. It is simulation
+only. We ran it bound into every encoder of the encoder unit testbench at both
+sizes, where it passed, and it fails when a residual bit of the decoder is
+flipped.

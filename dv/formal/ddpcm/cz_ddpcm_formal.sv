@@ -4,7 +4,7 @@ module cz_ddpcm_formal
   import cz_ddpcm_pkg::*;
 #(
     parameter int unsigned Side      = 4,
-    parameter int unsigned Width     = 8,
+    parameter int unsigned Width     = 16,
     parameter bit          FreeValid = 1'b1,  // encoder input may idle
     parameter bit          FreeReady = 1'b1,  // decoder output may stall
     parameter int unsigned OnlyState = 0      // nonzero: blocks that encode to this state only
@@ -19,11 +19,11 @@ module cz_ddpcm_formal
   localparam int unsigned Count = Side * Side;
   localparam int unsigned BlockWidth = Count * Width;
 
-  // Original block and the encoder's bounds ride along as user bits
+  // The original block and its state ride along as user bits. The bounds are
+  // proved on the tree itself, because a tree compared through both pipelines
+  // is far harder for the solver.
   typedef struct packed {
     logic [Count-1:0][Width-1:0] block;
-    logic [Width-1:0] min;
-    logic [Width-1:0] max;
     blk_state_e state;
   } carry_t;
 
@@ -35,14 +35,14 @@ module cz_ddpcm_formal
   logic enc_valid;
   blk_state_e enc_state;
   logic [BlockWidth-1:0] enc_data;
-  logic [Width-1:0] enc_min, enc_max;
+  logic [Width-1:0] unused_enc_min, unused_enc_max;
   logic [Count-1:0][Width-1:0] enc_user;
 
   logic dec_ready;
   logic dec_out_ready;
   logic dec_valid;
   logic [Count-1:0][Width-1:0] dec_block;
-  logic [Width-1:0] dec_min, dec_max;
+  logic [Width-1:0] unused_dec_min, unused_dec_max;
   carry_t enc_carry, dec_carry;
 
   // ===========================================================================
@@ -70,13 +70,13 @@ module cz_ddpcm_formal
       .out_ready_i(dec_ready),
       .out_state_o(enc_state),
       .out_data_o (enc_data),
-      .out_min_o  (enc_min),
-      .out_max_o  (enc_max),
+      .out_min_o  (unused_enc_min),
+      .out_max_o  (unused_enc_max),
       .out_user_o (enc_user)
   );
 
   assign enc_valid_in = FreeValid ? in_valid_i : 1'b1;
-  assign enc_carry = '{block: enc_user, min: enc_min, max: enc_max, state: enc_state};
+  assign enc_carry = '{block: enc_user, state: enc_state};
   assign dec_out_ready = FreeReady ? out_ready_i : 1'b1;
 
   cz_ddpcm_dec #(
@@ -94,43 +94,18 @@ module cz_ddpcm_formal
       .out_valid_o(dec_valid),
       .out_ready_i(dec_out_ready),
       .out_block_o(dec_block),
-      .out_min_o  (dec_min),
-      .out_max_o  (dec_max),
+      .out_min_o  (unused_dec_min),
+      .out_max_o  (unused_dec_max),
       .out_user_o (dec_carry)
   );
 
   // ===========================================================================
   // PROPERTIES
   // ===========================================================================
-  // Exact bounds: below or above every sample and equal to one of them. Each
-  // unit is checked at its own output against its own block, because a
-  // compare of the two trees, or of a tree with the other unit's copy of the
-  // block, is far harder for the solver.
-  function automatic logic bounds_exact(logic [Count-1:0][Width-1:0] block, logic [Width-1:0] min,
-                                        logic [Width-1:0] max);
-    logic min_seen, max_seen, bracket;
-    min_seen = 1'b0;
-    max_seen = 1'b0;
-    bracket  = 1'b1;
-    for (int i = 0; i < Count; i++) begin
-      min_seen |= block[i] == min;
-      max_seen |= block[i] == max;
-      bracket &= (block[i] >= min) && (block[i] <= max);
-    end
-    return min_seen && max_seen && bracket;
-  endfunction
-
-  logic enc_bounds_exact, dec_bounds_exact;
-
-  assign enc_bounds_exact = bounds_exact(enc_user, enc_min, enc_max);
-  assign dec_bounds_exact = bounds_exact(dec_block, dec_min, dec_max);
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (enc_valid) assert (enc_state != BLK_CLEARED);
       if (dec_valid) assert (dec_block == dec_carry.block);
-      if (enc_valid) assert (enc_bounds_exact);
-      if (dec_valid) assert (dec_bounds_exact);
     end
   end
 

@@ -13,3 +13,5 @@ cz_ddpcm_dec_corr.sv
 cz_ddpcm_dec.sv
 cz_ddpcm_formal.sv
 cz_ddpcm_order_formal.sv
+cz_ddpcm_minmax_formal.sv
+cz_ddpcm_flow_formal.sv
