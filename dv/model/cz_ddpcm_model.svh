@@ -18,7 +18,7 @@ class cz_ddpcm_model;
   int unsigned half_bits;  // kH
 
   // Outcome of the last encode
-  candidate_e last_candidate;
+  candidate_e  last_candidate;
   int unsigned last_pair;
 
   function new(int unsigned side = 8, int unsigned width = 32);
@@ -111,23 +111,23 @@ class cz_ddpcm_model;
   // ===========================================================================
   function void min_max(value_t block[], output value_t minimum, output value_t maximum,
                         output int unsigned min_index, output int unsigned max_index);
-    minimum = block[0];
-    maximum = block[0];
+    minimum   = block[0];
+    maximum   = block[0];
     min_index = 0;
     max_index = 0;
     for (int unsigned p = 1; p < samples; p++) begin
       if (block[p] < minimum) begin
-        minimum = block[p];
+        minimum   = block[p];
         min_index = p;
       end
       if (block[p] > maximum) begin
-        maximum = block[p];
+        maximum   = block[p];
         max_index = p;
       end
     end
   endfunction
 
-  function value_t sample(value_t block[], int unsigned x, int unsigned y);
+  function value_t sample (value_t block[], int unsigned x, int unsigned y);
     return block[y*side+x];
   endfunction
 
@@ -140,16 +140,33 @@ class cz_ddpcm_model;
         else if (y == 1 && x == 0) residual[y*side+x] = '0;
         else if (y == 0)
           residual[y*side+x] = wrap(
-              longint'(sample(block, x, 0)) - 2 * longint'(sample(block, x - 1, 0))
-              + longint'(sample(block, x - 2, 0)));
+              longint'(sample (
+                  block, x, 0
+              )) - 2 * longint'(sample (
+                  block, x - 1, 0
+              )) + longint'(sample (
+                  block, x - 2, 0))
+          );
         else if (y == 1)
           residual[y*side+x] = wrap(
-              longint'(sample(block, x, 1)) - longint'(sample(block, x, 0))
-              - longint'(sample(block, x - 1, 1)) + longint'(sample(block, x - 1, 0)));
+              longint'(sample (
+                  block, x, 1
+              )) - longint'(sample (
+                  block, x, 0
+              )) - longint'(sample (
+                  block, x - 1, 1
+              )) + longint'(sample (
+                  block, x - 1, 0))
+          );
         else
           residual[y*side+x] = wrap(
-              longint'(sample(block, x, y)) - 2 * longint'(sample(block, x, y - 1))
-              + longint'(sample(block, x, y - 2)));
+              longint'(sample (
+                  block, x, y
+              )) - 2 * longint'(sample (
+                  block, x, y - 1
+              )) + longint'(sample (
+                  block, x, y - 2))
+          );
       end
     end
   endfunction
@@ -169,10 +186,10 @@ class cz_ddpcm_model;
     return ok;
   endfunction
 
-  function value_t plane_value(value_t plane_anchor, value_t step_x, value_t step_y,
-                               int unsigned x, int unsigned y);
-    return wrap(longint'(plane_anchor) + longint'(x) * longint'(step_x)
-                + longint'(y) * longint'(step_y));
+  function value_t plane_value(value_t plane_anchor, value_t step_x, value_t step_y, int unsigned x,
+                               int unsigned y);
+    return wrap(
+        longint'(plane_anchor) + longint'(x) * longint'(step_x) + longint'(y) * longint'(step_y));
   endfunction
 
   // Plane of a corner sample with steps to its inward neighbours, extrapolated to (0,0)
@@ -188,8 +205,8 @@ class cz_ddpcm_model;
     else step_x = wrap(longint'(block[anchor]) - longint'(block[anchor-1]));
     if (yc == 0) step_y = wrap(longint'(block[anchor+side]) - longint'(block[anchor]));
     else step_y = wrap(longint'(block[anchor]) - longint'(block[anchor-side]));
-    plane_anchor = wrap(longint'(block[anchor]) - longint'(xc) * longint'(step_x)
-                        - longint'(yc) * longint'(step_y));
+    plane_anchor = wrap(longint'(block[anchor]) - longint'(xc) * longint'(step_x) -
+                        longint'(yc) * longint'(step_y));
   endfunction
 
   // Corner pairs in the order the encoder tries them
@@ -238,8 +255,10 @@ class cz_ddpcm_model;
       residual[c] = new[samples];
       fit[c] = new[samples];
       for (int unsigned p = 0; p < samples; p++) begin
-        residual[c][p] = wrap(longint'(block[p]) - longint'(plane_value(
-                              plane_anchor[c], step_x[c], step_y[c], p % side, p / side)));
+        residual[c][p] = wrap(
+            longint'(block[p]) - longint'(plane_value(
+                plane_anchor[c], step_x[c], step_y[c], p % side, p / side))
+        );
         fit[c][p] = fits(residual[c][p], half_bits);
       end
     end
@@ -305,13 +324,13 @@ class cz_ddpcm_model;
     block = new[samples];
     case (state)
       BLK_QUARTER: begin
-        anchor = value_t'(get_field(image, 0, width));
-        step_x = value_t'(get_field(image, width, width));
-        step_y = value_t'(get_field(image, 2 * width, width));
+        anchor   = value_t'(get_field(image, 0, width));
+        step_x   = value_t'(get_field(image, width, width));
+        step_y   = value_t'(get_field(image, 2 * width, width));
         residual = new[samples];
         for (int unsigned p = 0; p < samples; p++)
-        residual[p] = sign_extend(get_field(image, 3 * width + p * quarter_bits, quarter_bits),
-                                  quarter_bits);
+        residual[p] =
+            sign_extend(get_field(image, 3 * width + p * quarter_bits, quarter_bits), quarter_bits);
         block[0] = anchor;
         block[1] = wrap(longint'(anchor) + longint'(step_x));
         for (int unsigned x = 2; x < side; x++)
@@ -333,11 +352,12 @@ class cz_ddpcm_model;
         end
         for (int unsigned p = 0; p < samples; p++) begin
           s = image[6*width+p];
-          block[p] = wrap(longint'(plane_value(
-                          plane_anchor[s], steps_x[s], steps_y[s], p % side, p / side))
-                          + longint'(sign_extend(
-                          get_field(image, 6 * width + samples + p * half_bits, half_bits),
-                          half_bits)));
+          block[p] = wrap(
+              longint'(plane_value(
+                  plane_anchor[s], steps_x[s], steps_y[s], p % side, p / side
+              )) + longint'(sign_extend(
+                  get_field(image, 6 * width + samples + p * half_bits, half_bits), half_bits))
+          );
         end
       end
       default: begin
@@ -354,21 +374,34 @@ class cz_ddpcm_model;
     longint residual;
     correction = 0;
     for (int unsigned k = 2; k <= x; k++)
-    correction += longint'(x - k + 1) * signed_value(sign_extend(get_field(
-        image, 3 * width + k * quarter_bits, quarter_bits), quarter_bits));
+    correction += longint'(x - k + 1) * signed_value(
+        sign_extend(get_field(image, 3 * width + k * quarter_bits, quarter_bits), quarter_bits)
+    );
     row_sum = 0;
     for (int unsigned k = 1; k <= x && y > 0; k++)
-    row_sum += signed_value(sign_extend(get_field(
-        image, 3 * width + (side + k) * quarter_bits, quarter_bits), quarter_bits));
+    row_sum += signed_value(
+        sign_extend(
+            get_field(image, 3 * width + (side + k) * quarter_bits, quarter_bits), quarter_bits)
+    );
     correction += longint'(y) * row_sum;
     for (int unsigned k = 2; k <= y; k++) begin
-      residual = signed_value(sign_extend(get_field(
-          image, 3 * width + (k * side + x) * quarter_bits, quarter_bits), quarter_bits));
+      residual = signed_value(
+          sign_extend(
+              get_field(
+                  image, 3 * width + (k * side + x) * quarter_bits, quarter_bits
+              ),
+              quarter_bits)
+      );
       correction += longint'(y - k + 1) * residual;
     end
-    return wrap(longint'(get_field(image, 0, width)) + longint'(x) * longint'(get_field(
-                image, width, width)) + longint'(y) * longint'(get_field(image, 2 * width, width))
-                + correction);
+    return wrap(
+        longint'(get_field(
+            image, 0, width
+        )) + longint'(x) * longint'(get_field(
+            image, width, width
+        )) + longint'(y) * longint'(get_field(
+            image, 2 * width, width)) + correction
+    );
   endfunction
 
 endclass

@@ -23,8 +23,8 @@ package cz_ddpcm_tb_pkg;
 
   class cz_ddpcm_stimulus;
     cz_ddpcm_model codec;
-    int unsigned side;
-    int unsigned width;
+    int unsigned   side;
+    int unsigned   width;
 
     function new(cz_ddpcm_model codec);
       this.codec = codec;
@@ -52,7 +52,9 @@ package cz_ddpcm_tb_pkg;
 
     // Step of a plane: small, medium or any value
     function value_t random_step();
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: return codec.wrap(longint'($urandom_range(0, 8)) - 4);
         1: return codec.wrap(longint'($urandom_range(0, 2000)) - 1000);
         2: return codec.wrap(longint'(random_bits(width - 4)) - (longint'(1) << (width - 5)));
@@ -96,8 +98,8 @@ package cz_ddpcm_tb_pkg;
         normal_x = rotated_x;
         normal_y = rotated_y;
       end else begin
-        point_x = uniform(0.0, real'(side) - 1.0);
-        point_y = uniform(0.0, real'(side) - 1.0);
+        point_x  = uniform(0.0, real'(side) - 1.0);
+        point_y  = uniform(0.0, real'(side) - 1.0);
         distance = 0.0;
       end
       for (int unsigned p = 0; p < side * side; p++)
@@ -154,11 +156,13 @@ package cz_ddpcm_tb_pkg;
         KindEdge, KindCornerEdge: begin
           if ($urandom_range(0, 1)) rounded_plane(block, real'(longint'(1) << (width / 2)));
           else plane(block, random_value(), random_step(), random_step());
-          case ($urandom_range(0, 2))
+          case ($urandom_range(
+              0, 2
+          ))
             0: plane(other, random_value(), random_step(), random_step());
             1: rounded_plane(other, real'(longint'(1) << (width / 2)));
-            default: plane(other, value_t'(random_bits(width) | (longint'(1) << (width - 1))),
-                           '0, '0);
+            default:
+            plane(other, value_t'(random_bits(width) | (longint'(1) << (width - 1))), '0, '0);
           endcase
           random_line(mask, kind == KindCornerEdge);
           foreach (block[p]) if (mask[p]) block[p] = other[p];
@@ -195,7 +199,9 @@ package cz_ddpcm_tb_pkg;
         end
 
         KindFlat: begin
-          case ($urandom_range(0, 3))
+          case ($urandom_range(
+              0, 3
+          ))
             0: plane(block, '0, '0, '0);
             1: plane(block, value_t'((longint'(1) << width) - 1), '0, '0);
             default: plane(block, random_value(), '0, '0);
@@ -213,19 +219,19 @@ package cz_ddpcm_tb_pkg;
         // Residuals at and one past the edges of the QUARTER range
         KindQuarterLimit: begin
           image = '0;
-          bits = codec.quarter_bits;
+          bits  = codec.quarter_bits;
           cz_ddpcm_model::put_field(image, 0, width, random_value());
           cz_ddpcm_model::put_field(image, width, width, random_step());
           cz_ddpcm_model::put_field(image, 2 * width, width, random_step());
           for (int unsigned p = 0; p < side * side; p++) begin
             if (p == 0 || p == 1 || p == side) continue;
-            cz_ddpcm_model::put_field(image, 3 * width + p * bits, bits,
-                                      ($urandom_range(0, 1)) ? (longint'(1) << (bits - 1)) :
-                                          (longint'(1) << (bits - 1)) - 1);
+            cz_ddpcm_model::put_field(
+                image, 3 * width + p * bits, bits, ($urandom_range(0, 1
+                )) ? (longint'(1) << (bits - 1)) : (longint'(1) << (bits - 1)) - 1);
           end
           codec.decode(BLK_QUARTER, image, block);
           if ($urandom_range(0, 1))
-            block[$urandom_range(0, side * side - 1)] += ($urandom_range(0, 1)) ? 1 : -1;
+            block[$urandom_range(0, side*side-1)] += ($urandom_range(0, 1)) ? 1 : -1;
         end
 
         // Corner planes of two sides with residuals at the edges of the HALF range
@@ -236,12 +242,13 @@ package cz_ddpcm_tb_pkg;
           plane(other, random_value(), random_step(), random_step());
           foreach (block[p]) begin
             if (mask[p]) block[p] = other[p];
-            if (p == 0 || p == side - 1 || p == side * (side - 1) || p == side * side - 1)
-              continue;
+            if (p == 0 || p == side - 1 || p == side * (side - 1) || p == side * side - 1) continue;
             if (p == 1 || p == side || p == 2 * side - 2 || p == 2 * side - 1) continue;
             if (p == side * (side - 2) || p == side * (side - 2) + side - 1) continue;
             if (p == side * (side - 1) + 1 || p == side * side - 2) continue;
-            case ($urandom_range(0, 3))
+            case ($urandom_range(
+                0, 3
+            ))
               0: block[p] += value_t'(longint'(1) << (bits - 1)) - 1;
               1: block[p] -= value_t'(longint'(1) << (bits - 1));
               2: block[p] += value_t'(longint'(1) << (bits - 1));

@@ -41,8 +41,13 @@ module tb_cz_ddpcm_dec;
     join_any
     if (!(done_full && done_small)) $display("TEST FAILED: time-out");
     else if (failures_full + failures_small != 0 || checked_full == 0 || checked_small == 0)
-      $display("TEST FAILED: %0d and %0d failures, %0d and %0d blocks checked", failures_full,
-               failures_small, checked_full, checked_small);
+      $display(
+          "TEST FAILED: %0d and %0d failures, %0d and %0d blocks checked",
+          failures_full,
+          failures_small,
+          checked_full,
+          checked_small
+      );
     else $display("TEST PASSED");
     $finish;
   end

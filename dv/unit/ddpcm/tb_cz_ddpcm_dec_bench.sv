@@ -1,9 +1,9 @@
 // Decoder at one size against the codec reference model.
 module tb_cz_ddpcm_dec_bench #(
-    parameter int unsigned Side = 8,
-    parameter int unsigned Width = 32,
+    parameter int unsigned Side   = 8,
+    parameter int unsigned Width  = 32,
     parameter int unsigned Blocks = 2000,
-    parameter int unsigned Seed = 1
+    parameter int unsigned Seed   = 1
 ) (
     input logic clk,
     output logic done,
@@ -139,9 +139,10 @@ module tb_cz_ddpcm_dec_bench #(
     codec.decode(state, image, decoded);
     if (source == 0)
       foreach (block[p])
-      if (decoded[p] != block[p]) fail($sformatf("model decode of encode differs at sample %0d", p));
+      if (decoded[p] != block[p])
+        fail($sformatf("model decode of encode differs at sample %0d", p));
     in_state = state;
-    in_data = clean;
+    in_data  = clean;
     if ($urandom_range(0, 3) != 0) in_data |= random_image() & unused_bits(state);
     in_user = UserWidth'(next_user);
     next_user++;
@@ -173,13 +174,25 @@ module tb_cz_ddpcm_dec_bench #(
       fail($sformatf("user %0h, expected %0h (order or loss)", out_user, item.user));
     for (int unsigned p = 0; p < Samples; p++)
     if (out_block[p] != item.block[p]) begin
-      fail($sformatf("user %0h state %0d: sample %0d is %0h, expected %0h", item.user,
-                     item.state, p, out_block[p], item.block[p]));
+      fail($sformatf(
+           "user %0h state %0d: sample %0d is %0h, expected %0h",
+           item.user,
+           item.state,
+           p,
+           out_block[p],
+           item.block[p]
+           ));
       break;
     end
     if (out_min != item.minimum || out_max != item.maximum)
-      fail($sformatf("user %0h: min/max %0h/%0h, expected %0h/%0h", item.user, out_min, out_max,
-                     item.minimum, item.maximum));
+      fail($sformatf(
+           "user %0h: min/max %0h/%0h, expected %0h/%0h",
+           item.user,
+           out_min,
+           out_max,
+           item.minimum,
+           item.maximum
+           ));
   endfunction
 
   // One clock: drive after the falling edge, then judge the handshakes the rising edge takes
@@ -191,9 +204,9 @@ module tb_cz_ddpcm_dec_bench #(
     logic [UserWidth-1:0] held_user;
     held_valid = out_valid && !out_ready;
     held_block = out_block;
-    held_min = out_min;
-    held_max = out_max;
-    held_user = out_user;
+    held_min   = out_min;
+    held_max   = out_max;
+    held_user  = out_user;
     @(negedge clk);
     cycle++;
     if (held_valid && (!out_valid || out_block != held_block || out_min != held_min
@@ -215,8 +228,8 @@ module tb_cz_ddpcm_dec_bench #(
     end else idle_cycles++;
     if (in_ready_taken) take_input();
     if (idle_cycles > Watchdog && expected.size() != 0) begin
-      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog,
-                     expected.size()));
+      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog, expected.size()
+           ));
       expected.delete();
     end
   endtask
@@ -288,7 +301,7 @@ module tb_cz_ddpcm_dec_bench #(
     @(negedge clk);
     rst_n = 1;
     load_block();
-    in_valid = 1;
+    in_valid  = 1;
     out_ready = 1;
     #1;
     in_ready_taken = in_valid && in_ready;
@@ -311,8 +324,8 @@ module tb_cz_ddpcm_dec_bench #(
 
     $display("dec %0dx%0d: %0d blocks checked, QUARTER %0d, HALF %0d, RAW %0d", Side, Width,
              checked, state_count[1], state_count[2], state_count[3]);
-    $display("dec %0dx%0d: %0d encoded, %0d random compressed, %0d random RAW images", Side,
-             Width, source_count[0], source_count[1], source_count[2]);
+    $display("dec %0dx%0d: %0d encoded, %0d random compressed, %0d random RAW images", Side, Width,
+             source_count[0], source_count[1], source_count[2]);
     foreach (kind_count[k])
     $display("dec %0dx%0d: stimulus %s %0d", Side, Width, kind_e'(k), kind_count[k]);
     for (int s = 1; s < 4; s++)

@@ -1,9 +1,9 @@
 // Encoder at one size against the codec reference model.
 module tb_cz_ddpcm_enc_bench #(
-    parameter int unsigned Side = 8,
-    parameter int unsigned Width = 32,
+    parameter int unsigned Side   = 8,
+    parameter int unsigned Width  = 32,
     parameter int unsigned Blocks = 2000,
-    parameter int unsigned Seed = 1
+    parameter int unsigned Seed   = 1
 ) (
     input logic clk,
     output logic done,
@@ -111,8 +111,8 @@ module tb_cz_ddpcm_enc_bench #(
 
   function automatic void check_output();
     expect_t item;
-    image_t image;
-    value_t decoded[];
+    image_t  image;
+    value_t  decoded[];
     if (expected.size() == 0) begin
       fail($sformatf("output with user %0h and no block in flight", out_user));
       return;
@@ -124,19 +124,31 @@ module tb_cz_ddpcm_enc_bench #(
     if (out_state != item.state)
       fail($sformatf("user %0h: state %0d, expected %0d", item.user, out_state, item.state));
     else if (out_data != item.image)
-      fail($sformatf("user %0h state %0d: image %0h, expected %0h", item.user, out_state,
-                     out_data, item.image));
+      fail($sformatf(
+           "user %0h state %0d: image %0h, expected %0h", item.user, out_state, out_data, item.image
+           ));
     if (out_min != item.minimum || out_max != item.maximum)
-      fail($sformatf("user %0h: min/max %0h/%0h, expected %0h/%0h", item.user, out_min, out_max,
-                     item.minimum, item.maximum));
+      fail($sformatf(
+           "user %0h: min/max %0h/%0h, expected %0h/%0h",
+           item.user,
+           out_min,
+           out_max,
+           item.minimum,
+           item.maximum
+           ));
     if (out_state inside {2'd1, 2'd2, 2'd3}) begin
       image = '0;
       image[ImageBits-1:0] = out_data;
       codec.decode(blk_state_e'(out_state), image, decoded);
       foreach (decoded[p])
       if (decoded[p] != item.block[p]) begin
-        fail($sformatf("user %0h: output decodes to %0h at sample %0d, block holds %0h",
-                       item.user, decoded[p], p, item.block[p]));
+        fail($sformatf(
+             "user %0h: output decodes to %0h at sample %0d, block holds %0h",
+             item.user,
+             decoded[p],
+             p,
+             item.block[p]
+             ));
         break;
       end
     end else fail($sformatf("user %0h: state %0d is not a codec format", item.user, out_state));
@@ -151,8 +163,8 @@ module tb_cz_ddpcm_enc_bench #(
     logic [UserWidth-1:0] held_user;
     held_valid = out_valid && !out_ready;
     held_state = out_state;
-    held_data = out_data;
-    held_user = out_user;
+    held_data  = out_data;
+    held_user  = out_user;
     @(negedge clk);
     cycle++;
     if (held_valid && (!out_valid || out_state != held_state || out_data != held_data
@@ -174,8 +186,8 @@ module tb_cz_ddpcm_enc_bench #(
     end else idle_cycles++;
     if (in_ready_taken) take_input();
     if (idle_cycles > Watchdog && expected.size() != 0) begin
-      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog,
-                     expected.size()));
+      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog, expected.size()
+           ));
       expected.delete();
     end
   endtask
@@ -246,7 +258,7 @@ module tb_cz_ddpcm_enc_bench #(
     @(negedge clk);
     rst_n = 1;
     load_block();
-    in_valid = 1;
+    in_valid  = 1;
     out_ready = 1;
     #1;
     in_ready_taken = in_valid && in_ready;

@@ -36,12 +36,12 @@ class cz_ddpcm_extremes extends cz_model_pkg::cz_ddpcm_model;
     else if (ya > 0 && mask[anchor-side] == side_bit)
       step_y = wrap(anchor_value - longint'(block[anchor-side]));
     else step_y = '0;
-    plane_anchor = wrap(anchor_value - longint'(xa) * longint'(step_x)
-                        - longint'(ya) * longint'(step_y));
+    plane_anchor =
+        wrap(anchor_value - longint'(xa) * longint'(step_x) - longint'(ya) * longint'(step_y));
   endfunction
 
-  function bit try_half(value_t block[], bit mask[], int unsigned min_index,
-                        int unsigned max_index, output image_t image);
+  function bit try_half(value_t block[], bit mask[], int unsigned min_index, int unsigned max_index,
+                        output image_t image);
     value_t plane_anchor[2];
     value_t step_x[2];
     value_t step_y[2];
@@ -60,8 +60,10 @@ class cz_ddpcm_extremes extends cz_model_pkg::cz_ddpcm_model;
     for (int unsigned p = 0; p < samples; p++) begin
       s = mask[p];
       image[6*width+p] = mask[p];
-      residual = wrap(longint'(block[p]) - longint'(plane_value(
-                      plane_anchor[s], step_x[s], step_y[s], p % side, p / side)));
+      residual = wrap(
+          longint'(block[p]) - longint'(plane_value(
+              plane_anchor[s], step_x[s], step_y[s], p % side, p / side))
+      );
       if (!fits(residual, half_bits)) ok = 0;
       put_field(image, 6 * width + samples + p * half_bits, half_bits, residual);
     end
@@ -83,8 +85,8 @@ class cz_ddpcm_extremes extends cz_model_pkg::cz_ddpcm_model;
       step_y = (ys[c] < side - 1) ? block[a+side] - block[a] : block[a] - block[a-side];
       plane_anchor = block[a] - xs[c] * step_x - ys[c] * step_y;
       for (int unsigned p = 0; p < samples; p++)
-      fit[c][p] = fits(block[p] - plane_value(plane_anchor, step_x, step_y, p % side, p / side),
-                       half_bits);
+      fit[c][p] =
+          fits(block[p] - plane_value(plane_anchor, step_x, step_y, p % side, p / side), half_bits);
     end
     for (int c0 = 0; c0 < 9; c0++)
     for (int c1 = c0 + 1; c1 < 9; c1++) begin
@@ -138,7 +140,7 @@ module tb_cz_ddpcm_study;
   // ONE BLOCK
   // ===========================================================================
   function automatic blk_state_e study_block(cz_ddpcm_extremes codec, value_t block[],
-                                            ref tally_t tally);
+                                             ref tally_t tally);
     blk_state_e state;
     image_t image;
     image_t scratch;
@@ -164,15 +166,17 @@ module tb_cz_ddpcm_study;
     blocks_checked++;
     foreach (block[p])
     if (decoded[p] != block[p]) begin
-      fail($sformatf("state %s sample %0d decodes to %08h, encoded %08h", state.name(), p,
-                     decoded[p], block[p]));
+      fail(
+          $sformatf(
+          "state %s sample %0d decodes to %08h, encoded %08h", state.name(), p, decoded[p], block[p]
+          ));
       break;
     end
-    truth_min = block.min()[0];
-    truth_max = block.max()[0];
+    truth_min = block.min() [0];
+    truth_max = block.max() [0];
     if (minimum != truth_min || maximum != truth_max)
-      fail($sformatf("min/max %08h/%08h, expected %08h/%08h", minimum, maximum, truth_min,
-                     truth_max));
+      fail($sformatf("min/max %08h/%08h, expected %08h/%08h", minimum, maximum, truth_min, truth_max
+           ));
     if (state == BLK_QUARTER)
       for (int unsigned p = 0; p < codec.samples; p++)
       if (codec.quarter_closed_form(image, p % codec.side, p / codec.side) != block[p])
@@ -243,7 +247,7 @@ module tb_cz_ddpcm_study;
     raster = new(fmt, msaa, SurfaceSize, SurfaceSize);
 
     // Exact buffer, cleared to 1.0, LESS
-    model = new(label);
+    model  = new(label);
     cz_ref_model::encode_surface(words, Layers, msaa, fmt, 40'h1000_0000, 40'h2000_0000,
                                  40'h3000_0000, SurfaceSize, SurfaceSize);
     model.execute(words);
@@ -271,35 +275,39 @@ module tb_cz_ddpcm_study;
     tally = '{default: 0};
     block = new[BlockSamples];
     for (int unsigned layer = 0; layer < Layers; layer++)
-    for (int unsigned tile = 0; tile < model.layer_tiles(); tile++)
-    for (int unsigned s = 0; s < msaa_samples(msaa); s++) begin
-      index = layer * model.layer_tiles() + tile;
-      touched = 0;
-      owners.delete();
-      for (int unsigned p = 0; p < BlockSamples; p++) begin
-        key = cz_ref_model::sample_key(index, s, p % 8, p / 8);
-        if (model.depth_store.exists(key)) touched = 1;
-        owners[visible.exists(key) ? int'(visible[key]) : -1] = 1;
-        void'(model.read_depth(key, value));
-        block[p] = depth_order(value, fmt);
-      end
-      tally.blocks++;
-      if (!touched) begin
-        tally.untouched++;
-        continue;
-      end
-      region_count = (owners.size() > 3) ? 3 : owners.size();
-      tally.regions[region_count]++;
-      if (study_block(codec, block, tally) == BLK_RAW) tally.raw_regions[region_count]++;
-    end
+      for (int unsigned tile = 0; tile < model.layer_tiles(); tile++)
+        for (int unsigned s = 0; s < msaa_samples(msaa); s++) begin
+          index   = layer * model.layer_tiles() + tile;
+          touched = 0;
+          owners.delete();
+          for (int unsigned p = 0; p < BlockSamples; p++) begin
+            key = cz_ref_model::sample_key(index, s, p % 8, p / 8);
+            if (model.depth_store.exists(key)) touched = 1;
+            owners[visible.exists(key)?int'(visible[key]) :-1] = 1;
+            void'(model.read_depth(key, value));
+            block[p] = depth_order(value, fmt);
+          end
+          tally.blocks++;
+          if (!touched) begin
+            tally.untouched++;
+            continue;
+          end
+          region_count = (owners.size() > 3) ? 3 : owners.size();
+          tally.regions[region_count]++;
+          if (study_block(codec, block, tally) == BLK_RAW) tally.raw_regions[region_count]++;
+        end
 
     // Figures
     written = tally.blocks - tally.untouched;
     $display("%s: %0d triangles, %0d blocks, %0d never written", label, scene.triangles.size(),
              tally.blocks, tally.untouched);
     for (int i = 0; i < QuarterChoices; i++)
-    $display("METRIC %s_quarter_share_kq%0d %0.4f", label, QuarterWidths[i],
-             real'(tally.quarter_fit[i]) / real'(written));
+      $display(
+          "METRIC %s_quarter_share_kq%0d %0.4f",
+          label,
+          QuarterWidths[i],
+          real'(tally.quarter_fit[i]) / real'(written)
+      );
     for (int i = 0; i < HalfChoices; i++) begin
       $display("METRIC %s_half_threshold_share_kh%0d %0.4f", label, HalfWidths[i],
                real'(tally.threshold_fit[i]) / real'(written));
