@@ -6,20 +6,13 @@ class cz_ddpcm_model;
   typedef logic [MaxImage-1:0] image_t;
   typedef logic [MaxWidth-1:0] value_t;
 
-  typedef enum int {
-    CandidateNone,
-    CandidateCorners
-  } candidate_e;
-
   int unsigned side;
   int unsigned width;
   int unsigned samples;
   int unsigned quarter_bits;  // kQ
   int unsigned half_bits;  // kH
 
-  // Outcome of the last encode
-  candidate_e  last_candidate;
-  int unsigned last_pair;
+  int last_pair;  // corner pair of the last HALF encode, -1 for none
 
   function new(int unsigned side = 8, int unsigned width = 32);
     this.side = side;
@@ -127,8 +120,8 @@ class cz_ddpcm_model;
     end
   endfunction
 
-  function value_t sample (value_t block[], int unsigned x, int unsigned y);
-    return block[y*side+x];
+  function longint at(value_t block[], int unsigned x, int unsigned y);
+    return longint'(block[y*side+x]);
   endfunction
 
   // Second differences of the QUARTER form; the anchor and step slots hold zero
@@ -136,36 +129,18 @@ class cz_ddpcm_model;
     residual = new[samples];
     for (int unsigned y = 0; y < side; y++) begin
       for (int unsigned x = 0; x < side; x++) begin
-        if (y == 0 && x < 2) residual[y*side+x] = '0;
-        else if (y == 1 && x == 0) residual[y*side+x] = '0;
+        if ((y == 0 && x < 2) || (y == 1 && x == 0)) residual[y*side+x] = '0;
         else if (y == 0)
           residual[y*side+x] = wrap(
-              longint'(sample (
-                  block, x, 0
-              )) - 2 * longint'(sample (
-                  block, x - 1, 0
-              )) + longint'(sample (
-                  block, x - 2, 0))
+              at(block, x, 0) - 2 * at(block, x - 1, 0) + at(block, x - 2, 0)
           );
         else if (y == 1)
           residual[y*side+x] = wrap(
-              longint'(sample (
-                  block, x, 1
-              )) - longint'(sample (
-                  block, x, 0
-              )) - longint'(sample (
-                  block, x - 1, 1
-              )) + longint'(sample (
-                  block, x - 1, 0))
+              at(block, x, 1) - at(block, x, 0) - at(block, x - 1, 1) + at(block, x - 1, 0)
           );
         else
           residual[y*side+x] = wrap(
-              longint'(sample (
-                  block, x, y
-              )) - 2 * longint'(sample (
-                  block, x, y - 1
-              )) + longint'(sample (
-                  block, x, y - 2))
+              at(block, x, y) - 2 * at(block, x, y - 1) + at(block, x, y - 2)
           );
       end
     end
@@ -290,7 +265,7 @@ class cz_ddpcm_model;
     int unsigned max_index;
     for (int unsigned p = 0; p < samples; p++) block[p] = wrap(longint'(block[p]));
     min_max(block, minimum, maximum, min_index, max_index);
-    last_candidate = CandidateNone;
+    last_pair = -1;
 
     if (try_quarter(block, image)) begin
       state = BLK_QUARTER;
@@ -299,7 +274,6 @@ class cz_ddpcm_model;
 
     if (try_corners(block, image)) begin
       state = BLK_HALF;
-      last_candidate = CandidateCorners;
       return;
     end
 
