@@ -6,6 +6,9 @@ task automatic test_scene_small(cz_env env);
   longint unsigned lanes_before;
   int unsigned draw_id;
   string stream_names[4] = '{"tile", "meta", "clear", "query"};
+  longint unsigned block_states[4];
+  longint unsigned written;
+  meta_entry_t meta;
   flow = new(env, "scene_small");
   flow.stress();
   env.cfg.watchdog_cycles = 20_000_000;
@@ -51,6 +54,25 @@ task automatic test_scene_small(cz_env env);
   end
   $display("METRIC bytes_per_sample %0.4f",
            real'(total_bytes) / real'(flow.model.lanes_sent - lanes_before));
+
+  // Written blocks by format, from the metadata block states
+  written = 0;
+  block_states = '{default: 0};
+  for (int unsigned index = 0; index < 2 * flow.model.layer_tiles(); index++) begin
+    meta = env.mem.read_word64(flow.model.meta_address(index));
+    for (int s = 0; s < msaa_samples(MSAA_4X); s++) block_states[meta.state[s]]++;
+  end
+  written = block_states[BLK_QUARTER] + block_states[BLK_HALF] + block_states[BLK_RAW];
+  $display("scene_small: blocks CLEARED %0d QUARTER %0d HALF %0d RAW %0d", block_states[0],
+           block_states[1], block_states[2], block_states[3]);
+  if (written != 0) begin
+    $display("METRIC written_blocks_quarter_share %0.4f",
+             real'(block_states[BLK_QUARTER]) / real'(written));
+    $display("METRIC written_blocks_half_share %0.4f",
+             real'(block_states[BLK_HALF]) / real'(written));
+    $display("METRIC written_blocks_raw_share %0.4f",
+             real'(block_states[BLK_RAW]) / real'(written));
+  end
 
   flow.decompress_and_check(0, 2);
   flow.finish();
