@@ -18,6 +18,7 @@ package cz_ddpcm_tb_pkg;
     KindNoise,
     KindQuarterLimit,
     KindHalfLimit,
+    KindBadCorners,
     KindCount
   } kind_e;
 
@@ -146,6 +147,9 @@ package cz_ddpcm_tb_pkg;
       real step_y;
       real value;
       int unsigned bits;
+      int unsigned split;
+      bit vertical;
+      longint offset;
       block = new[side * side];
       case (kind)
         KindPlane: plane(block, random_value(), random_step(), random_step());
@@ -255,6 +259,30 @@ package cz_ddpcm_tb_pkg;
               default: ;
             endcase
             block[p] = codec.wrap(longint'(block[p]));
+          end
+        end
+
+        // Two planes split along a row or a column, with the step neighbours of the two
+        // corners on one border moved as far as HALF residuals allow, so that only the
+        // corner pairs (1, 3) or (2, 3) cover the block
+        KindBadCorners: begin
+          bits = codec.half_bits;
+          plane(block, random_value(), random_step(), random_step());
+          plane(other, random_value(), random_step(), random_step());
+          split = $urandom_range(1, side - 1);
+          vertical = $urandom_range(0, 1);
+          foreach (block[p]) if ((vertical ? p % side : p / side) >= split) block[p] = other[p];
+          offset = ($urandom_range(0, 1) || bits == 1) ?
+              -(longint'(1) << (bits - 1)) : (longint'(1) << (bits - 1)) - 1;
+          // Corner 0 always, then corner 2 for a row split and corner 1 for a column split
+          block[1] += value_t'(offset);
+          block[side] += value_t'(offset);
+          if (vertical) begin
+            block[side-2] += value_t'(offset);
+            block[2*side-1] += value_t'(offset);
+          end else begin
+            block[side*(side-1)+1] += value_t'(offset);
+            block[side*(side-2)] += value_t'(offset);
           end
         end
 

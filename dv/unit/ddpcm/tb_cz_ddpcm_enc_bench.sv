@@ -71,6 +71,7 @@ module tb_cz_ddpcm_enc_bench #(
   value_t pending[];
   int unsigned kind_count[KindCount];
   int unsigned state_count[4];
+  int unsigned pair_count[6];
   int unsigned valid_pct;
   int unsigned ready_pct;
   int unsigned next_user;
@@ -100,6 +101,7 @@ module tb_cz_ddpcm_enc_bench #(
     value_t minimum;
     value_t maximum;
     codec.encode(pending, state, image, minimum, maximum);
+    if (state == BLK_HALF) pair_count[codec.last_pair]++;
     item.state = state;
     item.image = image[ImageBits-1:0];
     item.minimum = minimum[Width-1:0];
@@ -283,8 +285,12 @@ module tb_cz_ddpcm_enc_bench #(
              checked, state_count[1], state_count[2], state_count[3]);
     foreach (kind_count[k])
     $display("enc %0dx%0d: stimulus %s %0d", Side, Width, kind_e'(k), kind_count[k]);
+    $display("enc %0dx%0d: HALF corner pairs %0d %0d %0d %0d %0d %0d", Side, Width, pair_count[0],
+             pair_count[1], pair_count[2], pair_count[3], pair_count[4], pair_count[5]);
     for (int s = 1; s < 4; s++)
     if (state_count[s] == 0) fail($sformatf("no block came out in state %0d", s));
+    foreach (pair_count[pair])
+    if (pair_count[pair] == 0) fail($sformatf("no HALF block used corner pair %0d", pair));
     done = 1;
   end
 
