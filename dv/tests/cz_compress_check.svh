@@ -167,8 +167,9 @@ class cz_compress_check;
   endfunction
 
   // Every block of the layer: its state and chunks equal the model's encoding of the exact
-  // contents, and a CLEARED block holds only the clear value
-  function void check_layer(int unsigned layer);
+  // contents, and a CLEARED block holds only the clear value. A block made RAW by DECOMPRESS
+  // stays RAW until it is written back, so raw_allowed accepts a correct RAW image instead.
+  function void check_layer(int unsigned layer, bit raw_allowed = 0);
     meta_entry_t meta;
     cz_ddpcm_model::value_t block[];
     cz_ddpcm_model::image_t image;
@@ -217,6 +218,7 @@ class cz_compress_check;
         end
         codec.encode(block, state, image, minimum, maximum);
         wanted[state]++;
+        if (raw_allowed && meta.state[s] == BLK_RAW) state = BLK_RAW;
         if (meta.state[s] != state) begin
           error($sformatf(
                 "layer %0d tile %0d block %0d state %0d, the codec model gives %s",

@@ -50,7 +50,7 @@ task automatic test_compress_errors(cz_env env);
     flow.flush_and_wait(200_000);
     errors.check_registers($sformatf("round %0d", round));
     check.meta_unknown = errors.meta_unknown;
-    for (int layer = 0; layer < 2; layer++) check.check_layer(layer);
+    for (int layer = 0; layer < 2; layer++) check.check_layer(layer, round != 0);
     for (int layer = 0; layer < 2; layer++) flow.decompress(layer);
     flow.flush_and_wait(200_000);
     for (int layer = 0; layer < 2; layer++) errors.check_image(layer);
