@@ -1,9 +1,9 @@
 // Encoder at one size against the codec reference model.
 module tb_cz_ddpcm_enc_bench #(
-    parameter int unsigned Side = 8,
-    parameter int unsigned Width = 32,
+    parameter int unsigned Side   = 8,
+    parameter int unsigned Width  = 32,
     parameter int unsigned Blocks = 2000,
-    parameter int unsigned Seed = 1
+    parameter int unsigned Seed   = 1
 ) (
     input logic clk,
     output logic done,
@@ -71,6 +71,7 @@ module tb_cz_ddpcm_enc_bench #(
   value_t pending[];
   int unsigned kind_count[KindCount];
   int unsigned state_count[4];
+  int unsigned pair_count[6];
   int unsigned valid_pct;
   int unsigned ready_pct;
   int unsigned next_user;
@@ -100,6 +101,7 @@ module tb_cz_ddpcm_enc_bench #(
     value_t minimum;
     value_t maximum;
     codec.encode(pending, state, image, minimum, maximum);
+    if (state == BLK_HALF) pair_count[codec.last_pair]++;
     item.state = state;
     item.image = image[ImageBits-1:0];
     item.minimum = minimum[Width-1:0];
@@ -111,8 +113,8 @@ module tb_cz_ddpcm_enc_bench #(
 
   function automatic void check_output();
     expect_t item;
-    image_t image;
-    value_t decoded[];
+    image_t  image;
+    value_t  decoded[];
     if (expected.size() == 0) begin
       fail($sformatf("output with user %0h and no block in flight", out_user));
       return;
@@ -124,19 +126,31 @@ module tb_cz_ddpcm_enc_bench #(
     if (out_state != item.state)
       fail($sformatf("user %0h: state %0d, expected %0d", item.user, out_state, item.state));
     else if (out_data != item.image)
-      fail($sformatf("user %0h state %0d: image %0h, expected %0h", item.user, out_state,
-                     out_data, item.image));
+      fail($sformatf(
+           "user %0h state %0d: image %0h, expected %0h", item.user, out_state, out_data, item.image
+           ));
     if (out_min != item.minimum || out_max != item.maximum)
-      fail($sformatf("user %0h: min/max %0h/%0h, expected %0h/%0h", item.user, out_min, out_max,
-                     item.minimum, item.maximum));
+      fail($sformatf(
+           "user %0h: min/max %0h/%0h, expected %0h/%0h",
+           item.user,
+           out_min,
+           out_max,
+           item.minimum,
+           item.maximum
+           ));
     if (out_state inside {2'd1, 2'd2, 2'd3}) begin
       image = '0;
       image[ImageBits-1:0] = out_data;
       codec.decode(blk_state_e'(out_state), image, decoded);
       foreach (decoded[p])
       if (decoded[p] != item.block[p]) begin
-        fail($sformatf("user %0h: output decodes to %0h at sample %0d, block holds %0h",
-                       item.user, decoded[p], p, item.block[p]));
+        fail($sformatf(
+             "user %0h: output decodes to %0h at sample %0d, block holds %0h",
+             item.user,
+             decoded[p],
+             p,
+             item.block[p]
+             ));
         break;
       end
     end else fail($sformatf("user %0h: state %0d is not a codec format", item.user, out_state));
@@ -151,8 +165,8 @@ module tb_cz_ddpcm_enc_bench #(
     logic [UserWidth-1:0] held_user;
     held_valid = out_valid && !out_ready;
     held_state = out_state;
-    held_data = out_data;
-    held_user = out_user;
+    held_data  = out_data;
+    held_user  = out_user;
     @(negedge clk);
     cycle++;
     if (held_valid && (!out_valid || out_state != held_state || out_data != held_data
@@ -174,8 +188,8 @@ module tb_cz_ddpcm_enc_bench #(
     end else idle_cycles++;
     if (in_ready_taken) take_input();
     if (idle_cycles > Watchdog && expected.size() != 0) begin
-      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog,
-                     expected.size()));
+      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog, expected.size()
+           ));
       expected.delete();
     end
   endtask
@@ -246,7 +260,7 @@ module tb_cz_ddpcm_enc_bench #(
     @(negedge clk);
     rst_n = 1;
     load_block();
-    in_valid = 1;
+    in_valid  = 1;
     out_ready = 1;
     #1;
     in_ready_taken = in_valid && in_ready;
@@ -271,8 +285,12 @@ module tb_cz_ddpcm_enc_bench #(
              checked, state_count[1], state_count[2], state_count[3]);
     foreach (kind_count[k])
     $display("enc %0dx%0d: stimulus %s %0d", Side, Width, kind_e'(k), kind_count[k]);
+    $display("enc %0dx%0d: HALF corner pairs %0d %0d %0d %0d %0d %0d", Side, Width, pair_count[0],
+             pair_count[1], pair_count[2], pair_count[3], pair_count[4], pair_count[5]);
     for (int s = 1; s < 4; s++)
     if (state_count[s] == 0) fail($sformatf("no block came out in state %0d", s));
+    foreach (pair_count[pair])
+    if (pair_count[pair] == 0) fail($sformatf("no HALF block used corner pair %0d", pair));
     done = 1;
   end
 
