@@ -578,6 +578,22 @@ package cz_pkg;
     return value[31] ? ~value : (value | 32'h8000_0000);
   endfunction
 
+  // Stored value of an ordered value, the inverse of depth_order
+  function automatic depth_t depth_from_order(depth_t order, fmt_e fmt);
+    if (fmt == FMT_D24) return {8'h00, order[23:0]};
+    return order[31] ? {1'b0, order[30:0]} : ~order;
+  endfunction
+
+  // Chunks of 64 bytes that a block state occupies in memory
+  function automatic logic [2:0] state_chunks(logic [1:0] state);
+    case (state)
+      BLK_QUARTER: return 3'd1;
+      BLK_HALF: return 3'd2;
+      BLK_RAW: return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
   // Stored value of an incoming sample: no negative zero, no NaN
   function automatic depth_t depth_canon(depth_t value, fmt_e fmt);
     if (fmt == FMT_D24) return {8'h00, value[23:0]};

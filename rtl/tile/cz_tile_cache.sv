@@ -90,6 +90,7 @@ module cz_tile_cache
   tile_index_t lk_tile;
   logic lk_wait;
   block_mask_t lk_ovr_blocks;
+  block_states_t lk_ovr_states;
   logic lk_ovr_sten;
   logic gat_done_valid;
   slot_t gat_done_slot;
@@ -170,6 +171,7 @@ module cz_tile_cache
       .lk_tile_o       (lk_tile),
       .lk_wait_i       (lk_wait),
       .lk_ovr_blocks_i (lk_ovr_blocks),
+      .lk_ovr_states_i (lk_ovr_states),
       .lk_ovr_sten_i   (lk_ovr_sten),
       .drop_o          (drop),
       .idle_o          (slots_idle)
@@ -232,6 +234,7 @@ module cz_tile_cache
       .lk_tile_i         (lk_tile),
       .lk_wait_o         (lk_wait),
       .lk_ovr_blocks_o   (lk_ovr_blocks),
+      .lk_ovr_states_o   (lk_ovr_states),
       .lk_ovr_sten_o     (lk_ovr_sten),
       .gat_req_o         (gat_req),
       .gat_row_o         (gat_row),

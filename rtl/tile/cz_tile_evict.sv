@@ -1,4 +1,4 @@
-// Tile cache write-back engine: bank gather, write bursts, responses and metadata updates.
+// Tile cache write-back engine: bank gather, encode, write bursts, responses and metadata updates.
 module cz_tile_evict
   import cz_pkg::*;
   import cz_tile_pkg::*;
@@ -16,10 +16,11 @@ module cz_tile_evict
     output logic       empty_o,
     input  logic       drop_i,
 
-    input  tile_index_t lk_tile_i,
-    output logic        lk_wait_o,
-    output block_mask_t lk_ovr_blocks_o,
-    output logic        lk_ovr_sten_o,
+    input  tile_index_t   lk_tile_i,
+    output logic          lk_wait_o,
+    output block_mask_t   lk_ovr_blocks_o,
+    output block_states_t lk_ovr_states_o,
+    output logic          lk_ovr_sten_o,
 
     output bank_mask_t                                      gat_req_o,
     output row_t                                            gat_row_o,
@@ -62,16 +63,27 @@ module cz_tile_evict
   // WRITE-BACK TABLE
   // ===========================================================================
   evict_job_t table_q[TableDepth];
-  ptr_t wr_ptr_q, gat_ptr_q, req_ptr_q, beat_ptr_q, rsp_ptr_q, upd_ptr_q;
-  ptr_t wr_ptr_d, gat_ptr_d, req_ptr_d, beat_ptr_d, rsp_ptr_d, upd_ptr_d;
+  ptr_t wr_ptr_q, gat_ptr_q, enc_ptr_q, edn_ptr_q, req_ptr_q, beat_ptr_q, rsp_ptr_q, upd_ptr_q;
+  ptr_t wr_ptr_d, gat_ptr_d, enc_ptr_d, edn_ptr_d, req_ptr_d, beat_ptr_d, rsp_ptr_d, upd_ptr_d;
   ptr_t used;
   logic job_push;
+
+  // Encoder results of each job
+  block_states_t res_states_q[TableDepth];
+  hiz_t res_min_q[TableDepth];
+  hiz_t res_max_q[TableDepth];
 
   assign used = wr_ptr_q - upd_ptr_q;
   assign job_ready_o = (used != ptr_t'(TableDepth));
   assign job_push = job_valid_i && job_ready_o;
   assign empty_o = (used == '0);
   assign wr_ptr_d = wr_ptr_q + ptr_t'(job_push);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic job_writes(evict_job_t job);
+    return (job.blocks != '0) || job.sten;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
     if (job_push) table_q[wr_ptr_q[IdxWidth-1:0]] <= job_i;
@@ -81,6 +93,8 @@ module cz_tile_evict
     if (!rst_ni) begin
       wr_ptr_q   <= '0;
       gat_ptr_q  <= '0;
+      enc_ptr_q  <= '0;
+      edn_ptr_q  <= '0;
       req_ptr_q  <= '0;
       beat_ptr_q <= '0;
       rsp_ptr_q  <= '0;
@@ -88,6 +102,8 @@ module cz_tile_evict
     end else begin
       wr_ptr_q   <= wr_ptr_d;
       gat_ptr_q  <= gat_ptr_d;
+      enc_ptr_q  <= enc_ptr_d;
+      edn_ptr_q  <= edn_ptr_d;
       req_ptr_q  <= req_ptr_d;
       beat_ptr_q <= beat_ptr_d;
       rsp_ptr_q  <= rsp_ptr_d;
@@ -99,26 +115,52 @@ module cz_tile_evict
   // STATE HISTORY
   // ===========================================================================
   // A lookup can read the metadata entry before the eviction update of its
-  // tile and reach the reservation much later, so the planes written by every
+  // tile and reach the reservation much later, so the states written by every
   // job are kept in a ring that outlives the table. Up to 15 younger jobs can
   // be in the table when the lookup is made, and each of the 22 tiles that can
   // sit between the metadata cache input and this stage can push one more.
+  // A push takes its blocks out of older records of the tile, so each block
+  // of a tile has at most one record. The states are written when the job's
+  // encoding ends, which is before its update and so before any reservation
+  // of a victim tile stops waiting.
   localparam int unsigned HistDepth = 64;
   localparam int unsigned HistIdxWidth = $clog2(HistDepth);
 
   typedef struct packed {
     tile_index_t tile;
     block_mask_t blocks;
+    block_states_t states;
     logic sten;
   } hist_t;
 
-  hist_t [HistDepth-1:0] hist_q;
+  hist_t [HistDepth-1:0] hist_q, hist_d;
   logic [HistDepth-1:0] hist_valid_q, hist_valid_d;
   logic [HistIdxWidth-1:0] hist_ptr_q;
+  logic [HistIdxWidth-1:0] hist_idx_q[TableDepth];
+  logic [TableDepth-1:0] hist_has_q;
+  logic hist_push;
+  logic hist_set;
+  logic [HistIdxWidth-1:0] hist_set_idx;
+  block_states_t hist_set_states;
+
+  assign hist_push = job_push && job_writes(job_i);
 
   always_comb begin
     hist_valid_d = hist_valid_q;
-    if (job_push) hist_valid_d[hist_ptr_q] = 1'b1;
+    hist_d = hist_q;
+    if (hist_set) hist_d[hist_set_idx].states = hist_set_states;
+    if (hist_push) begin
+      for (int unsigned h = 0; h < HistDepth; h++) begin
+        if (hist_q[h].tile == job_i.tile) hist_d[h].blocks = hist_q[h].blocks & ~job_i.blocks;
+      end
+      hist_valid_d[hist_ptr_q] = 1'b1;
+      hist_d[hist_ptr_q] = '{
+          tile: job_i.tile,
+          blocks: job_i.blocks,
+          states: '0,
+          sten: job_i.sten
+      };
+    end
     if (drop_i) hist_valid_d = '0;
   end
 
@@ -126,15 +168,17 @@ module cz_tile_evict
     if (!rst_ni) begin
       hist_valid_q <= '0;
       hist_ptr_q   <= '0;
+      hist_has_q   <= '0;
     end else begin
       hist_valid_q <= hist_valid_d;
-      if (job_push) hist_ptr_q <= hist_ptr_q + 1'b1;
+      if (hist_push) hist_ptr_q <= hist_ptr_q + 1'b1;
+      if (job_push) hist_has_q[wr_ptr_q[IdxWidth-1:0]] <= hist_push;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_push)
-      hist_q[hist_ptr_q] <= '{tile: job_i.tile, blocks: job_i.blocks, sten: job_i.sten};
+    hist_q <= hist_d;
+    if (job_push) hist_idx_q[wr_ptr_q[IdxWidth-1:0]] <= hist_ptr_q;
   end
 
   // ===========================================================================
@@ -150,11 +194,15 @@ module cz_tile_evict
     end
 
     lk_ovr_blocks_o = '0;
+    lk_ovr_states_o = '0;
     lk_ovr_sten_o   = 1'b0;
     for (int unsigned h = 0; h < HistDepth; h++) begin
       if (hist_valid_q[h] && (hist_q[h].tile == lk_tile_i)) begin
         lk_ovr_blocks_o = lk_ovr_blocks_o | hist_q[h].blocks;
         lk_ovr_sten_o   = lk_ovr_sten_o | hist_q[h].sten;
+        for (int unsigned s = 0; s < MaxBlocks; s++) begin
+          if (hist_q[h].blocks[s]) lk_ovr_states_o[s] = lk_ovr_states_o[s] | hist_q[h].states[s];
+        end
       end
     end
   end
@@ -172,6 +220,7 @@ module cz_tile_evict
   logic stage_busy_d, stage_busy_q;
   bank_word_t [NumBanks-1:0] stage_depth_q;
   sten_word_t [NumBanks-1:0] stage_sten_q;
+  logic enc_job_end;
 
   assign gat_job = table_q[gat_ptr_q[IdxWidth-1:0]];
   assign g_done = g_active_q && (g_banks_q == '0);
@@ -180,14 +229,12 @@ module cz_tile_evict
   assign gat_done_valid_o = g_done;
   assign gat_done_slot_o = gat_job.slot;
 
-  logic beat_job_end;
-
   always_comb begin
     g_active_d = g_active_q;
     g_banks_d = g_banks_q & ~gat_grant_i;
     gat_ptr_d = gat_ptr_q;
     stage_busy_d = stage_busy_q;
-    if (beat_job_end) stage_busy_d = 1'b0;
+    if (enc_job_end) stage_busy_d = 1'b0;
     if (g_done) begin
       g_active_d = 1'b0;
       gat_ptr_d = gat_ptr_q + 1'b1;
@@ -220,19 +267,166 @@ module cz_tile_evict
   end
 
   // ===========================================================================
+  // ENCODE
+  // ===========================================================================
+  // Every block of the tile is encoded, the clean ones for the bounds only.
+  // Encoded chunks wait in one tile buffer for the write beats, so a job that
+  // writes enters the encoder only when that buffer is free.
+  typedef struct packed {
+    logic [1:0] block;
+    logic last;
+    logic writes;
+  } enc_user_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  evict_job_t enc_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] enc_s_q;
+  logic enc_last;
+  logic enc_writes;
+  logic enc_in_valid;
+  logic enc_in_ready;
+  logic enc_push;
+  logic [BlockSamples-1:0][DepthWidth-1:0] enc_block;
+  enc_user_t enc_in_user;
+  bank_t enc_base;
+
+  logic e_busy_q;  // encoded tile buffer holds or awaits a job that writes
+  logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q;
+  sten_word_t [NumBanks-1:0] e_sten_q;
+  logic e_release;
+
+  assign enc_job = table_q[enc_ptr_q[IdxWidth-1:0]];
+  assign enc_writes = job_writes(enc_job);
+  assign enc_last = ({1'b0, enc_s_q} == 3'(all_blocks(
+      msaa
+  ) == 4'hF ? 3 : (msaa == MSAA_2X ? 1 : 0)));
+  assign enc_in_valid = stage_busy_q && ((enc_s_q != '0) || !enc_writes || !e_busy_q);
+  assign enc_push = enc_in_valid && enc_in_ready;
+  assign enc_job_end = enc_push && enc_last;
+  assign enc_base = slot_base(msaa, enc_job.slot);
+  assign enc_in_user = '{block: enc_s_q, last: enc_last, writes: enc_writes};
+  assign enc_ptr_d = enc_ptr_q + ptr_t'(enc_job_end);
+
+  always_comb begin
+    for (int unsigned i = 0; i < BlockSamples; i++) begin
+      bank_t b;
+      logic [4:0] lane;
+      b = enc_base + sample_bank(msaa, 6'(i));
+      lane = sample_lane(msaa, enc_s_q, 6'(i));
+      enc_block[i] = depth_order(stage_depth_q[b][DepthWidth*lane+:DepthWidth], surface_i.fmt);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_s_q  <= '0;
+      e_busy_q <= 1'b0;
+    end else begin
+      if (enc_push) enc_s_q <= enc_last ? 2'd0 : enc_s_q + 2'd1;
+      if (enc_push && enc_s_q == '0 && enc_writes) e_busy_q <= 1'b1;
+      else if (e_release) e_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enc_push && enc_s_q == '0 && enc_writes) e_sten_q <= stage_sten_q;
+  end
+
+  logic enc_out_valid;
+  logic [1:0] enc_out_state;
+  logic [BlockSamples*DepthWidth-1:0] enc_out_data;
+  depth_t enc_out_min;
+  depth_t enc_out_max;
+  enc_user_t enc_out_user;
+
+  cz_ddpcm_enc #(
+      .Side     (TileDim),
+      .Width    (DepthWidth),
+      .UserWidth($bits(enc_user_t))
+  ) u_enc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (enc_in_valid),
+      .in_ready_o (enc_in_ready),
+      .in_block_i (enc_block),
+      .in_user_i  (enc_in_user),
+      .out_valid_o(enc_out_valid),
+      .out_ready_i(1'b1),
+      .out_state_o(enc_out_state),
+      .out_data_o (enc_out_data),
+      .out_min_o  (enc_out_min),
+      .out_max_o  (enc_out_max),
+      .out_user_o (enc_out_user)
+  );
+
+  // Results of the tile in order of its blocks
+  depth_t acc_min_q, acc_max_q;
+  depth_t acc_min, acc_max;
+  block_states_t acc_states_q, acc_states;
+  logic enc_done;
+
+  always_comb begin
+    acc_min = enc_out_min;
+    acc_max = enc_out_max;
+    acc_states = acc_states_q;
+    if (enc_out_user.block != '0) begin
+      if (acc_min_q < enc_out_min) acc_min = acc_min_q;
+      if (acc_max_q > enc_out_max) acc_max = acc_max_q;
+    end
+    acc_states[enc_out_user.block] = enc_out_state;
+  end
+
+  assign enc_done = enc_out_valid && enc_out_user.last;
+  assign edn_ptr_d = edn_ptr_q + ptr_t'(enc_done);
+  assign hist_set = enc_done && hist_has_q[edn_ptr_q[IdxWidth-1:0]];
+  assign hist_set_idx = hist_idx_q[edn_ptr_q[IdxWidth-1:0]];
+  assign hist_set_states = acc_states;
+
+  always_ff @(posedge clk_i) begin
+    if (enc_out_valid) begin
+      acc_min_q <= acc_min;
+      acc_max_q <= acc_max;
+      acc_states_q <= acc_states;
+    end
+    if (enc_done) begin
+      res_states_q[edn_ptr_q[IdxWidth-1:0]] <= acc_states;
+      res_min_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_min, surface_i.fmt);
+      res_max_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_max, surface_i.fmt);
+    end
+    // The codec returns a RAW block as ordered samples
+    if (enc_out_valid && enc_out_user.writes) begin
+      if (enc_out_state == BLK_RAW) begin
+        for (int unsigned i = 0; i < BlockSamples; i++) begin
+          e_img_q[enc_out_user.block][DepthWidth*i+:DepthWidth] <=
+              depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
+        end
+      end else begin
+        e_img_q[enc_out_user.block] <= enc_out_data;
+      end
+    end
+  end
+
+  // ===========================================================================
   // WRITE DATA
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   evict_job_t beat_job;
   /* verilator lint_on UNUSEDSIGNAL */
+  block_states_t beat_states;
   bank_t beat_base;
-  logic [1:0] low_s;
-  logic [1:0] high_s;
+  logic beat_has;
+  logic beat_writes;
+  logic [2:0] beat_rows;
+  logic [2:0] beat_full;
 
   assign beat_job = table_q[beat_ptr_q[IdxWidth-1:0]];
+  assign beat_states = res_states_q[beat_ptr_q[IdxWidth-1:0]];
   assign beat_base = slot_base(msaa, beat_job.slot);
-  assign low_s = low_block(beat_job.blocks);
-  assign high_s = high_block(beat_job.blocks);
+  assign beat_has = (beat_ptr_q != edn_ptr_q);
+  assign beat_writes = job_writes(beat_job);
+  assign beat_rows = live_rows(msaa, beat_job.blocks, beat_states);
+  assign beat_full = full_rows(msaa, beat_job.blocks, beat_states);
 
   logic it_fresh_d, it_fresh_q;
   logic it_sten_d, it_sten_q;
@@ -247,52 +441,44 @@ module cz_tile_evict
   logic cur_h;
   logic [2:0] cur_j;
   logic [4:0] cur_n;
+  block_mask_t cur_row;
+  block_mask_t next_row;
+  logic row_end;
   logic depth_end;
-  logic full_tile;
+  logic in_full;
+  logic beat_job_end;
 
-  assign cur_sten = it_fresh_q ? (beat_job.blocks == '0) : it_sten_q;
+  assign cur_sten = it_fresh_q ? (beat_rows == '0) : it_sten_q;
   assign cur_k = it_fresh_q ? 2'd0 : it_k_q;
-  assign cur_s = it_fresh_q ? low_s : it_s_q;
+  assign cur_row = row_blocks(msaa, beat_job.blocks, beat_states, cur_k);
+  assign next_row = row_blocks(msaa, beat_job.blocks, beat_states, cur_k + 2'd1);
+  assign cur_s = it_fresh_q ? low_block(cur_row) : it_s_q;
   assign cur_h = it_fresh_q ? 1'b0 : it_h_q;
   assign cur_j = it_fresh_q ? 3'd0 : it_j_q;
   assign cur_n = it_fresh_q ? 5'd0 : it_n_q;
-  assign depth_end = (cur_k == 2'd3) && (cur_s == high_s) && cur_h;
-  assign full_tile = (beat_job.blocks == all_blocks(msaa));
+  assign row_end = (cur_s == high_block(cur_row)) && cur_h;
+  assign depth_end = row_end && ({1'b0, cur_k} + 3'd1 == beat_rows);
+  assign in_full = ({1'b0, cur_k} < beat_full);
 
   logic wv_valid_d, wv_valid_q;
   mem_wdata_t wv_d, wv_q;
   logic wv_load;
+  logic beat_skip;
   mem_wdata_t beat;
 
-  assign wv_load = stage_busy_q && !g_done && (!wv_valid_q || mem_wr_ready_i);
+  assign beat_skip = beat_has && !beat_writes;
+  assign wv_load   = beat_has && beat_writes && (!wv_valid_q || mem_wr_ready_i);
 
-  // Beat assembly from the staged bank words
+  // Beat assembly from the encoded chunks and the staged stencil words
   always_comb begin
     beat.strb = '1;
     beat.data = '0;
     if (!cur_sten) begin
-      for (int unsigned x = 0; x < BeatSamples; x++) begin
-        bank_t p;
-        logic [4:0] lane;
-        case (msaa)
-          MSAA_4X: begin
-            p = {cur_k, 1'(x / 4)};
-            lane = {cur_s, cur_h, 2'(x % 4)};
-          end
-          MSAA_2X: begin
-            p = {1'b0, cur_k};
-            lane = {cur_s[0], cur_h, 3'(x)};
-          end
-          default: begin
-            p = {2'b00, cur_k[1]};
-            lane = {cur_k[0], cur_h, 3'(x)};
-          end
-        endcase
-        beat.data[DepthWidth*x+:DepthWidth] = stage_depth_q[beat_base+p][DepthWidth*lane+:DepthWidth];
-      end
-      if (!beat_job.blocks[cur_s]) beat.strb = '0;
-      if (full_tile) beat.last = (cur_n[3:0] == 4'hF) || depth_end;
-      else beat.last = (cur_s == high_s) && cur_h;
+      beat.data = e_img_q[cur_s][ChunkWidth*cur_k+BeatWidth*cur_h+:BeatWidth];
+      if (!cur_row[cur_s]) beat.strb = '0;
+      if (in_full)
+        beat.last = (cur_n[3:0] == 4'hF) || (row_end && ({1'b0, cur_k} + 3'd1 == beat_full));
+      else beat.last = row_end;
     end else begin
       for (int unsigned b = 0; b < AxiBeatBytes; b++) begin
         logic [1:0] s;
@@ -317,7 +503,7 @@ module cz_tile_evict
             lane = {y[1], x[2:1], y[0], x[0]};
           end
         endcase
-        beat.data[StencilWidth*b+:StencilWidth] = stage_sten_q[beat_base+p][StencilWidth*lane+:StencilWidth];
+        beat.data[StencilWidth*b+:StencilWidth] = e_sten_q[beat_base+p][StencilWidth*lane+:StencilWidth];
       end
       beat.last = (cur_j == 3'(sten_burst_len(msaa)));
     end
@@ -335,7 +521,9 @@ module cz_tile_evict
     beat_job_end = 1'b0;
     wv_valid_d = wv_valid_q && !mem_wr_ready_i;
     wv_d = wv_q;
-    if (wv_load) begin
+    if (beat_skip) begin
+      beat_ptr_d = beat_ptr_q + 1'b1;
+    end else if (wv_load) begin
       wv_valid_d = 1'b1;
       wv_d = beat;
       it_fresh_d = 1'b0;
@@ -343,8 +531,8 @@ module cz_tile_evict
         it_n_d = cur_n + 1'b1;
         it_h_d = !cur_h;
         if (cur_h) begin
-          if (cur_s == high_s) begin
-            it_s_d = low_s;
+          if (row_end) begin
+            it_s_d = low_block(next_row);
             it_k_d = cur_k + 1'b1;
           end else begin
             it_s_d = cur_s + 1'b1;
@@ -364,6 +552,8 @@ module cz_tile_evict
       end
     end
   end
+
+  assign e_release = beat_job_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -398,8 +588,9 @@ module cz_tile_evict
   /* verilator lint_off UNUSEDSIGNAL */
   evict_job_t req_job;
   /* verilator lint_on UNUSEDSIGNAL */
+  block_states_t req_states;
   logic req_has;
-  logic [2:0] req_depth_bursts;
+  logic [2:0] req_total;
   logic [2:0] req_burst_d, req_burst_q;
   logic req_last;
   logic wq_valid_d, wq_valid_q;
@@ -407,17 +598,20 @@ module cz_tile_evict
   logic wq_load;
 
   assign req_job = table_q[req_ptr_q[IdxWidth-1:0]];
-  assign req_has = (req_ptr_q != gat_ptr_q);
-  assign req_depth_bursts = depth_bursts(msaa, req_job.blocks);
-  assign req_last = (req_burst_q == req_depth_bursts + 3'(req_job.sten) - 3'd1);
-  assign wq_load = req_has && (!wq_valid_q || mem_wr_req_ready_i);
+  assign req_states = res_states_q[req_ptr_q[IdxWidth-1:0]];
+  assign req_has = (req_ptr_q != edn_ptr_q);
+  assign req_total = depth_bursts(msaa, req_job.blocks, req_states) + 3'(req_job.sten);
+  assign req_last = (req_burst_q == req_total - 3'd1);
+  assign wq_load = req_has && (req_total != '0) && (!wq_valid_q || mem_wr_req_ready_i);
 
   always_comb begin
     req_ptr_d = req_ptr_q;
     req_burst_d = req_burst_q;
     wq_valid_d = wq_valid_q && !mem_wr_req_ready_i;
     wq_d = wq_q;
-    if (wq_load) begin
+    if (req_has && req_total == '0) begin
+      req_ptr_d = req_ptr_q + 1'b1;
+    end else if (wq_load) begin
       wq_valid_d = 1'b1;
       wq_d = tile_burst(
         surface_i.depth_base,
@@ -425,6 +619,7 @@ module cz_tile_evict
         msaa,
         req_job.tile,
         req_job.blocks,
+        req_states,
         req_burst_q
       );
       if (req_last) begin
@@ -461,16 +656,23 @@ module cz_tile_evict
   logic [2:0] rsp_count_d, rsp_count_q;
   logic [2:0] rsp_total;
   logic rsp_take;
+  logic rsp_skip;
 
   assign rsp_job = table_q[rsp_ptr_q[IdxWidth-1:0]];
-  assign rsp_total = depth_bursts(msaa, rsp_job.blocks) + 3'(rsp_job.sten);
-  assign mem_wr_rsp_ready_o = 1'b1;
+  assign rsp_total = depth_bursts(
+      msaa, rsp_job.blocks, res_states_q[rsp_ptr_q[IdxWidth-1:0]]
+  ) + 3'(rsp_job.sten);
+  // A job without writes leaves once its encoding has passed the beat stage
+  assign rsp_skip = (rsp_ptr_q != beat_ptr_q) && (rsp_ptr_q != wr_ptr_q) && (rsp_total == '0);
+  assign mem_wr_rsp_ready_o = !rsp_skip;
   assign rsp_take = mem_wr_rsp_valid_i && mem_wr_rsp_ready_o;
 
   always_comb begin
     rsp_ptr_d   = rsp_ptr_q;
     rsp_count_d = rsp_count_q;
-    if (rsp_take) begin
+    if (rsp_skip) begin
+      rsp_ptr_d = rsp_ptr_q + 1'b1;
+    end else if (rsp_take) begin
       if (rsp_count_q + 1'b1 == rsp_total) begin
         rsp_count_d = '0;
         rsp_ptr_d   = rsp_ptr_q + 1'b1;
@@ -496,9 +698,11 @@ module cz_tile_evict
     evict_o = '0;
     evict_o.op = MUPD_EVICT;
     evict_o.tile_index = upd_job.tile;
-    evict_o.bounds_valid = 1'b0;
+    evict_o.bounds_valid = upd_job.bounds;
+    evict_o.zmin = res_min_q[upd_ptr_q[IdxWidth-1:0]];
+    evict_o.zmax = res_max_q[upd_ptr_q[IdxWidth-1:0]];
     evict_o.block_mask = upd_job.blocks;
-    evict_o.state = {MaxBlocks{BLK_RAW}};
+    evict_o.state = res_states_q[upd_ptr_q[IdxWidth-1:0]];
     evict_o.stencil_cleared = !upd_job.sten;
   end
 
@@ -516,11 +720,16 @@ module cz_tile_evict
       wr_req_no_4k_cross,
       mem_wr_req_valid_o |-> ({1'b0, mem_wr_req_o.addr[11:0]} + ({5'd0, mem_wr_req_o.len} + 13'd1) * 13'd32) <= 13'h1000)
   `CZ_ASSERT(rsp_after_req, rsp_take |-> rsp_ptr_q != req_ptr_q || rsp_count_q < req_burst_q)
-  `CZ_ASSERT(job_writes_something, job_push |-> job_i.blocks != '0 || job_i.sten)
-  `CZ_ASSERT(pointer_order,
-             ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - rsp_ptr_q) <= used)
-  `CZ_COVER(evict_partial, wq_load && req_depth_bursts == 3'd4)
-  `CZ_COVER(evict_stencil, wq_load && req_burst_q >= req_depth_bursts)
+  `CZ_ASSERT(job_has_purpose, job_push |-> job_writes(job_i) || job_i.bounds)
+  `CZ_ASSERT(encode_in_order, enc_out_valid |-> edn_ptr_q != enc_ptr_q || enc_in_valid)
+  `CZ_ASSERT(buffer_owner, enc_out_valid && enc_out_user.writes |-> e_busy_q)
+  `CZ_ASSERT(
+      pointer_order,
+      ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - enc_ptr_q) <= used && ptr_t'(enc_ptr_q - edn_ptr_q) <= used && ptr_t'(edn_ptr_q - rsp_ptr_q) <= used)
+  `CZ_COVER(evict_partial, wq_load && req_total >= 3'd3 && req_job.blocks != all_blocks(msaa))
+  `CZ_COVER(evict_stencil, wq_load && req_last && req_job.sten)
+  `CZ_COVER(evict_clean_victim, enc_job_end && !enc_writes)
+  `CZ_COVER(evict_compressed, enc_out_valid && enc_out_user.writes && enc_out_state != BLK_RAW)
   `CZ_COVER(evict_update_stall, evict_valid_o && !evict_ready_i)
 
 endmodule

@@ -114,7 +114,7 @@ module cz_tile_fill
   assign iss_job = queue_q[iss_ptr_q[PtrWidth-2:0]];
   assign iss_has = (iss_ptr_q != wr_ptr_q);
   assign iss_reads = (iss_job.read_blocks != '0) || iss_job.sten_read;
-  assign iss_depth_bursts = depth_bursts(msaa, iss_job.read_blocks);
+  assign iss_depth_bursts = depth_bursts(msaa, iss_job.read_blocks, iss_job.states);
   assign iss_last = (iss_burst_q == iss_depth_bursts + 3'(iss_job.sten_read) - 3'd1);
   assign rq_load = iss_has && iss_reads && (!rq_valid_q || mem_rd_req_ready_i);
 
@@ -133,6 +133,7 @@ module cz_tile_fill
         msaa,
         iss_job.tile,
         iss_job.read_blocks,
+        iss_job.states,
         iss_burst_q
       );
       if (iss_last) begin
@@ -168,14 +169,12 @@ module cz_tile_fill
   /* verilator lint_on UNUSEDSIGNAL */
   logic dat_has;
   logic dat_reads;
-  logic [1:0] low_s;
-  logic [1:0] high_s;
+  logic [2:0] dat_rows;
 
-  assign dat_job = queue_q[dat_ptr_q[PtrWidth-2:0]];
-  assign dat_has = (dat_ptr_q != wr_ptr_q);
+  assign dat_job   = queue_q[dat_ptr_q[PtrWidth-2:0]];
+  assign dat_has   = (dat_ptr_q != wr_ptr_q);
   assign dat_reads = (dat_job.read_blocks != '0) || dat_job.sten_read;
-  assign low_s = low_block(dat_job.read_blocks);
-  assign high_s = high_block(dat_job.read_blocks);
+  assign dat_rows  = live_rows(msaa, dat_job.read_blocks, dat_job.states);
 
   // Beat position: chunk row k, block s, half h, or stencil beat j
   logic it_fresh_d, it_fresh_q;
@@ -190,61 +189,70 @@ module cz_tile_fill
   logic cur_h;
   logic [2:0] cur_j;
   logic [2:0] sten_last_j;
+  block_mask_t cur_row;
+  block_mask_t next_row;
+  logic [1:0] row_high;
+  logic row_end;
+  logic depth_end;
 
+  assign cur_row = row_blocks(msaa, dat_job.read_blocks, dat_job.states, cur_k);
+  assign next_row = row_blocks(msaa, dat_job.read_blocks, dat_job.states, cur_k + 2'd1);
+  assign row_high = high_block(cur_row);
   assign cur_sten = it_fresh_q ? (dat_job.read_blocks == '0) : it_sten_q;
   assign cur_k = it_fresh_q ? 2'd0 : it_k_q;
-  assign cur_s = it_fresh_q ? low_s : it_s_q;
+  assign cur_s = it_fresh_q ? low_block(dat_job.read_blocks) : it_s_q;
   assign cur_h = it_fresh_q ? 1'b0 : it_h_q;
   assign cur_j = it_fresh_q ? 3'd0 : it_j_q;
   assign sten_last_j = 3'(sten_burst_len(msaa));
+  assign row_end = (cur_s == row_high) && cur_h;
+  assign depth_end = row_end && ({1'b0, cur_k} + 3'd1 == dat_rows);
 
-  // Chunk scatter operation
-  logic op_valid_d, op_valid_q;
-  logic op_sten_d, op_sten_q;
-  slot_t op_slot_d, op_slot_q;
-  logic [1:0] op_s_d, op_s_q;
-  logic [1:0] op_k_d, op_k_q;
-  chunk_t op_chunk_d, op_chunk_q;
-  logic op_err_d, op_err_q;
-  logic op_last_d, op_last_q;
-  bank_mask_t op_banks_d, op_banks_q;
-  logic op_done;
-  logic op_free;
+  // Depth staging: two tiles, so one is decoded while the next arrives
+  localparam int unsigned NumStages = 2;
 
-  assign op_done = op_valid_q && ((op_banks_q & ~fdw_grant_i) == '0);
-  assign op_free = !op_valid_q || op_done;
+  typedef struct packed {
+    slot_t slot;
+    block_mask_t blocks;
+    block_states_t states;
+    depth_t err_order;
+  } stage_info_t;
 
-  logic beat_in_mask;
+  chunk_t stage_q[NumStages][MaxBlocks][4];
+  logic [NumStages-1:0][MaxBlocks-1:0][3:0] stage_err_q;
+  stage_info_t [NumStages-1:0] stage_info_q;
+  logic [NumStages-1:0] stage_full_q, stage_full_d;
+  logic dat_buf_q;
+  logic stage_write;
+  logic stage_done;
+
+  logic beat_in_row;
   logic beat_ready;
   logic beat_take;
   logic beat_last;
-  logic [BeatWidth-1:0] hold_d, hold_q;
-  logic hold_err_d, hold_err_q;
+  logic [BeatWidth-1:0] hold_q;
+  logic hold_err_q;
   logic sten_err_d, sten_err_q;
   logic [StenBeats-1:0][BeatWidth-1:0] sten_stage_q;
 
-  assign beat_in_mask = dat_job.read_blocks[cur_s];
+  // Stencil operation waiting for the scatter port
+  logic sten_pend_d, sten_pend_q;
+  slot_t sten_slot_q;
+  logic  sten_fail_q;
+  logic  sten_busy;
+  logic  sten_load;
+
+  assign beat_in_row = cur_row[cur_s];
 
   always_comb begin
-    if (cur_sten) beat_ready = op_free;
-    else if (cur_h && beat_in_mask) beat_ready = op_free;
-    else beat_ready = 1'b1;
+    if (cur_sten) beat_ready = !sten_busy;
+    else beat_ready = !stage_full_q[dat_buf_q];
   end
 
   assign mem_rd_ready_o = dat_has && dat_reads && beat_ready;
   assign beat_take = mem_rd_valid_i && mem_rd_ready_o;
-  assign beat_last = cur_sten ? (cur_j == sten_last_j) :
-      ((cur_k == 2'd3) && (cur_s == high_s) && cur_h && !dat_job.sten_read);
-
-  function automatic bank_mask_t chunk_banks(msaa_e mode, slot_t slot, logic [1:0] k);
-    bank_t base;
-    base = slot_base(mode, slot);
-    case (mode)
-      MSAA_4X: return bank_mask_t'(2'b11) << {k, 1'b0};
-      MSAA_2X: return bank_mask_t'(1) << (base + bank_t'(k));
-      default: return bank_mask_t'(1) << (base + bank_t'(k[1]));
-    endcase
-  endfunction
+  assign beat_last = cur_sten ? (cur_j == sten_last_j) : (depth_end && !dat_job.sten_read);
+  assign stage_write = beat_take && !cur_sten && cur_h && beat_in_row;
+  assign stage_done = beat_take && !cur_sten && depth_end;
 
   always_comb begin
     dat_ptr_d = dat_ptr_q;
@@ -254,57 +262,20 @@ module cz_tile_fill
     it_s_d = cur_s;
     it_h_d = cur_h;
     it_j_d = cur_j;
-    hold_d = hold_q;
-    hold_err_d = hold_err_q;
     sten_err_d = sten_err_q;
-
-    op_valid_d = op_valid_q && !op_done;
-    op_sten_d = op_sten_q;
-    op_slot_d = op_slot_q;
-    op_s_d = op_s_q;
-    op_k_d = op_k_q;
-    op_chunk_d = op_chunk_q;
-    op_err_d = op_err_q;
-    op_last_d = op_last_q;
-    op_banks_d = op_banks_q & ~fdw_grant_i;
-
-    ferr_valid_o = 1'b0;
-    ferr_slot_o = dat_job.slot;
-    ferr_blocks_o = '0;
-    ferr_sten_o = 1'b0;
+    sten_pend_d = sten_pend_q;
 
     if (dat_has && !dat_reads) begin
       dat_ptr_d = dat_ptr_q + 1'b1;
     end else if (beat_take) begin
       it_fresh_d = 1'b0;
       if (!cur_sten) begin
-        if (!cur_h) begin
-          hold_d = mem_rd_i.data;
-          hold_err_d = mem_rd_i.err;
-          it_h_d = 1'b1;
-        end else begin
-          if (beat_in_mask) begin
-            op_valid_d = 1'b1;
-            op_sten_d = 1'b0;
-            op_slot_d = dat_job.slot;
-            op_s_d = cur_s;
-            op_k_d = cur_k;
-            op_err_d = 1'b0;
-            op_last_d = beat_last;
-            op_banks_d = chunk_banks(msaa, dat_job.slot, cur_k);
-            op_chunk_d = {mem_rd_i.data, hold_q};
-            // Failed chunks take the in-bounds value and dirty their block
-            if (mem_rd_i.err || hold_err_q) begin
-              op_chunk_d = {ChunkSamples{dat_job.err_value}};
-              ferr_valid_o = 1'b1;
-              ferr_blocks_o = block_mask_t'(1) << cur_s;
-            end
-          end
-          it_h_d = 1'b0;
-          if (cur_s == high_s) begin
-            it_s_d = low_s;
+        it_h_d = !cur_h;
+        if (cur_h) begin
+          if (row_end) begin
             it_k_d = cur_k + 1'b1;
-            if (cur_k == 2'd3) it_sten_d = 1'b1;
+            it_s_d = low_block(next_row);
+            if (depth_end) it_sten_d = 1'b1;
           end else begin
             it_s_d = cur_s + 1'b1;
           end
@@ -312,24 +283,14 @@ module cz_tile_fill
       end else begin
         sten_err_d = (cur_j != '0 && sten_err_q) || mem_rd_i.err;
         it_j_d = cur_j + 1'b1;
-        if (beat_last) begin
-          op_valid_d = 1'b1;
-          op_sten_d  = 1'b1;
-          op_slot_d  = dat_job.slot;
-          op_err_d   = sten_err_d;
-          op_last_d  = 1'b1;
-          op_banks_d = slot_banks(msaa, dat_job.slot);
-          if (sten_err_d) begin
-            ferr_valid_o = 1'b1;
-            ferr_sten_o  = 1'b1;
-          end
-        end
+        if (beat_last) sten_pend_d = 1'b1;
       end
       if (beat_last) begin
         dat_ptr_d  = dat_ptr_q + 1'b1;
         it_fresh_d = 1'b1;
       end
     end
+    if (sten_load) sten_pend_d = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,14 +303,11 @@ module cz_tile_fill
       it_j_q <= '0;
       hold_err_q <= 1'b0;
       sten_err_q <= 1'b0;
-      op_valid_q <= 1'b0;
-      op_sten_q <= 1'b0;
-      op_slot_q <= '0;
-      op_s_q <= '0;
-      op_k_q <= '0;
-      op_err_q <= 1'b0;
-      op_last_q <= 1'b0;
-      op_banks_q <= '0;
+      sten_pend_q <= 1'b0;
+      sten_slot_q <= '0;
+      sten_fail_q <= 1'b0;
+      dat_buf_q <= 1'b0;
+      stage_full_q <= '0;
     end else begin
       it_fresh_q <= it_fresh_d;
       it_sten_q <= it_sten_d;
@@ -357,31 +315,219 @@ module cz_tile_fill
       it_s_q <= it_s_d;
       it_h_q <= it_h_d;
       it_j_q <= it_j_d;
-      hold_err_q <= hold_err_d;
       sten_err_q <= sten_err_d;
-      op_valid_q <= op_valid_d;
-      op_sten_q <= op_sten_d;
-      op_slot_q <= op_slot_d;
-      op_s_q <= op_s_d;
-      op_k_q <= op_k_d;
-      op_err_q <= op_err_d;
-      op_last_q <= op_last_d;
-      op_banks_q <= op_banks_d;
+      sten_pend_q <= sten_pend_d;
+      stage_full_q <= stage_full_d;
+      if (beat_take && !cur_sten && !cur_h) hold_err_q <= mem_rd_i.err;
+      if (beat_take && cur_sten && beat_last) begin
+        sten_slot_q <= dat_job.slot;
+        sten_fail_q <= sten_err_d;
+      end
+      if (stage_done) dat_buf_q <= !dat_buf_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    hold_q <= hold_d;
-    op_chunk_q <= op_chunk_d;
+    if (beat_take && !cur_sten && !cur_h) hold_q <= mem_rd_i.data;
     if (beat_take && cur_sten) sten_stage_q[cur_j] <= mem_rd_i.data;
+    if (stage_write) begin
+      stage_q[dat_buf_q][cur_s][cur_k] <= {mem_rd_i.data, hold_q};
+      stage_err_q[dat_buf_q][cur_s][cur_k] <= mem_rd_i.err || hold_err_q;
+    end
+    if (stage_done) begin
+      stage_info_q[dat_buf_q] <= '{
+          slot: dat_job.slot,
+          blocks: dat_job.read_blocks,
+          states: dat_job.states,
+          err_order: depth_order(dat_job.err_value, surface_i.fmt)
+      };
+    end
   end
+
+  // ===========================================================================
+  // DECODE
+  // ===========================================================================
+  typedef struct packed {
+    slot_t slot;
+    logic [1:0] block;
+    logic last;
+  } dec_user_t;
+
+  logic dec_buf_q;
+  logic dec_fresh_q;
+  block_mask_t dec_left_q;
+  block_mask_t dec_left;
+  logic [1:0] dec_s;
+  logic dec_last;
+  stage_info_t dec_info;
+  logic dec_in_valid;
+  logic dec_in_ready;
+  logic [1:0] dec_state;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_data;
+  dec_user_t dec_in_user;
+  logic [3:0] dec_fail;  // failed chunks of the block
+  logic dec_push;
+  logic [2:0] dec_count_q;
+
+  logic dec_out_valid;
+  logic dec_out_ready;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_out_block;
+  dec_user_t dec_out_user;
+  // Fills need no bounds
+  /* verilator lint_off UNUSEDSIGNAL */
+  depth_t dec_out_min;
+  depth_t dec_out_max;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dec_info = stage_info_q[dec_buf_q];
+  assign dec_left = dec_fresh_q ? dec_info.blocks : dec_left_q;
+  assign dec_s = low_block(dec_left);
+  assign dec_last = ((dec_left & ~(block_mask_t'(1) << dec_s)) == '0);
+  assign dec_in_valid = stage_full_q[dec_buf_q];
+  assign dec_push = dec_in_valid && dec_in_ready;
+
+  // A RAW chunk that failed takes the in-bounds value. A compressed block
+  // with a failed chunk cannot be decoded, so the whole block takes it.
+  always_comb begin
+    logic [2:0] chunks;
+    chunks = state_chunks(dec_info.states[dec_s]);
+    for (int unsigned k = 0; k < 4; k++) begin
+      dec_fail[k] = stage_err_q[dec_buf_q][dec_s][k] && (3'(k) < chunks);
+    end
+    dec_state = dec_info.states[dec_s];
+    dec_data = {
+      stage_q[dec_buf_q][dec_s][3],
+      stage_q[dec_buf_q][dec_s][2],
+      stage_q[dec_buf_q][dec_s][1],
+      stage_q[dec_buf_q][dec_s][0]
+    };
+    if (dec_state == BLK_RAW) begin
+      for (int unsigned i = 0; i < BlockSamples; i++) begin
+        dec_data[i] = dec_fail[i/ChunkSamples] ? dec_info.err_order :
+            depth_order(dec_data[i], surface_i.fmt);
+      end
+    end else if (dec_fail != '0) begin
+      dec_state = BLK_RAW;
+      dec_data  = {BlockSamples{dec_info.err_order}};
+    end
+    dec_in_user = '{slot: dec_info.slot, block: dec_s, last: dec_last};
+  end
+
+  always_comb begin
+    stage_full_d = stage_full_q;
+    if (stage_done) stage_full_d[dat_buf_q] = 1'b1;
+    if (dec_push && dec_last) stage_full_d[dec_buf_q] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_buf_q   <= 1'b0;
+      dec_fresh_q <= 1'b1;
+      dec_left_q  <= '0;
+      dec_count_q <= '0;
+    end else begin
+      if (dec_push) begin
+        dec_left_q  <= dec_left & ~(block_mask_t'(1) << dec_s);
+        dec_fresh_q <= dec_last;
+        if (dec_last) dec_buf_q <= !dec_buf_q;
+      end
+      dec_count_q <= dec_count_q + 3'(dec_push) - 3'(dec_out_valid && dec_out_ready);
+    end
+  end
+
+  // Failed chunks dirty their block
+  assign ferr_valid_o  = (dec_push && (dec_fail != '0)) || (sten_load && sten_fail_q);
+  assign ferr_slot_o   = sten_load ? sten_slot_q : dec_info.slot;
+  assign ferr_blocks_o = (dec_push && (dec_fail != '0)) ? (block_mask_t'(1) << dec_s) : '0;
+  assign ferr_sten_o   = sten_load && sten_fail_q;
+
+  cz_ddpcm_dec #(
+      .Side     (TileDim),
+      .Width    (DepthWidth),
+      .UserWidth($bits(dec_user_t))
+  ) u_dec (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dec_in_valid),
+      .in_ready_o (dec_in_ready),
+      .in_state_i (dec_state),
+      .in_data_i  (dec_data),
+      .in_user_i  (dec_in_user),
+      .out_valid_o(dec_out_valid),
+      .out_ready_i(dec_out_ready),
+      .out_block_o(dec_out_block),
+      .out_min_o  (dec_out_min),
+      .out_max_o  (dec_out_max),
+      .out_user_o (dec_out_user)
+  );
 
   // ===========================================================================
   // SCATTER PORT
   // ===========================================================================
+  // One operation writes a decoded block or a stencil plane into the slot
+  logic op_valid_d, op_valid_q;
+  logic op_sten_q;
+  slot_t op_slot_q;
+  logic [1:0] op_s_q;
+  logic op_err_q;
+  logic op_last_q;
+  bank_mask_t op_banks_d, op_banks_q;
+  logic [BlockSamples-1:0][DepthWidth-1:0] op_block_q;
+  logic op_done;
+  logic op_free;
+  logic depth_load;
+
+  assign op_done = op_valid_q && ((op_banks_q & ~fdw_grant_i) == '0);
+  assign op_free = !op_valid_q || op_done;
+  assign sten_load = sten_pend_q && op_free;
+  assign depth_load = dec_out_valid && op_free && !sten_pend_q;
+  assign dec_out_ready = op_free && !sten_pend_q;
+  assign sten_busy = sten_pend_q || (op_valid_q && op_sten_q);
+
+  always_comb begin
+    op_valid_d = (op_valid_q && !op_done) || sten_load || depth_load;
+    op_banks_d = op_banks_q & ~fdw_grant_i;
+    if (sten_load) op_banks_d = slot_banks(msaa, sten_slot_q);
+    else if (depth_load) op_banks_d = slot_banks(msaa, dec_out_user.slot);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      op_sten_q <= 1'b0;
+      op_slot_q <= '0;
+      op_s_q <= '0;
+      op_err_q <= 1'b0;
+      op_last_q <= 1'b0;
+      op_banks_q <= '0;
+    end else begin
+      op_valid_q <= op_valid_d;
+      op_banks_q <= op_banks_d;
+      if (sten_load) begin
+        op_sten_q <= 1'b1;
+        op_slot_q <= sten_slot_q;
+        op_err_q  <= sten_fail_q;
+        op_last_q <= 1'b1;
+      end else if (depth_load) begin
+        op_sten_q <= 1'b0;
+        op_slot_q <= dec_out_user.slot;
+        op_s_q    <= dec_out_user.block;
+        op_err_q  <= 1'b0;
+        op_last_q <= dec_out_user.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (depth_load) begin
+      for (int unsigned i = 0; i < BlockSamples; i++) begin
+        op_block_q[i] <= depth_from_order(dec_out_block[i], surface_i.fmt);
+      end
+    end
+  end
+
   logic [StencilTileBytes-1:0][StencilWidth-1:0] sten_bytes;
   bank_t op_base;
-  logic [BeatSamples-1:0][DepthWidth-1:0] op_half;
 
   assign sten_bytes = sten_stage_q;
   assign op_base = slot_base(msaa, op_slot_q);
@@ -389,31 +535,26 @@ module cz_tile_fill
   assign fdw_req_o = (op_valid_q && !gather_pending_i[op_slot_q]) ? op_banks_q : '0;
   assign fdw_row_o = slot_row(msaa, op_slot_q);
   assign fdw_sten_we_o = op_sten_q;
+  assign fdw_slices_o = op_sten_q ? '0 : block_slices(msaa, op_s_q);
 
-  always_comb begin
-    if (op_sten_q) fdw_slices_o = '0;
-    else if (msaa == MSAA_1X) fdw_slices_o = slice_mask_t'(3) << {op_k_q[0], 1'b0};
-    else fdw_slices_o = block_slices(msaa, op_s_q);
-  end
-
-  // At 4x the even bank of a chunk takes pixels 0..3 of both rows, the odd bank 4..7
+  // Each bank takes its rows of the block, repeated over the slices
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      for (int unsigned j = 0; j < BeatSamples; j++) begin
-        op_half[j] = op_chunk_q[DepthWidth*((j/4)*8+(b%2)*4+(j%4))+:DepthWidth];
+      logic [2:0] pb;
+      pb = 3'(b) - 3'(op_base);
+      for (int unsigned j = 0; j < PktSamples; j++) begin
+        fdw_depth_o[b][DepthWidth*j+:DepthWidth] =
+            op_block_q[block_sample(msaa, pb, 5'(j%block_lanes(msaa)))];
       end
-      if (msaa == MSAA_4X) fdw_depth_o[b] = {BankSlices{op_half}};
-      else fdw_depth_o[b] = {2{op_chunk_q}};
-
       for (int unsigned lane = 0; lane < PktSamples; lane++) begin
         fdw_sten_o[b][StencilWidth*lane+:StencilWidth] =
             op_err_q ? surface_i.stencil_clear :
-            sten_bytes[sten_byte(msaa, 3'(b)-3'(op_base), 5'(lane))];
+            sten_bytes[sten_byte(msaa, pb, 5'(lane))];
       end
     end
   end
 
-  assign done_a_valid_o = op_done && op_last_q;
+  assign done_a_valid_o = op_done && (op_sten_q || op_last_q);
   assign done_a_slot_o  = op_slot_q;
 
   // ===========================================================================
@@ -477,7 +618,8 @@ module cz_tile_fill
   assign done_b_slot_o = clr_job.slot;
 
   assign empty_o = (wr_ptr_q == iss_ptr_q) && (wr_ptr_q == dat_ptr_q) &&
-      (wr_ptr_q == clr_ptr_q) && !op_valid_q && !cop_active_q && !rq_valid_q;
+      (wr_ptr_q == clr_ptr_q) && !op_valid_q && !cop_active_q && !rq_valid_q &&
+      (stage_full_q == '0) && (dec_count_q == '0) && !sten_pend_q;
 
   // ===========================================================================
   // CHECKS
@@ -491,8 +633,11 @@ module cz_tile_fill
   `CZ_ASSERT(rd_req_aligned, mem_rd_req_valid_o |-> mem_rd_req_o.addr[4:0] == '0)
   `CZ_ASSERT(rd_beat_last, beat_take && beat_last |-> mem_rd_i.last)
   `CZ_ASSERT(op_banks_nonzero, op_valid_q |-> op_banks_q != '0)
+  `CZ_ASSERT(stage_write_free, stage_write |-> !stage_full_q[dat_buf_q])
   `CZ_COVER(fill_read_error, ferr_valid_o)
   `CZ_COVER(fill_partial_span, iss_has && iss_reads && iss_depth_bursts == 3'd4)
+  `CZ_COVER(fill_compressed_block, dec_push && dec_state != BLK_RAW)
+  `CZ_COVER(fill_stage_wait, mem_rd_valid_i && dat_has && !cur_sten && stage_full_q[dat_buf_q])
   `CZ_COVER(fill_wait_gather, op_valid_q && gather_pending_i[op_slot_q])
 
 endmodule

@@ -16,7 +16,6 @@ package cz_tile_pkg;
   localparam int unsigned ChunkSamples = 16;
   localparam int unsigned ChunkWidth = ChunkSamples * DepthWidth;  // 512
   localparam int unsigned BeatWidth = AxiDataWidth;
-  localparam int unsigned BeatSamples = BeatWidth / DepthWidth;  // 8
   localparam int unsigned StencilTileBytes = MaxBlocks * BlockSamples;  // 256
 
   typedef logic [RowWidth-1:0] row_t;
@@ -27,6 +26,7 @@ package cz_tile_pkg;
   typedef logic [StencilBankWidth-1:0] sten_word_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
   typedef logic [MaxBlocks-1:0] block_mask_t;
+  typedef logic [MaxBlocks-1:0][1:0] block_states_t;
 
   // ===========================================================================
   // JOBS
@@ -35,6 +35,7 @@ package cz_tile_pkg;
     slot_t slot;
     tile_index_t tile;
     block_mask_t read_blocks;
+    block_states_t states;  // stored states of the read blocks
     block_mask_t clear_blocks;
     logic sten_read;
     logic sten_clear;
@@ -47,6 +48,7 @@ package cz_tile_pkg;
     block_mask_t blocks;  // dirty depth blocks to write
     logic sten;  // dirty stencil plane to write
     logic victim;  // tag stays visible until the update is accepted
+    logic bounds;  // update carries the exact bounds of the contents
   } evict_job_t;
 
   // ===========================================================================
@@ -181,25 +183,75 @@ package cz_tile_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Depth bursts of a tile: whole tile in bursts of 16 beats when every block
-  // moves, else one burst per chunk row spanning the lowest to highest block
-  function automatic logic [2:0] depth_bursts(msaa_e msaa, block_mask_t blocks);
-    if (blocks == '0) return 3'd0;
-    if (blocks == all_blocks(msaa)) return (msaa == MSAA_4X) ? 3'd2 : 3'd1;
-    return 3'd4;
+  // Blocks of the mask that occupy chunk row k in their state
+  function automatic block_mask_t row_blocks(msaa_e msaa, block_mask_t blocks,
+                                             block_states_t states, logic [1:0] k);
+    block_mask_t row;
+    for (int unsigned s = 0; s < MaxBlocks; s++) begin
+      row[s] = blocks[s] && all_blocks(msaa) [s] && (state_chunks(states[s]) > {1'b0, k});
+    end
+    return row;
   endfunction
 
-  function automatic logic [11:0] depth_burst_offset(msaa_e msaa, block_mask_t blocks,
-                                                     logic [1:0] burst);
-    logic [3:0] chunk;
-    if (blocks == all_blocks(msaa)) return {2'b00, burst[0], 9'd0};
-    chunk = ({2'b00, burst} << msaa) + {2'b00, low_block(blocks)};
-    return {2'b00, chunk, 6'd0};
+  // Leading chunk rows that hold every block of the tile
+  function automatic logic [2:0] full_rows(msaa_e msaa, block_mask_t blocks, block_states_t states);
+    logic [2:0] rows;
+    rows = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (rows == 3'(k) && row_blocks(msaa, blocks, states, 2'(k)) == all_blocks(msaa))
+        rows = 3'(k + 1);
+    end
+    return rows;
   endfunction
 
-  function automatic logic [7:0] depth_burst_len(msaa_e msaa, block_mask_t blocks);
-    if (blocks == all_blocks(msaa)) return (msaa == MSAA_1X) ? 8'd7 : 8'd15;
-    return {5'd0, high_block(blocks) - low_block(blocks), 1'b1};
+  // Chunk rows with at least one block; the rows of a tile are nested
+  function automatic logic [2:0] live_rows(msaa_e msaa, block_mask_t blocks, block_states_t states);
+    logic [2:0] rows;
+    rows = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (row_blocks(msaa, blocks, states, 2'(k)) != '0) rows = 3'(k + 1);
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [2:0] full_bursts(msaa_e msaa, logic [2:0] rows);
+    if (rows == '0) return 3'd0;
+    if (msaa == MSAA_4X) return (rows + 3'd1) >> 1;
+    return 3'd1;
+  endfunction
+
+  // Depth bursts of a tile: the leading full rows as one run in bursts of up
+  // to 16 beats, then one burst per further row spanning its blocks
+  function automatic logic [2:0] depth_bursts(msaa_e msaa, block_mask_t blocks,
+                                              block_states_t states);
+    logic [2:0] full;
+    full = full_rows(msaa, blocks, states);
+    return full_bursts(msaa, full) + live_rows(msaa, blocks, states) - full;
+  endfunction
+
+  function automatic mem_req_t depth_burst(addr_t tile_addr, msaa_e msaa, block_mask_t blocks,
+                                           block_states_t states, logic [2:0] burst);
+    mem_req_t req;
+    logic [2:0] full;
+    logic [2:0] nfull;
+    logic [5:0] run_beats;
+    logic [5:0] left;
+    logic [1:0] k;
+    block_mask_t row;
+    full  = full_rows(msaa, blocks, states);
+    nfull = full_bursts(msaa, full);
+    if (burst < nfull) begin
+      run_beats = 6'(full) << (msaa + 2'd1);
+      left = run_beats - {burst[1:0], 4'd0};
+      req.addr = tile_addr + addr_t'({burst[1:0], 9'd0});
+      req.len = (left > 6'd16) ? 8'd15 : 8'(left - 6'd1);
+    end else begin
+      k = 2'(full + (burst - nfull));
+      row = row_blocks(msaa, blocks, states, k);
+      req.addr = tile_addr + addr_t'({(({2'b00, k} << msaa) + {2'b00, low_block(row)}), 6'd0});
+      req.len = {5'd0, high_block(row) - low_block(row), 1'b1};
+    end
+    return req;
   endfunction
 
   function automatic logic [7:0] sten_burst_len(msaa_e msaa);
@@ -221,17 +273,56 @@ package cz_tile_pkg;
   // Burst n of a tile move: the depth bursts of the blocks, then the stencil
   function automatic mem_req_t tile_burst(addr_t depth_base, addr_t stencil_base, msaa_e msaa,
                                           tile_index_t tile, block_mask_t blocks,
-                                          logic [2:0] burst);
+                                          block_states_t states, logic [2:0] burst);
     mem_req_t req;
-    if (burst < depth_bursts(msaa, blocks)) begin
-      req.addr = depth_tile_addr(depth_base, tile, msaa) +
-          addr_t'(depth_burst_offset(msaa, blocks, burst[1:0]));
-      req.len = depth_burst_len(msaa, blocks);
+    if (burst < depth_bursts(msaa, blocks, states)) begin
+      req = depth_burst(depth_tile_addr(depth_base, tile, msaa), msaa, blocks, states, burst);
     end else begin
       req.addr = sten_tile_addr(stencil_base, tile, msaa);
       req.len  = sten_burst_len(msaa);
     end
     return req;
+  endfunction
+
+  // ===========================================================================
+  // BLOCK ORDER IN THE BANKS
+  // ===========================================================================
+  // Sample y*8+x of a block held by bank word 'pb' (bank minus the slot's
+  // first bank) at lane j of the block's slices
+  function automatic logic [5:0] block_sample(msaa_e msaa, logic [2:0] pb, logic [4:0] j);
+    case (msaa)
+      MSAA_4X: return {pb[2:1], j[2], pb[0], j[1:0]};
+      MSAA_2X: return {pb[1:0], j[3:0]};
+      default: return {pb[0], j};
+    endcase
+  endfunction
+
+  // Bank word (minus the slot's first bank) and lane of sample i of block s
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [2:0] sample_bank(msaa_e msaa, logic [5:0] i);
+    case (msaa)
+      MSAA_4X: return {i[5:4], i[2]};
+      MSAA_2X: return {1'b0, i[5:4]};
+      default: return {2'b00, i[5]};
+    endcase
+  endfunction
+
+  function automatic logic [4:0] sample_lane(msaa_e msaa, logic [1:0] s, logic [5:0] i);
+    case (msaa)
+      MSAA_4X: return {s, i[3], i[1:0]};
+      MSAA_2X: return {s[0], i[3:0]};
+      default: return i[4:0];
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lanes of one block in one bank word
+  function automatic int unsigned block_lanes(msaa_e msaa);
+    case (msaa)
+      MSAA_4X: return 8;
+      MSAA_2X: return 16;
+      default: return 32;
+    endcase
   endfunction
 
   // In-bounds value for a failed fill, from the entry's upper bound

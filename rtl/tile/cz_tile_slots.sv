@@ -50,15 +50,16 @@ module cz_tile_slots
     input  logic                 gat_done_valid_i,
     input  slot_t                gat_done_slot_i,
 
-    output logic        evict_valid_o,
-    input  logic        evict_ready_i,
-    output evict_job_t  evict_o,
-    input  logic        evict_empty_i,
-    output tile_index_t lk_tile_o,
-    input  logic        lk_wait_i,
-    input  block_mask_t lk_ovr_blocks_i,
-    input  logic        lk_ovr_sten_i,
-    output logic        drop_o,
+    output logic          evict_valid_o,
+    input  logic          evict_ready_i,
+    output evict_job_t    evict_o,
+    input  logic          evict_empty_i,
+    output tile_index_t   lk_tile_o,
+    input  logic          lk_wait_i,
+    input  block_mask_t   lk_ovr_blocks_i,
+    input  block_states_t lk_ovr_states_i,
+    input  logic          lk_ovr_sten_i,
+    output logic          drop_o,
 
     output logic idle_o
 );
@@ -119,6 +120,7 @@ module cz_tile_slots
   logic [MaxSlots-1:0] r_match_d, r_match_q;
   logic r_wait_d, r_wait_q;
   block_mask_t r_ovr_blocks_d, r_ovr_blocks_q;
+  block_states_t r_ovr_states_d, r_ovr_states_q;
   logic r_ovr_sten_d, r_ovr_sten_q;
   logic r_pass;
   logic r_leave;
@@ -155,16 +157,17 @@ module cz_tile_slots
   logic  fresh_avail;
   slot_t alloc_slot;
   logic  alloc_avail;
+  logic  alloc_victim;
   logic  alloc_dirty;
 
-  assign fresh_avail = fresh_q < slot_count;
-  assign alloc_slot = fresh_avail ? slot_t'(fresh_q) : victim_q;
-  assign alloc_avail = fresh_avail || victim_valid_q;
-  assign alloc_dirty = !fresh_avail && valid_q[victim_q] &&
-      ((dirty_q[victim_q] != '0) || sdirty_q[victim_q]);
+  assign fresh_avail  = fresh_q < slot_count;
+  assign alloc_slot   = fresh_avail ? slot_t'(fresh_q) : victim_q;
+  assign alloc_avail  = fresh_avail || victim_valid_q;
+  assign alloc_victim = !fresh_avail && valid_q[victim_q];
+  assign alloc_dirty  = alloc_victim && ((dirty_q[victim_q] != '0) || sdirty_q[victim_q]);
 
   // Fill job of the request
-  block_mask_t req_states_raw;
+  block_states_t req_states;
   block_mask_t job_read;
   block_mask_t job_clear;
   logic job_sten_read;
@@ -175,10 +178,10 @@ module cz_tile_slots
     job_read  = '0;
     job_clear = '0;
     for (int unsigned s = 0; s < MaxBlocks; s++) begin
-      req_states_raw[s] = r_ovr_blocks_q[s] || (r_req_q.entry.state[s] != BLK_CLEARED);
+      req_states[s] = r_ovr_blocks_q[s] ? r_ovr_states_q[s] : r_req_q.entry.state[s];
       if (all_blocks(msaa) [s] && !r_req_q.no_fill[s]) begin
-        job_read[s]  = req_states_raw[s];
-        job_clear[s] = !req_states_raw[s];
+        job_read[s]  = (req_states[s] != BLK_CLEARED);
+        job_clear[s] = (req_states[s] == BLK_CLEARED);
       end
     end
     job_sten_clear = r_req_q.use_stencil && r_req_q.entry.stencil_cleared && !r_ovr_sten_q;
@@ -194,7 +197,7 @@ module cz_tile_slots
   logic [PendWidth-1:0] alloc_parts;
 
   assign alloc_job = (job_read != '0) || (job_clear != '0) || r_req_q.use_stencil;
-  assign alloc_parts = PendWidth'(((job_read != '0) || job_sten_read) ? 1 : 0) +
+  assign alloc_parts = PendWidth'((job_read != '0) ? 1 : 0) + PendWidth'(job_sten_read ? 1 : 0) +
       PendWidth'(((job_clear != '0) || job_sten_clear) ? 1 : 0);
 
   always_comb begin
@@ -210,7 +213,7 @@ module cz_tile_slots
           r_leave = do_hit;
         end else begin
           do_alloc = out_free && alloc_avail && (!alloc_job || fill_ready_i) &&
-              (!alloc_dirty || evict_ready_i);
+              (!alloc_victim || evict_ready_i);
           r_leave = do_alloc;
         end
       end
@@ -222,6 +225,7 @@ module cz_tile_slots
     r_phase_d = r_phase_q;
     r_wait_d = r_wait_q;
     r_ovr_blocks_d = r_ovr_blocks_q;
+    r_ovr_states_d = r_ovr_states_q;
     r_ovr_sten_d = r_ovr_sten_q;
     r_match_d = r_match_q;
 
@@ -233,6 +237,9 @@ module cz_tile_slots
         end
         r_wait_d = lk_wait_i;
         r_ovr_blocks_d = r_ovr_blocks_q | lk_ovr_blocks_i;
+        for (int unsigned s = 0; s < MaxBlocks; s++) begin
+          if (lk_ovr_blocks_i[s]) r_ovr_states_d[s] = lk_ovr_states_i[s];
+        end
         r_ovr_sten_d = r_ovr_sten_q || lk_ovr_sten_i;
         r_phase_d = 1'b1;
       end else if (r_wait_q) begin
@@ -246,6 +253,7 @@ module cz_tile_slots
       r_phase_d = 1'b0;
       r_wait_d = 1'b0;
       r_ovr_blocks_d = '0;
+      r_ovr_states_d = '0;
       r_ovr_sten_d = 1'b0;
     end
   end
@@ -256,6 +264,7 @@ module cz_tile_slots
       r_phase_q <= 1'b0;
       r_wait_q <= 1'b0;
       r_ovr_blocks_q <= '0;
+      r_ovr_states_q <= '0;
       r_ovr_sten_q <= 1'b0;
       r_match_q <= '0;
     end else begin
@@ -263,6 +272,7 @@ module cz_tile_slots
       r_phase_q <= r_phase_d;
       r_wait_q <= r_wait_d;
       r_ovr_blocks_q <= r_ovr_blocks_d;
+      r_ovr_states_q <= r_ovr_states_d;
       r_ovr_sten_q <= r_ovr_sten_d;
       r_match_q <= r_match_d;
     end
@@ -304,6 +314,7 @@ module cz_tile_slots
     fill_o.slot = do_hit ? hit_slot : alloc_slot;
     fill_o.tile = r_req_q.tc.tile_index;
     fill_o.read_blocks = job_read;
+    fill_o.states = req_states;
     fill_o.clear_blocks = job_clear;
     fill_o.sten_read = job_sten_read;
     fill_o.sten_clear = job_sten_clear;
@@ -405,7 +416,8 @@ module cz_tile_slots
   // Write-back jobs from victims and from the walk
   logic v_push;
 
-  assign v_push = do_alloc && alloc_dirty;
+  // Clean victims are queued too, for the bounds of their contents
+  assign v_push = do_alloc && alloc_victim;
 
   always_comb begin
     evict_valid_o = v_push || m_push;
@@ -415,12 +427,14 @@ module cz_tile_slots
       evict_o.blocks = m_blocks;
       evict_o.sten   = m_sten;
       evict_o.victim = 1'b0;
+      evict_o.bounds = m_wb_depth;
     end else begin
       evict_o.slot   = victim_q;
       evict_o.tile   = tag_q[victim_q];
       evict_o.blocks = dirty_q[victim_q];
       evict_o.sten   = sdirty_q[victim_q];
       evict_o.victim = 1'b1;
+      evict_o.bounds = 1'b1;
     end
   end
 
@@ -568,7 +582,7 @@ module cz_tile_slots
       sdirty_d[alloc_slot] = 1'b0;
       sval_d[alloc_slot] = r_req_q.use_stencil;
       pend_d[alloc_slot] = pend_d[alloc_slot] + alloc_parts;
-      gpend_d[alloc_slot] = alloc_dirty;
+      gpend_d[alloc_slot] = alloc_victim;
       touched_d[alloc_slot] = 1'b0;
     end
 

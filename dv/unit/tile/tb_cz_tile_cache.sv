@@ -176,6 +176,8 @@ module tb_cz_tile_cache;
   longint n_errs = 0;
   longint n_nofill = 0;
   longint n_maint = 0;
+  longint n_bounds = 0;
+  longint n_state[4] = '{0, 0, 0, 0};
 
   // ===========================================================================
   // HELPERS
@@ -590,7 +592,7 @@ module tb_cz_tile_cache;
       t   = int'(off / (m * 256));
       c   = int'((off % (m * 256)) / 64);
       s   = c % m;
-      if (mstate[t][s] == BLK_RAW) begin
+      if (mstate[t][s] != BLK_CLEARED) begin
         err_blk[t][s] = 1'b1;
         for (int i = 0; i < n64; i++) begin
           def_d[t][s][i]  = 1'b0;
@@ -644,31 +646,78 @@ module tb_cz_tile_cache;
   // ===========================================================================
   // METADATA MODEL
   // ===========================================================================
+  // Samples of a stored block: RAW words from memory, compressed blocks
+  // through the codec reference model
+  function automatic void block_words(int t, int s, output logic [31:0] w[64]);
+    for (int i = 0; i < n64; i++) w[i] = dclear;
+    if (mstate[t][s] == BLK_RAW) begin
+      for (int i = 0; i < n64; i++) w[i] = mem_word(depth_addr(t, s, i % 8, i / 8));
+    end else if (mstate[t][s] != BLK_CLEARED) begin
+      fail($sformatf("tile %0d block %0d is compressed and no codec model is built in", t, s));
+    end
+  endfunction
+
+  function automatic logic [31:0] order_of(logic [31:0] v);
+    return depth_order(v, d32f ? FMT_D32F : FMT_D24);
+  endfunction
+
   function automatic void on_evict();
     int t;
+    bit all_def;
+    logic [31:0] lo, hi;
     t = int'(evict.tile_index);
     n_evicts++;
-    if (evict.op != MUPD_EVICT || evict.bounds_valid) fail("bad metadata update");
+    if (evict.op != MUPD_EVICT) fail("bad metadata update");
     if (t >= tiles) fail("update for an unknown tile");
     foreach (pinned_tile[sl]) begin
       if (pin_count[sl] > 0 && pinned_tile[sl] == t) fail("update for a pinned tile");
     end
+
+    // Bounds: exact over the tile when every sample is known, else a bracket
+    all_def = 1'b1;
+    lo = '1;
+    hi = '0;
+    for (int s = 0; s < m; s++) begin
+      for (int i = 0; i < n64; i++) begin
+        if (def_d[t][s][i]) begin
+          if (order_of(ref_d[t][s][i]) < lo) lo = order_of(ref_d[t][s][i]);
+          if (order_of(ref_d[t][s][i]) > hi) hi = order_of(ref_d[t][s][i]);
+        end else begin
+          all_def = 1'b0;
+        end
+      end
+    end
+    if (evict.bounds_valid) begin
+      hiz_t elo, ehi;
+      n_bounds++;
+      elo = d32f ? lo[31:8] : lo[23:0];
+      ehi = d32f ? hi[31:8] : hi[23:0];
+      checks++;
+      if (all_def && (evict.zmin != elo || evict.zmax != ehi))
+        fail($sformatf("tile %0d bounds %h..%h expected %h..%h", t, evict.zmin, evict.zmax, elo, ehi
+             ));
+      if (!all_def && hi >= lo && (evict.zmin > elo || evict.zmax < ehi))
+        fail($sformatf(
+             "tile %0d bounds %h..%h do not bracket %h..%h", t, evict.zmin, evict.zmax, elo, ehi));
+    end
+
     for (int s = 0; s < m; s++) begin
       if (evict.block_mask[s]) begin
-        if (evict.state[s] != BLK_RAW) fail("update state not RAW");
-        mstate[t][s] = BLK_RAW;
+        logic [31:0] w[64];
+        if (evict.state[s] == BLK_CLEARED) fail("update writes a CLEARED block");
+        mstate[t][s] = evict.state[s];
+        n_state[evict.state[s]]++;
+        block_words(t, s, w);
         for (int i = 0; i < n64; i++) begin
           if (def_d[t][s][i]) begin
             checks++;
-            if (mem_word(depth_addr(t, s, i % 8, i / 8)) !== ref_d[t][s][i])
+            if (w[i] !== ref_d[t][s][i])
               fail($sformatf(
                    "tile %0d block %0d sample %0d written %h expected %h",
                    t,
                    s,
                    i,
-                   mem_word(
-                       depth_addr(t, s, i % 8, i / 8)
-                   ),
+                   w[i],
                    ref_d[t][s][i]
                    ));
           end
@@ -693,12 +742,14 @@ module tb_cz_tile_cache;
   function automatic void check_image(bit depth, bit sten);
     for (int t = 0; t < tiles; t++) begin
       for (int s = 0; s < m; s++) begin
-        if (depth && err_blk[t][s] && mstate[t][s] != BLK_RAW)
+        logic [31:0] words[64];
+        if (depth && err_blk[t][s] && mstate[t][s] == BLK_CLEARED)
           fail($sformatf("failed fill of tile %0d block %0d not written back", t, s));
+        if (depth) block_words(t, s, words);
         for (int i = 0; i < n64; i++) begin
           logic [31:0] v;
           if (depth && def_d[t][s][i]) begin
-            v = (mstate[t][s] == BLK_RAW) ? mem_word(depth_addr(t, s, i % 8, i / 8)) : dclear;
+            v = words[i];
             checks++;
             if (v !== ref_d[t][s][i])
               fail($sformatf(
@@ -976,7 +1027,8 @@ module tb_cz_tile_cache;
     if (dut.u_fill.rq_load && dut.u_fill.iss_depth_bursts == 3'd4) ev_partial++;
     if (dut.u_slots.do_alloc && (dut.u_slots.r_ovr_blocks_q != '0 || dut.u_slots.r_ovr_sten_q))
       ev_history++;
-    if (dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q])
+    if ((dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q]) ||
+        (dut.u_fill.cop_active_q && dut.u_fill.gather_pending_i[dut.u_fill.clr_job.slot]))
       ev_gather_wait++;
     if (rd_valid && dut.rd_slot_ready && !dut.rd_space) ev_buffer_stall++;
 
@@ -1261,6 +1313,8 @@ module tb_cz_tile_cache;
     $display(
         "totals: reservations %0d reads %0d no-fill %0d fill beats %0d write-back beats %0d updates %0d read errors %0d maintenance %0d checks %0d",
         n_rsv, n_reads, n_nofill, n_fill_beats, n_wb_beats, n_evicts, n_errs, n_maint, checks);
+    $display("updates with bounds %0d, blocks written QUARTER %0d HALF %0d RAW %0d", n_bounds,
+             n_state[1], n_state[2], n_state[3]);
     $display(
         "events: hits %0d dirty victims %0d evicting waits %0d history fills %0d second chances %0d",
         ev_hit, ev_dirty_victim, ev_wait, ev_history, ev_second);
@@ -1268,7 +1322,7 @@ module tb_cz_tile_cache;
         "events: stencil upgrades %0d forwarded reads %0d partial read bursts %0d fills behind gather %0d buffer stalls %0d",
         ev_upgrade, ev_fwd, ev_partial, ev_gather_wait, ev_buffer_stall);
     // The random phases must reach the corners they are written for
-    if (ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
+    if (n_bounds == 0 || ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
         ev_upgrade == 0 || ev_fwd == 0 || ev_partial == 0 || ev_gather_wait == 0 || n_errs == 0 || n_nofill == 0)
       $fatal(1, "a required corner was never reached");
     if (r0 < 0.95 || r1 < 0.95) $fatal(1, "resident read rate below 0.95 words per clock");
