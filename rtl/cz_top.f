@@ -2,6 +2,7 @@
 -f rtl/cmd/cz_cmd.f
 -f rtl/meta/cz_meta_cache.f
 -f rtl/hiz/cz_hiz.f
+-f rtl/codec/cz_ddpcm.f
 -f rtl/tile/cz_tile_cache.f
 -f rtl/ds/cz_ds.f
 -f rtl/axi/cz_axi_mst.f

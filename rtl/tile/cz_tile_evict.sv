@@ -334,7 +334,7 @@ module cz_tile_evict
   end
 
   logic enc_out_valid;
-  logic [1:0] enc_out_state;
+  blk_state_e enc_out_state;
   logic [BlockSamples*DepthWidth-1:0] enc_out_data;
   depth_t enc_out_min;
   depth_t enc_out_max;

@@ -362,7 +362,7 @@ module cz_tile_fill
   stage_info_t dec_info;
   logic dec_in_valid;
   logic dec_in_ready;
-  logic [1:0] dec_state;
+  blk_state_e dec_state;
   logic [BlockSamples-1:0][DepthWidth-1:0] dec_data;
   dec_user_t dec_in_user;
   logic [3:0] dec_fail;  // failed chunks of the block
@@ -394,7 +394,7 @@ module cz_tile_fill
     for (int unsigned k = 0; k < 4; k++) begin
       dec_fail[k] = stage_err_q[dec_buf_q][dec_s][k] && (3'(k) < chunks);
     end
-    dec_state = dec_info.states[dec_s];
+    dec_state = blk_state_e'(dec_info.states[dec_s]);
     dec_data = {
       stage_q[dec_buf_q][dec_s][3],
       stage_q[dec_buf_q][dec_s][2],

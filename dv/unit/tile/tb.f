@@ -1,7 +1,9 @@
+-f rtl/codec/cz_ddpcm.f
 rtl/tile/cz_tile_pkg.sv
 rtl/tile/cz_tile_banks.sv
 rtl/tile/cz_tile_slots.sv
 rtl/tile/cz_tile_fill.sv
 rtl/tile/cz_tile_evict.sv
 rtl/tile/cz_tile_cache.sv
+-f dv/model/model.f
 dv/unit/tile/tb_cz_tile_cache.sv

@@ -3,6 +3,7 @@
 
 module tb_cz_tile_cache;
   import cz_pkg::*;
+  import cz_model_pkg::*;
 
   localparam int MaxTiles = 512;
   localparam int MaxActive = 40;
@@ -177,6 +178,7 @@ module tb_cz_tile_cache;
   longint n_nofill = 0;
   longint n_maint = 0;
   longint n_bounds = 0;
+  longint n_setup[4] = '{0, 0, 0, 0};
   longint n_state[4] = '{0, 0, 0, 0};
 
   // ===========================================================================
@@ -218,6 +220,22 @@ module tb_cz_tile_cache;
     return sbase + longint'(t) * m * 64 + s * 64 + y * 8 + x;
   endfunction
 
+  function automatic longint chunk_addr(int t, int s, int k);
+    return dbase + longint'(t) * m * 256 + (k * m + s) * 64;
+  endfunction
+
+  function automatic int chunks_of(bit [1:0] state);
+    return (state == BLK_QUARTER) ? 1 : (state == BLK_HALF) ? 2 : (state == BLK_RAW) ? 4 : 0;
+  endfunction
+
+  function automatic logic [31:0] order_of(logic [31:0] v);
+    return depth_order(v, d32f ? FMT_D32F : FMT_D24);
+  endfunction
+
+  function automatic logic [31:0] from_order(logic [31:0] v);
+    return depth_from_order(v, d32f ? FMT_D32F : FMT_D24);
+  endfunction
+
   function automatic logic [7:0] mem_byte(longint a);
     if (!mem.exists(a)) mem[a] = 8'($urandom);
     return mem[a];
@@ -243,6 +261,45 @@ module tb_cz_tile_cache;
   // ===========================================================================
   // PHASE SETUP
   // ===========================================================================
+  cz_ddpcm_model codec = new(8, 32);
+
+  // A block of one plane (kind 0), of two planes split by an edge (kind 1) or
+  // of random samples (kind 2), stored in the state the reference encoder picks
+  function automatic void store_block(int t, int s, int kind);
+    cz_ddpcm_model::value_t block [];
+    cz_ddpcm_model::image_t image;
+    cz_ddpcm_model::value_t lo, hi;
+    blk_state_e state;
+    logic [31:0] base, base2;
+    int dx, dy, dx2, dy2;
+    block = new[64];
+    base = d32f ? 32'h9000_0000 + 32'($urandom_range(0, 32'h5000_0000)) :
+        32'($urandom_range(32'h10_0000, 32'hD0_0000));
+    base2 = base + 32'($urandom_range(0, 32'h8_0000));
+    dx = $urandom_range(0, 4000) - 2000;
+    dy = $urandom_range(0, 4000) - 2000;
+    dx2 = $urandom_range(0, 400) - 200;
+    dy2 = $urandom_range(0, 400) - 200;
+    for (int i = 0; i < n64; i++) begin
+      int x, y;
+      x = i % 8;
+      y = i / 8;
+      if (kind == 2) block[i] = order_of(rand_depth());
+      else if (kind == 1 && x + y > 6) block[i] = base2 + 32'(dx2 * x + dy2 * y);
+      else block[i] = base + 32'(dx * x + dy * y);
+      ref_d[t][s][i] = from_order(block[i]);
+    end
+    codec.encode(block, state, image, lo, hi);
+    mstate[t][s] = state;
+    n_setup[state]++;
+    // A RAW image holds orders, memory the stored words
+    if (state == BLK_RAW) begin
+      for (int i = 0; i < n64; i++) mem_set_word(depth_addr(t, s, i % 8, i / 8), ref_d[t][s][i]);
+    end else begin
+      for (int b = 0; b < chunks_of(state) * 64; b++)
+      mem[chunk_addr(t, s, b/64)+b%64] = image[8*b+:8];
+    end
+  endfunction
   function automatic void setup_surface(int mm, bit is_f, int n_tiles, int phase);
     m = mm;
     lg = (mm == 4) ? 2 : (mm == 2) ? 1 : 0;
@@ -267,6 +324,7 @@ module tb_cz_tile_cache;
       for (int s = 0; s < n4; s++) begin
         mstate[t][s]  = ($urandom_range(0, 2) == 0) ? BLK_CLEARED : BLK_RAW;
         err_blk[t][s] = 1'b0;
+        if (s < m && mstate[t][s] == BLK_RAW) store_block(t, s, $urandom_range(0, 2));
         for (int i = 0; i < n64; i++) begin
           int x, y;
           x = i % 8;
@@ -275,12 +333,7 @@ module tb_cz_tile_cache;
           def_s[t][s][i] = 1'b1;
           soft_d[t][s][i] = 1'b0;
           soft_s[t][s][i] = 1'b0;
-          if (s < m && mstate[t][s] == BLK_RAW) begin
-            ref_d[t][s][i] = rand_depth();
-            mem_set_word(depth_addr(t, s, x, y), ref_d[t][s][i]);
-          end else begin
-            ref_d[t][s][i] = dclear;
-          end
+          if (s >= m || mstate[t][s] == BLK_CLEARED) ref_d[t][s][i] = dclear;
           if (s < m && !mscl[t]) begin
             ref_s[t][s][i] = 8'($urandom);
             mem[sten_addr(t, s, x, y)] = ref_s[t][s][i];
@@ -653,13 +706,16 @@ module tb_cz_tile_cache;
     if (mstate[t][s] == BLK_RAW) begin
       for (int i = 0; i < n64; i++) w[i] = mem_word(depth_addr(t, s, i % 8, i / 8));
     end else if (mstate[t][s] != BLK_CLEARED) begin
-      fail($sformatf("tile %0d block %0d is compressed and no codec model is built in", t, s));
+      cz_ddpcm_model::image_t image;
+      cz_ddpcm_model::value_t block [];
+      image = '0;
+      for (int b = 0; b < chunks_of(mstate[t][s]) * 64; b++)
+      image[8*b+:8] = mem_byte(chunk_addr(t, s, b / 64) + b % 64);
+      codec.decode(blk_state_e'(mstate[t][s]), image, block);
+      for (int i = 0; i < n64; i++) w[i] = from_order(block[i]);
     end
   endfunction
 
-  function automatic logic [31:0] order_of(logic [31:0] v);
-    return depth_order(v, d32f ? FMT_D32F : FMT_D24);
-  endfunction
 
   function automatic void on_evict();
     int t;
@@ -1315,6 +1371,8 @@ module tb_cz_tile_cache;
         n_rsv, n_reads, n_nofill, n_fill_beats, n_wb_beats, n_evicts, n_errs, n_maint, checks);
     $display("updates with bounds %0d, blocks written QUARTER %0d HALF %0d RAW %0d", n_bounds,
              n_state[1], n_state[2], n_state[3]);
+    $display("blocks stored at setup: QUARTER %0d HALF %0d RAW %0d", n_setup[1], n_setup[2],
+             n_setup[3]);
     $display(
         "events: hits %0d dirty victims %0d evicting waits %0d history fills %0d second chances %0d",
         ev_hit, ev_dirty_victim, ev_wait, ev_history, ev_second);
@@ -1322,7 +1380,8 @@ module tb_cz_tile_cache;
         "events: stencil upgrades %0d forwarded reads %0d partial read bursts %0d fills behind gather %0d buffer stalls %0d",
         ev_upgrade, ev_fwd, ev_partial, ev_gather_wait, ev_buffer_stall);
     // The random phases must reach the corners they are written for
-    if (n_bounds == 0 || ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
+    if (n_bounds == 0 || n_setup[1] == 0 || n_setup[2] == 0 || n_state[1] == 0 ||
+        n_state[2] == 0 || ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
         ev_upgrade == 0 || ev_fwd == 0 || ev_partial == 0 || ev_gather_wait == 0 || n_errs == 0 || n_nofill == 0)
       $fatal(1, "a required corner was never reached");
     if (r0 < 0.95 || r1 < 0.95) $fatal(1, "resident read rate below 0.95 words per clock");
