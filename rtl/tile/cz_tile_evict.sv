@@ -270,8 +270,9 @@ module cz_tile_evict
   // ENCODE
   // ===========================================================================
   // Every block of the tile is encoded, the clean ones for the bounds only.
-  // Encoded chunks wait in one tile buffer for the write beats, so a job that
-  // writes enters the encoder only when that buffer is free.
+  // Encoded chunks wait in one of two tile buffers for the write beats, so a
+  // job that writes enters the encoder only when a buffer is free, and its
+  // encoding overlaps the beats of the job before it.
   typedef struct packed {
     logic [1:0] block;
     logic last;
@@ -290,10 +291,22 @@ module cz_tile_evict
   logic [BlockSamples-1:0][DepthWidth-1:0] enc_block;
   enc_user_t enc_in_user;
   bank_t enc_base;
+  logic enc_out_valid;
+  blk_state_e enc_out_state;
+  logic [BlockSamples*DepthWidth-1:0] enc_out_data;
+  depth_t enc_out_min;
+  depth_t enc_out_max;
+  enc_user_t enc_out_user;
+  logic enc_done;
 
-  logic e_busy_q;  // encoded tile buffer holds or awaits a job that writes
-  logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q;
-  sten_word_t [NumBanks-1:0] e_sten_q;
+  localparam int unsigned NumImages = 2;
+  logic [1:0] e_used_q;  // buffers that hold or await a job that writes
+  logic e_alloc_q;  // buffer of the next job to enter the encoder
+  logic e_fill_q;  // buffer that encoder results go to
+  logic e_read_q;  // buffer of the write beats
+  logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q[NumImages];
+  sten_word_t [NumBanks-1:0] e_sten_q[NumImages];
+  logic e_take;
   logic e_release;
 
   assign enc_job = table_q[enc_ptr_q[IdxWidth-1:0]];
@@ -301,7 +314,9 @@ module cz_tile_evict
   assign enc_last = ({1'b0, enc_s_q} == 3'(all_blocks(
       msaa
   ) == 4'hF ? 3 : (msaa == MSAA_2X ? 1 : 0)));
-  assign enc_in_valid = stage_busy_q && ((enc_s_q != '0) || !enc_writes || !e_busy_q);
+  assign enc_in_valid = stage_busy_q &&
+      ((enc_s_q != '0) || !enc_writes || (e_used_q != 2'(NumImages)));
+  assign e_take = enc_push && (enc_s_q == '0) && enc_writes;
   assign enc_push = enc_in_valid && enc_in_ready;
   assign enc_job_end = enc_push && enc_last;
   assign enc_base = slot_base(msaa, enc_job.slot);
@@ -320,25 +335,24 @@ module cz_tile_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enc_s_q  <= '0;
-      e_busy_q <= 1'b0;
+      enc_s_q   <= '0;
+      e_used_q  <= '0;
+      e_alloc_q <= 1'b0;
+      e_fill_q  <= 1'b0;
+      e_read_q  <= 1'b0;
     end else begin
       if (enc_push) enc_s_q <= enc_last ? 2'd0 : enc_s_q + 2'd1;
-      if (enc_push && enc_s_q == '0 && enc_writes) e_busy_q <= 1'b1;
-      else if (e_release) e_busy_q <= 1'b0;
+      e_used_q <= e_used_q + 2'(e_take) - 2'(e_release);
+      if (e_take) e_alloc_q <= !e_alloc_q;
+      if (enc_done && enc_out_user.writes) e_fill_q <= !e_fill_q;
+      if (e_release) e_read_q <= !e_read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enc_push && enc_s_q == '0 && enc_writes) e_sten_q <= stage_sten_q;
+    if (e_take) e_sten_q[e_alloc_q] <= stage_sten_q;
   end
 
-  logic enc_out_valid;
-  blk_state_e enc_out_state;
-  logic [BlockSamples*DepthWidth-1:0] enc_out_data;
-  depth_t enc_out_min;
-  depth_t enc_out_max;
-  enc_user_t enc_out_user;
 
   cz_ddpcm_enc #(
       .Side     (TileDim),
@@ -364,7 +378,6 @@ module cz_tile_evict
   depth_t acc_min_q, acc_max_q;
   depth_t acc_min, acc_max;
   block_states_t acc_states_q, acc_states;
-  logic enc_done;
 
   always_comb begin
     acc_min = enc_out_min;
@@ -398,11 +411,11 @@ module cz_tile_evict
     if (enc_out_valid && enc_out_user.writes) begin
       if (enc_out_state == BLK_RAW) begin
         for (int unsigned i = 0; i < BlockSamples; i++) begin
-          e_img_q[enc_out_user.block][DepthWidth*i+:DepthWidth] <=
+          e_img_q[e_fill_q][enc_out_user.block][DepthWidth*i+:DepthWidth] <=
               depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
         end
       end else begin
-        e_img_q[enc_out_user.block] <= enc_out_data;
+        e_img_q[e_fill_q][enc_out_user.block] <= enc_out_data;
       end
     end
   end
@@ -474,7 +487,7 @@ module cz_tile_evict
     beat.strb = '1;
     beat.data = '0;
     if (!cur_sten) begin
-      beat.data = e_img_q[cur_s][ChunkWidth*cur_k+BeatWidth*cur_h+:BeatWidth];
+      beat.data = e_img_q[e_read_q][cur_s][ChunkWidth*cur_k+BeatWidth*cur_h+:BeatWidth];
       if (!cur_row[cur_s]) beat.strb = '0;
       if (in_full)
         beat.last = (cur_n[3:0] == 4'hF) || (row_end && ({1'b0, cur_k} + 3'd1 == beat_full));
@@ -503,7 +516,8 @@ module cz_tile_evict
             lane = {y[1], x[2:1], y[0], x[0]};
           end
         endcase
-        beat.data[StencilWidth*b+:StencilWidth] = e_sten_q[beat_base+p][StencilWidth*lane+:StencilWidth];
+        beat.data[StencilWidth*b+:StencilWidth] =
+            e_sten_q[e_read_q][beat_base+p][StencilWidth*lane+:StencilWidth];
       end
       beat.last = (cur_j == 3'(sten_burst_len(msaa)));
     end
@@ -722,7 +736,8 @@ module cz_tile_evict
   `CZ_ASSERT(rsp_after_req, rsp_take |-> rsp_ptr_q != req_ptr_q || rsp_count_q < req_burst_q)
   `CZ_ASSERT(job_has_purpose, job_push |-> job_writes(job_i) || job_i.bounds)
   `CZ_ASSERT(encode_in_order, enc_out_valid |-> edn_ptr_q != enc_ptr_q || enc_in_valid)
-  `CZ_ASSERT(buffer_owner, enc_out_valid && enc_out_user.writes |-> e_busy_q)
+  `CZ_ASSERT(buffer_owner, enc_out_valid && enc_out_user.writes |-> e_used_q != '0)
+  `CZ_ASSERT(buffer_count, e_used_q <= 2'(NumImages))
   `CZ_ASSERT(
       pointer_order,
       ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - enc_ptr_q) <= used && ptr_t'(enc_ptr_q - edn_ptr_q) <= used && ptr_t'(edn_ptr_q - rsp_ptr_q) <= used)

@@ -236,6 +236,13 @@ module tb_cz_tile_cache;
     return depth_from_order(v, d32f ? FMT_D32F : FMT_D24);
   endfunction
 
+  // One plane per tile and block, so that blocks written whole compress
+  function automatic logic [31:0] plane_depth(int t, int s, int x, int y);
+    logic [31:0] base;
+    base = d32f ? 32'h9000_0000 + 32'(t) * 32'h1_0000 : 32'h20_0000 + 32'(t) * 32'h1000;
+    return from_order(base + 32'(((t % 7) * 100 - 300) * x + ((t % 5) * 50 - 100) * y + 3 * s));
+  endfunction
+
   function automatic logic [7:0] mem_byte(longint a);
     if (!mem.exists(a)) mem[a] = 8'($urandom);
     return mem[a];
@@ -353,6 +360,7 @@ module tb_cz_tile_cache;
     int slot;
     bit sten;
     bit [3:0] nofill;
+    bit plane;  // writes put every lane on the tile's plane
     int pkts[$];
     int outstanding;
   endclass
@@ -460,6 +468,7 @@ module tb_cz_tile_cache;
     r.slot = int'(rsvd.slot);
     r.sten = e.sten;
     r.nofill = e.nofill;
+    r.plane = ($urandom_range(0, 99) < 40);
     r.outstanding = 0;
     b = 2 * m;
     if (e.nofill != '0) begin
@@ -513,7 +522,7 @@ module tb_cz_tile_cache;
     if (cyc != rd.issue + TcReadLatency)
       fail($sformatf("read data after %0d cycles", cyc - rd.issue));
     w = rd_data;
-    write = ($urandom_range(0, 99) >= p_nowrite);
+    write = ($urandom_range(0, 99) >= p_nowrite) || r.plane;
     for (int i = 0; i < n32; i++) begin
       int x, y, s, idx;
       lane_pos(rd.pkt, i, x, y, s);
@@ -569,7 +578,8 @@ module tb_cz_tile_cache;
       int x, y, s, idx;
       lane_pos(rd.pkt, i, x, y, s);
       idx = y * 8 + x;
-      if ((!def_d[r.tile][s][idx] && !soft_d[r.tile][s][idx]) || $urandom_range(0, 1) == 1)
+      if (r.plane) w.depth[i] = plane_depth(r.tile, s, x, y);
+      else if ((!def_d[r.tile][s][idx] && !soft_d[r.tile][s][idx]) || $urandom_range(0, 1) == 1)
         w.depth[i] = rand_depth();
       if (r.sten && ((!def_s[r.tile][s][idx] && !soft_s[r.tile][s][idx]) || $urandom_range(
               0, 1
