@@ -2,4 +2,5 @@ rtl/clear/cz_clear_pkg.sv
 rtl/clear/cz_clear_mul.sv
 rtl/clear/cz_clear_wr.sv
 rtl/clear/cz_clear_walk.sv
+rtl/clear/cz_clear_tile.sv
 rtl/clear/cz_clear.sv

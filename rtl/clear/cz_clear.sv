@@ -1,4 +1,4 @@
-// Clear and resolve engine: flush walks, fast clear and decompress in place.
+// Clear and resolve engine: flush walks, fast clear, decompress in place and resummarize.
 module cz_clear
   import cz_pkg::*;
   import cz_clear_pkg::*;
@@ -78,9 +78,12 @@ module cz_clear
   logic [TileCountWidth-1:0] total_d, total_q;  // tiles to clear, or first tile of the layer
   logic walk_busy;
   logic wr_idle;
+  logic walk_op;  // DECOMPRESS or RESUMMARIZE
 
-  assign clear_hiz   = hiz_of(depth_order(cmd_q.depth_value, surface_i.fmt), surface_i.fmt);
-  assign clear_both  = (cmd_q.plane == PLANE_BOTH);
+  assign walk_op = (cmd_q.op == CLR_OP_DECOMPRESS) || (cmd_q.op == CLR_OP_RESUMMARIZE);
+
+  assign clear_hiz = hiz_of(depth_order(cmd_q.depth_value, surface_i.fmt), surface_i.fmt);
+  assign clear_both = (cmd_q.plane == PLANE_BOTH);
   assign cmd_ready_o = (state_q == CLR_IDLE);
 
   // Two multiplies by shift and add: tiles of a layer, then tiles of every
@@ -106,9 +109,10 @@ module cz_clear
     if (state_q == CLR_MUL_LAYER && !mul_busy) begin
       mul_start = 1'b1;
       mul_a = TileCountWidth'(layer_tiles_d);
-      mul_b = (cmd_q.op == CLR_OP_DECOMPRESS) ? MulBWidth'(cmd_q.layer) : MulBWidth'(surface_i.layers);
+      mul_b = walk_op ? MulBWidth'(cmd_q.layer) : MulBWidth'(surface_i.layers);
     end else if (state_q == CLR_IDLE && cmd_valid_i) begin
-      mul_start = (cmd_i.op == CLR_OP_CLEAR) || (cmd_i.op == CLR_OP_DECOMPRESS);
+      mul_start = (cmd_i.op == CLR_OP_CLEAR) || (cmd_i.op == CLR_OP_DECOMPRESS) ||
+          (cmd_i.op == CLR_OP_RESUMMARIZE);
     end
   end
 
@@ -142,7 +146,7 @@ module cz_clear
     fill_cmd = '0;
     fill_cmd.req.addr = fill_addr_q;
     fill_cmd.req.len = 8'(fill_beats - 1'b1);
-    fill_cmd.data = {EntriesPerBeat{clear_entry}};
+    fill_cmd.data = {2 * EntriesPerBeat{clear_entry}};
     fill_cmd.last_strb = '1;
     if (fill_last && total_q[1:0] != 2'd0) begin
       for (int e = 0; e < EntriesPerBeat; e++) begin
@@ -175,6 +179,17 @@ module cz_clear
   wr_cmd_t walk_wr;
   logic wr_cmd_valid;
   wr_cmd_t wr_cmd;
+  logic tile_valid, tile_ready, tile_done;
+  tile_work_t tile_work;
+  tile_bounds_t tile_bounds;
+  logic tile_wr_valid;
+  wr_cmd_t tile_wr;
+  logic walk_rd_req_valid, walk_rd_req_ready;
+  mem_req_t walk_rd_req;
+  logic walk_rd_valid, walk_rd_ready;
+  logic tile_rd_req_valid, tile_rd_req_ready;
+  mem_req_t tile_rd_req;
+  logic tile_rd_valid, tile_rd_ready;
 
   cz_clear_walk u_walk (
       .clk_i             (clk_i),
@@ -184,20 +199,94 @@ module cz_clear
       .first_tile_i      (total_q),
       .tile_count_i      (layer_tiles_q),
       .last_layer_i      ((LayerWidth + 1)'(cmd_q.layer) == surface_i.layers - 1'b1),
+      .resummarize_i     (cmd_q.op == CLR_OP_RESUMMARIZE),
       .busy_o            (walk_busy),
-      .mem_rd_req_valid_o(mem_rd_req_valid_o),
-      .mem_rd_req_ready_i(mem_rd_req_ready_i),
-      .mem_rd_req_o      (mem_rd_req_o),
-      .mem_rd_valid_i    (mem_rd_valid_i),
-      .mem_rd_ready_o    (mem_rd_ready_o),
+      .mem_rd_req_valid_o(walk_rd_req_valid),
+      .mem_rd_req_ready_i(walk_rd_req_ready),
+      .mem_rd_req_o      (walk_rd_req),
+      .mem_rd_valid_i    (walk_rd_valid),
+      .mem_rd_ready_o    (walk_rd_ready),
       .mem_rd_i          (mem_rd_i),
       .wr_valid_o        (walk_wr_valid),
-      .wr_ready_i        (wr_cmd_ready && (state_q == CLR_WALK)),
-      .wr_o              (walk_wr)
+      .wr_ready_i        (wr_cmd_ready && (state_q == CLR_WALK) && !tile_wr_valid),
+      .wr_o              (walk_wr),
+      .tile_valid_o      (tile_valid),
+      .tile_ready_i      (tile_ready),
+      .tile_o            (tile_work),
+      .tile_done_i       (tile_done),
+      .tile_bounds_i     (tile_bounds)
   );
 
-  assign wr_cmd_valid = fill_valid || ((state_q == CLR_WALK) && walk_wr_valid);
-  assign wr_cmd = fill_valid ? fill_cmd : walk_wr;
+  cz_clear_tile u_tile (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .surface_i         (surface_i),
+      .job_valid_i       (tile_valid),
+      .job_ready_o       (tile_ready),
+      .job_i             (tile_work),
+      .result_valid_o    (tile_done),
+      .result_o          (tile_bounds),
+      .mem_rd_req_valid_o(tile_rd_req_valid),
+      .mem_rd_req_ready_i(tile_rd_req_ready),
+      .mem_rd_req_o      (tile_rd_req),
+      .mem_rd_valid_i    (tile_rd_valid),
+      .mem_rd_ready_o    (tile_rd_ready),
+      .mem_rd_i          (mem_rd_i),
+      .wr_valid_o        (tile_wr_valid),
+      .wr_ready_i        (wr_cmd_ready),
+      .wr_o              (tile_wr)
+  );
+
+  // Read routing: metadata reads of the walk and tile reads of the worker
+  // share the stream, and beats return in request order
+  localparam int unsigned RouteDepth = 32;
+  logic route_push_ready;
+  logic route_head_valid;
+  logic route_head;  // beat belongs to the worker
+  // Fill level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RouteDepth+1)-1:0] route_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic route_pop;
+
+  logic route_tile;
+  logic hold_walk_q;
+
+  // A walk request once offered stays on the port until it is taken
+  assign route_tile = tile_rd_req_valid && !hold_walk_q;
+  assign tile_rd_req_ready = mem_rd_req_ready_i && route_push_ready && route_tile;
+  assign walk_rd_req_ready = mem_rd_req_ready_i && route_push_ready && !route_tile;
+  assign mem_rd_req_valid_o = route_push_ready && (route_tile || walk_rd_req_valid);
+  assign mem_rd_req_o = route_tile ? tile_rd_req : walk_rd_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hold_walk_q <= 1'b0;
+    else hold_walk_q <= mem_rd_req_valid_o && !route_tile && !mem_rd_req_ready_i;
+  end
+
+  cz_fifo #(
+      .Width(1),
+      .Depth(RouteDepth)
+  ) u_route (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(mem_rd_req_valid_o && mem_rd_req_ready_i),
+      .push_ready_o(route_push_ready),
+      .push_data_i (route_tile),
+      .pop_valid_o (route_head_valid),
+      .pop_ready_i (route_pop),
+      .pop_data_o  (route_head),
+      .count_o     (route_count)
+  );
+
+  assign walk_rd_valid = mem_rd_valid_i && route_head_valid && !route_head;
+  assign tile_rd_valid = mem_rd_valid_i && route_head_valid && route_head;
+  assign mem_rd_ready_o = route_head_valid && (route_head ? tile_rd_ready : walk_rd_ready);
+  assign route_pop = mem_rd_valid_i && mem_rd_ready_o && mem_rd_i.last;
+
+  assign wr_cmd_valid = fill_valid || ((state_q == CLR_WALK) && (walk_wr_valid || tile_wr_valid));
+  assign wr_cmd = fill_valid ? fill_cmd : (tile_wr_valid ? tile_wr : walk_wr);
 
   cz_clear_wr u_wr (
       .clk_i             (clk_i),
@@ -256,9 +345,9 @@ module cz_clear
         if (cmd_valid_i) begin
           cmd_d = cmd_i;
           unique case (cmd_i.op)
-            CLR_OP_CLEAR, CLR_OP_DECOMPRESS: state_d = CLR_MUL_LAYER;
+            CLR_OP_CLEAR, CLR_OP_DECOMPRESS, CLR_OP_RESUMMARIZE: state_d = CLR_MUL_LAYER;
             CLR_OP_FLUSH, CLR_OP_SURFACE: state_d = CLR_TC_REQ;
-            default: state_d = CLR_DONE;  // resummarize is refused upstream
+            default: state_d = CLR_DONE;
           endcase
         end
       end
@@ -290,7 +379,7 @@ module cz_clear
         if (mc_maint_done_i) begin
           unique case (cmd_q.op)
             CLR_OP_CLEAR: state_d = CLR_FILL;
-            CLR_OP_DECOMPRESS: state_d = CLR_WALK_START;
+            CLR_OP_DECOMPRESS, CLR_OP_RESUMMARIZE: state_d = CLR_WALK_START;
             default: state_d = CLR_DONE;
           endcase
           fill_left_d = BeatCountWidth'((total_q + TileCountWidth'(3)) >> 2);
@@ -350,7 +439,8 @@ module cz_clear
   `CZ_ASSERT(clr_one_producer, !(fill_valid && (state_q == CLR_WALK)))
   `CZ_ASSERT(clr_walk_idle_outside,
              (state_q != CLR_WALK && state_q != CLR_WALK_START) |-> !walk_busy)
-  `CZ_ASSERT(clr_no_resummarize, cmd_valid_i && cmd_ready_o |-> cmd_i.op != CLR_OP_RESUMMARIZE)
+  `CZ_ASSERT(clr_tile_in_walk, tile_valid |-> state_q == CLR_WALK)
+  `CZ_ASSERT(clr_route_known, mem_rd_valid_i |-> route_head_valid)
   `CZ_ASSERT_HANDSHAKE(clr_tc_maint, tc_maint_valid_o, tc_maint_ready_i, tc_maint_o)
   `CZ_ASSERT_HANDSHAKE(clr_mc_maint, mc_maint_valid_o, mc_maint_ready_i, mc_maint_o)
   `CZ_ASSERT_HANDSHAKE(clr_mc_upd, mc_upd_valid_o, mc_upd_ready_i, mc_upd_o)

@@ -1,4 +1,4 @@
-// Decompress walk over the metadata lines of one layer.
+// Decompress and resummarize walk over the metadata lines of one layer.
 module cz_clear_walk
   import cz_pkg::*;
   import cz_clear_pkg::*;
@@ -14,6 +14,7 @@ module cz_clear_walk
     input  logic     [ TileCountWidth-1:0] first_tile_i,
     input  logic     [LayerTilesWidth-1:0] tile_count_i,
     input  logic                           last_layer_i,
+    input  logic                           resummarize_i,
     output logic                           busy_o,
 
     output logic       mem_rd_req_valid_o,
@@ -28,7 +29,13 @@ module cz_clear_walk
 
     output logic    wr_valid_o,
     input  logic    wr_ready_i,
-    output wr_cmd_t wr_o
+    output wr_cmd_t wr_o,
+
+    output logic         tile_valid_o,
+    input  logic         tile_ready_i,
+    output tile_work_t   tile_o,
+    input  logic         tile_done_i,
+    input  tile_bounds_t tile_bounds_i
 );
   `include "cz_assert.svh"
 
@@ -134,6 +141,10 @@ module cz_clear_walk
   logic [EntriesPerBeat-1:0] depth_need;
   logic [EntriesPerBeat-1:0] stencil_need;
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] cleared;
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] stored;  // QUARTER, HALF or RAW
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] packed_blocks;  // QUARTER or HALF
+  logic [EntriesPerBeat-1:0] data_need;
+  hiz_t clear_hiz;
   meta_entry_t [EntriesPerBeat-1:0] entry_old, entry_new;
   logic [EntriesPerBeat-1:0] changed;
   logic [EntriesPerBeat-1:0] in_surface;
@@ -147,6 +158,10 @@ module cz_clear_walk
   // every block cleared, cleared stencil, bounds over the whole range. The
   // beat is written back whole, so entries of a neighbouring layer in a failed
   // beat take that state too.
+  assign clear_hiz = hiz_of(depth_order(surface_i.depth_clear, surface_i.fmt), surface_i.fmt);
+
+  // DECOMPRESS reads and rewrites the compressed blocks, RESUMMARIZE reads
+  // every stored block for its bounds and writes only the entry
   always_comb begin
     for (int e = 0; e < EntriesPerBeat; e++) begin
       entry_old[e] = head.data[e*64+:64];
@@ -161,16 +176,30 @@ module cz_clear_walk
           && (2'(e) > last_entry_q));
       for (int s = 0; s < MaxBlocks; s++) begin
         cleared[e][s] = present[s] && (entry_old[e].state[s] == BLK_CLEARED);
+        stored[e][s] = present[s] && (entry_old[e].state[s] != BLK_CLEARED);
+        packed_blocks[e][s] = stored[e][s] && (entry_old[e].state[s] != BLK_RAW);
       end
-      depth_need[e] = in_layer[e] && (|cleared[e]);
-      stencil_need[e] = in_layer[e] && entry_old[e].stencil_cleared;
       entry_new[e] = entry_old[e];
-      for (int s = 0; s < MaxBlocks; s++) begin
-        if (cleared[e][s]) entry_new[e].state[s] = BLK_RAW;
+      if (resummarize_i) begin
+        depth_need[e] = 1'b0;
+        stencil_need[e] = 1'b0;
+        data_need[e] = in_layer[e] && (|stored[e]);
+        if (in_layer[e] && !data_need[e]) begin
+          entry_new[e].zmin = clear_hiz;
+          entry_new[e].zmax = clear_hiz;
+        end
+        changed[e] = in_layer[e];
+      end else begin
+        depth_need[e] = in_layer[e] && (|cleared[e]);
+        stencil_need[e] = in_layer[e] && entry_old[e].stencil_cleared;
+        data_need[e] = in_layer[e] && (|packed_blocks[e]);
+        for (int s = 0; s < MaxBlocks; s++) begin
+          if (cleared[e][s] || packed_blocks[e][s]) entry_new[e].state[s] = BLK_RAW;
+        end
+        entry_new[e].stencil_cleared = 1'b0;
+        changed[e] = in_layer[e] && (depth_need[e] || stencil_need[e] || data_need[e] || head.err);
       end
-      entry_new[e].stencil_cleared = 1'b0;
       if (!in_layer[e]) entry_new[e] = entry_old[e];
-      changed[e] = in_layer[e] && (depth_need[e] || stencil_need[e] || head.err);
     end
   end
 
@@ -183,6 +212,14 @@ module cz_clear_walk
   logic [EntriesPerBeat-1:0] work_keep_d, work_keep_q;  // entries inside the surface
   logic work_meta_d, work_meta_q;
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_cleared_d, work_cleared_q;
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_stored_d, work_stored_q;
+  logic [EntriesPerBeat-1:0] work_data_d, work_data_q;  // entries still to read
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_raw_d, work_raw_q;
+  logic [EntriesPerBeat-1:0][MaxBlocks-1:0][1:0] work_states_d, work_states_q;  // as read
+  logic tile_busy_d, tile_busy_q;  // a tile of this beat is with the worker
+  logic [1:0] tile_entry_d, tile_entry_q;
+  logic [1:0] data_entry;
+  logic work_writes;
   meta_entry_t [EntriesPerBeat-1:0] work_entry_d, work_entry_q;
   addr_t work_meta_addr_d, work_meta_addr_q;
   addr_t work_depth_addr_d, work_depth_addr_q;
@@ -201,10 +238,27 @@ module cz_clear_walk
   always_comb begin
     depth_entry   = '0;
     stencil_entry = '0;
+    data_entry    = '0;
     for (int e = EntriesPerBeat - 1; e >= 0; e--) begin
       if (work_depth_q[e]) depth_entry = 2'(e);
       if (work_stencil_q[e]) stencil_entry = 2'(e);
+      if (work_data_q[e]) data_entry = 2'(e);
     end
+  end
+
+  // Tiles with stored blocks go to the worker before any write of the beat,
+  // because the entry takes the worker's bounds
+  assign work_writes  = work_valid_q && (work_data_q == '0) && !tile_busy_q;
+  assign tile_valid_o = work_valid_q && (work_data_q != '0) && !tile_busy_q;
+
+  always_comb begin
+    tile_o = '0;
+    tile_o.tile_addr = work_depth_addr_q | (addr_t'(data_entry) << tile_shift);
+    tile_o.blocks = resummarize_i ? work_stored_q[data_entry] :
+        (work_stored_q[data_entry] & ~work_raw_q[data_entry]);
+    tile_o.states = work_states_q[data_entry];
+    tile_o.write_raw = resummarize_i ? '0 : tile_o.blocks;
+    tile_o.has_cleared = (work_cleared_q[data_entry] != '0);
   end
 
   // Lowest cleared block of the row not yet written
@@ -236,19 +290,19 @@ module cz_clear_walk
       wr_o.req.addr = work_depth_addr_q | (addr_t'(depth_entry) << tile_shift)
           | (addr_t'(row_q) << row_shift) | (addr_t'(block) << $clog2(ChunkBytes));
       wr_o.req.len = 8'd1;
-      wr_o.data = {(AxiDataWidth / DepthWidth) {surface_i.depth_clear}};
+      wr_o.data = {(2 * AxiDataWidth / DepthWidth) {surface_i.depth_clear}};
     end else if (work_stencil_q != '0) begin
       wr_o.req.addr = work_stencil_addr_q | (addr_t'(stencil_entry) << row_shift);
-      wr_o.data = {(AxiDataWidth / StencilWidth) {surface_i.stencil_clear}};
+      wr_o.data = {(2 * AxiDataWidth / StencilWidth) {surface_i.stencil_clear}};
     end else begin
       wr_o.req.addr = work_meta_addr_q;
       wr_o.req.len = '0;
-      wr_o.data = work_entry_q;
+      wr_o.data = {2{work_entry_q}};
       wr_o.last_strb = meta_strb;
     end
   end
 
-  assign wr_valid_o = work_valid_q;
+  assign wr_valid_o = work_writes;
   assign wr_fire = wr_valid_o && wr_ready_i;
   assign work_done = wr_fire && (work_depth_q == '0) && (work_stencil_q == '0);
   assign work_busy = work_valid_q && !work_done;
@@ -260,8 +314,26 @@ module cz_clear_walk
     work_stencil_d = work_stencil_q;
     work_meta_d = work_meta_q;
     work_cleared_d = work_cleared_q;
-    work_keep_d = work_keep_q;
+    work_stored_d = work_stored_q;
+    work_raw_d = work_raw_q;
+    work_states_d = work_states_q;
+    work_data_d = work_data_q;
+    tile_busy_d = tile_busy_q;
+    tile_entry_d = tile_entry_q;
+    if (tile_valid_o && tile_ready_i) begin
+      work_data_d[data_entry] = 1'b0;
+      tile_busy_d = 1'b1;
+      tile_entry_d = data_entry;
+    end
+    work_keep_d  = work_keep_q;
     work_entry_d = work_entry_q;
+    if (tile_done_i) begin
+      tile_busy_d = 1'b0;
+      if (resummarize_i || tile_bounds_i.err) begin
+        work_entry_d[tile_entry_q].zmin = tile_bounds_i.zmin;
+        work_entry_d[tile_entry_q].zmax = tile_bounds_i.zmax;
+      end
+    end
     work_meta_addr_d = work_meta_addr_q;
     work_depth_addr_d = work_depth_addr_q;
     work_stencil_addr_d = work_stencil_addr_q;
@@ -285,6 +357,14 @@ module cz_clear_walk
       work_stencil_d = stencil_need;
       work_meta_d = |changed;
       work_cleared_d = cleared;
+      work_stored_d = stored;
+      for (int e = 0; e < EntriesPerBeat; e++) work_states_d[e] = entry_old[e].state;
+      work_data_d = data_need;
+      for (int e = 0; e < EntriesPerBeat; e++) begin
+        for (int s = 0; s < MaxBlocks; s++) begin
+          work_raw_d[e][s] = stored[e][s] && !packed_blocks[e][s];
+        end
+      end
       work_keep_d = in_surface;
       work_entry_d = entry_new;
       work_meta_addr_d = meta_addr_q;
@@ -373,6 +453,9 @@ module cz_clear_walk
       work_depth_q <= '0;
       work_stencil_q <= '0;
       work_meta_q <= 1'b0;
+      work_data_q <= '0;
+      tile_busy_q <= 1'b0;
+      tile_entry_q <= '0;
       row_q <= '0;
       row_done_q <= '0;
     end else begin
@@ -393,6 +476,9 @@ module cz_clear_walk
       work_depth_q <= work_depth_d;
       work_stencil_q <= work_stencil_d;
       work_meta_q <= work_meta_d;
+      work_data_q <= work_data_d;
+      tile_busy_q <= tile_busy_d;
+      tile_entry_q <= tile_entry_d;
       row_q <= row_d;
       row_done_q <= row_done_d;
     end
@@ -401,6 +487,9 @@ module cz_clear_walk
   // Work payload carries no reset; it is read only while work_valid_q is set
   always_ff @(posedge clk_i) begin
     work_cleared_q <= work_cleared_d;
+    work_stored_q <= work_stored_d;
+    work_raw_q <= work_raw_d;
+    work_states_q <= work_states_d;
     work_keep_q <= work_keep_d;
     work_entry_q <= work_entry_d;
     work_meta_addr_q <= work_meta_addr_d;

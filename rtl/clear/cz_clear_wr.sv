@@ -92,7 +92,8 @@ module cz_clear_wr
   assign beat_d = !beat_fire ? beat_q : (beat_last ? '0 : beat_q + 1'b1);
 
   always_comb begin
-    mem_wr_o.data = job_head.data;
+    mem_wr_o.data = beat_q[0] ? job_head.data[AxiDataWidth+:AxiDataWidth] :
+        job_head.data[AxiDataWidth-1:0];
     mem_wr_o.strb = beat_last ? job_head.last_strb : '1;
     mem_wr_o.last = beat_last;
   end

@@ -1,6 +1,7 @@
 // Unit testbench of the clear and resolve engine with cache and memory models.
 module tb_cz_clear;
   import cz_pkg::*;
+  import cz_model_pkg::*;
 
   localparam int unsigned Seed = 11;
   localparam longint MaxCycles = 400000;
@@ -87,7 +88,8 @@ module tb_cz_clear;
   int ready_pct = 100;
   int lat_max = 1;
   int err_beat = -1;  // read beat of the command answered with an error
-  int rd_beat_count = 0;
+  int rd_beat_count = 0;  // metadata beats
+  int tile_beat_count = 0;
 
   Burst rd_pend[$];
   Burst wr_pend[$];
@@ -111,6 +113,30 @@ module tb_cz_clear;
     if (!d32f) return value[23:0];
     order = value[31] ? ~value : (value | 32'h8000_0000);
     return order[31:8];
+  endfunction
+
+  cz_ddpcm_model codec = new(8, 32);
+
+  // Orders of the samples of block s of tile t as the surface holds them
+  function automatic void block_orders(int t, int s, logic [1:0] state, bit d32f,
+                                       output logic [31:0] z[64]);
+    longint unsigned tile_addr = DepthBase + longint'(t) * samples * 256;
+    if (state == BLK_RAW) begin
+      for (int p = 0; p < 64; p++) begin
+        logic [31:0] w;
+        longint unsigned a = tile_addr + ((p / 16) * samples + s) * 64 + (p % 16) * 4;
+        for (int i = 0; i < 4; i++) w[8*i+:8] = expected[a+i];
+        z[p] = depth_order(w, d32f ? FMT_D32F : FMT_D24);
+      end
+    end else begin
+      cz_ddpcm_model::image_t image = '0;
+      cz_ddpcm_model::value_t block[];
+      int chunks = (state == BLK_QUARTER) ? 1 : 2;
+      for (int b = 0; b < chunks * 64; b++)
+      image[8*b+:8] = expected[tile_addr+((b/64)*samples+s)*64+b%64];
+      codec.decode(blk_state_e'(state), image, block);
+      for (int p = 0; p < 64; p++) z[p] = block[p];
+    end
   endfunction
 
   function automatic logic [63:0] read64(longint unsigned addr);
@@ -171,11 +197,12 @@ module tb_cz_clear;
       rd_valid = 1'b1;
       for (int i = 0; i < 32; i++) rd_data.data[8*i+:8] = mem[burst.addr+32*burst.beat+i];
       rd_data.last = (burst.beat == burst.len);
-      rd_data.err  = (rd_beat_count == err_beat);
+      rd_data.err  = (burst.addr >= MetaBase) && (rd_beat_count == err_beat);
       if (rd_data.err) rd_data.data = {8{32'hDEAD_BEEF}};
     end
     if (rd_valid && rd_ready) begin
-      rd_beat_count++;
+      if (rd_pend[0].addr >= MetaBase) rd_beat_count++;
+      else tile_beat_count++;
       if (rd_pend[0].beat == rd_pend[0].len) void'(rd_pend.pop_front());
       else rd_pend[0].beat++;
     end else if (rd_valid) begin
@@ -272,8 +299,9 @@ module tb_cz_clear;
     tc_log.delete();
     mc_log.delete();
     upd_log.delete();
-    rd_beat_count = 0;
-    wr_beat_count = 0;
+    rd_beat_count   = 0;
+    tile_beat_count = 0;
+    wr_beat_count   = 0;
     @(negedge clk);
     cmd = command;
     cmd_valid = 1'b1;
@@ -343,6 +371,18 @@ module tb_cz_clear;
       logic [63:0] entry = read64(MetaBase + 8 * t);
       if (t / 4 - first_beat == bad_beat) entry = {7'd0, 1'b1, 8'h00, 24'hFFFFFF, 24'h000000};
       for (int s = 0; s < samples; s++) begin
+        if (t / 4 - first_beat != bad_beat &&
+            (entry[48+2*s+:2] == BLK_QUARTER || entry[48+2*s+:2] == BLK_HALF)) begin
+          logic [31:0] z[64];
+          longint unsigned tile_addr = DepthBase + longint'(t) * samples * 256;
+          block_orders(t, s, entry[48+2*s+:2], d32f, z);
+          for (int p = 0; p < 64; p++) begin
+            logic [31:0] w = depth_from_order(z[p], d32f ? FMT_D32F : FMT_D24);
+            for (int i = 0; i < 4; i++)
+            expected[tile_addr+((p/16)*samples+s)*64+(p%16)*4+i] = w[8*i+:8];
+          end
+          entry[48+2*s+:2] = 2'd3;
+        end
         if (entry[48+2*s+:2] == 2'd0) begin
           for (int k = 0; k < 4; k++) begin
             longint unsigned chunk = DepthBase + longint'(t) * samples * 256 + (k * samples + s) * 64;
@@ -357,6 +397,30 @@ module tb_cz_clear;
         end
         entry[56] = 1'b0;
       end
+      write64(MetaBase + 8 * t, entry);
+    end
+  endtask
+
+  // Reference of a resummarize of one layer: bounds from the exact contents
+  task automatic model_resummarize(int layer, logic [31:0] depth_clear);
+    int first = layer * tiles_x * tiles_y;
+    for (int t = first; t < first + tiles_x * tiles_y; t++) begin
+      logic [63:0] entry = read64(MetaBase + 8 * t);
+      logic [31:0] lo = '1, hi = '0;
+      for (int s = 0; s < samples; s++) begin
+        logic [31:0] z[64];
+        if (entry[48+2*s+:2] == BLK_CLEARED) begin
+          for (int p = 0; p < 64; p++) z[p] = depth_order(depth_clear, d32f ? FMT_D32F : FMT_D24);
+        end else begin
+          block_orders(t, s, entry[48+2*s+:2], d32f, z);
+        end
+        for (int p = 0; p < 64; p++) begin
+          if (z[p] < lo) lo = z[p];
+          if (z[p] > hi) hi = z[p];
+        end
+      end
+      entry[23:0]  = d32f ? lo[31:8] : lo[23:0];
+      entry[47:24] = d32f ? hi[31:8] : hi[23:0];
       write64(MetaBase + 8 * t, entry);
     end
   endtask
@@ -411,6 +475,16 @@ module tb_cz_clear;
     run(command, cycles);
     expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)}, "surface");
     compare_memory("surface");
+
+    // Resummarize of the middle layer over every block state
+    model_resummarize(layer, surface.depth_clear);
+    command = '0;
+    command.op = CLR_OP_RESUMMARIZE;
+    command.layer = LayerWidth'(layer);
+    run(command, cycles);
+    expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)}, "resummarize");
+    compare_memory("resummarize");
+    $display("  resummarize of a layer: %0d cycles, %0d tile read beats", cycles, tile_beat_count);
 
     // Decompress of the middle layer, with one metadata beat failing
     first_beat = (layer * tiles_x * tiles_y) / 4;
