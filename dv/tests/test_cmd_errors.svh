@@ -177,7 +177,8 @@ task automatic test_cmd_errors(cz_env env);
                     OP_DECOMPRESS);
   errs.expect_error("DECOMPRESS bit 8", errs.set_bit(env.words_decompress(8'd0), 0, 8),
                     CERR_RESERVED, OP_DECOMPRESS);
-  errs.expect_error("RESUMMARIZE", env.words_resummarize(8'd0), CERR_UNSUPPORTED, OP_RESUMMARIZE);
+  errs.expect_error("RESUMMARIZE layer 2 of 2", env.words_resummarize(8'd2), CERR_FIELD,
+                    OP_RESUMMARIZE);
 
   // UNKNOWN OPCODES DROP ONLY THE HEADER
   errs.expect_error("opcode 0x0A", '{32'h0A00_0000}, CERR_OPCODE, 8'h0A);

@@ -180,7 +180,6 @@ module cz_cmd_decode
         reserved = |words_q[0][23:8];
         needs_surface = 1'b1;
         field = ({1'b0, words_q[0][LayerWidth-1:0]} >= surface_q.layers);
-        unsupported = (opcode == OP_RESUMMARIZE);
       end
       OP_QUERY_BEGIN: begin
         reserved = |words_q[0][23:3];
@@ -313,7 +312,8 @@ module cz_cmd_decode
         state_d = DEC_IDLE;
         if (err_q == CERR_NONE) begin
           unique case (opcode)
-            OP_SET_DEPTH_SURFACE, OP_CLEAR_DEPTH, OP_DECOMPRESS, OP_FLUSH: state_d = DEC_DRAIN;
+            OP_SET_DEPTH_SURFACE, OP_CLEAR_DEPTH, OP_DECOMPRESS, OP_RESUMMARIZE, OP_FLUSH:
+            state_d = DEC_DRAIN;
             OP_DRAW_BEGIN, OP_QUERY_BEGIN: state_d = DEC_WAIT;
             OP_SET_DEPTH_STATE: begin
               pending_d.depth_func = cmp_e'(words_q[0][2:0]);
@@ -357,8 +357,8 @@ module cz_cmd_decode
               clr_cmd_d.depth_value   = depth_canon(words_q[1], surface_q.fmt);
               clr_cmd_d.stencil_value = words_q[0][8+:StencilWidth];
             end
-            OP_DECOMPRESS: begin
-              clr_cmd_d.op = CLR_OP_DECOMPRESS;
+            OP_DECOMPRESS, OP_RESUMMARIZE: begin
+              clr_cmd_d.op = (opcode == OP_RESUMMARIZE) ? CLR_OP_RESUMMARIZE : CLR_OP_DECOMPRESS;
               clr_cmd_d.layer = words_q[0][LayerWidth-1:0];
             end
             default: clr_cmd_d.op = CLR_OP_FLUSH;

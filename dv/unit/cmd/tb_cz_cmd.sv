@@ -441,7 +441,6 @@ module tb_cz_cmd;
         words.push_back({op, 16'h0, layer});
         if (reserved) words[0][$urandom_range(8, 23)] = 1'b1;
         field = ({1'b0, layer} >= m_surface.layers);
-        unsupported = (op == OP_RESUMMARIZE);
       end
       OP_QUERY_BEGIN: begin
         logic [2:0] slot;
@@ -552,8 +551,8 @@ module tb_cz_cmd;
         m_range_default = 1'b0;
       end
       OP_DRAW_BEGIN: add_draw(words[0][7:0]);
-      OP_DECOMPRESS: begin
-        clr.op = CLR_OP_DECOMPRESS;
+      OP_DECOMPRESS, OP_RESUMMARIZE: begin
+        clr.op = (op == OP_RESUMMARIZE) ? CLR_OP_RESUMMARIZE : CLR_OP_DECOMPRESS;
         clr.layer = words[0][7:0];
         expect_clr(clr);
       end
@@ -1290,7 +1289,7 @@ module tb_cz_cmd;
       sync_and_check();
       if (n == 20) perf_on = 1'b1;
     end
-    if (single_codes[5:1] != 5'b11111 || single_ops[9:0] != 10'h3BF)
+    if (single_codes[5:1] != 5'b11111 || single_ops[9:0] != 10'h3FF)
       fail($sformatf("single commands cover codes %b, opcodes %b", single_codes, single_ops));
 
     for (int b = 0; b < NumBatches; b++) begin
