@@ -15,6 +15,7 @@
 `include "test_dr6_hiz_rate.svh"
 `include "test_dr7_fine_rate.svh"
 `include "test_dr8_miss_stream.svh"
+`include "test_miss_stream_4x.svh"
 `include "test_reset_mid_traffic.svh"
 `include "test_unusable_range.svh"
 `include "test_fill_error.svh"
