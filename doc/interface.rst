@@ -519,7 +519,7 @@ words after it are decoded as new commands.
        SET_DEPTH_SURFACE. A FLUSH without a surface only posts its fence
    * - 5
      - CERR_UNSUPPORTED
-     - A feature not built in this release: RESUMMARIZE
+     - A feature not built in this release
    * - 6
      - CERR_OVERFLOW
      - A push into a full FIFO. The opcode field reads 0
@@ -553,15 +553,19 @@ CLEAR_DEPTH
 
 DECOMPRESS
     Writes back every dirty tile and metadata line, and then makes every block
-    of the layer RAW in memory, writing the clear value into every CLEARED
-    block and the stencil clear value into every tile whose stencil is
-    cleared. Afterwards the depth and stencil surfaces of that layer hold the
+    of the layer RAW in memory, decoding every QUARTER and HALF block and
+    writing it back RAW, writing the clear value into every CLEARED block and
+    the stencil clear value into every tile whose stencil is cleared. Afterwards the depth and stencil surfaces of that layer hold the
     exact image, and the layer's metadata entries have every block RAW and the
     stencil-cleared bit clear.
 
 RESUMMARIZE
-    Recomputes every tile's bounds of the layer from its exact contents. Not in
-    this release.
+    Writes back every dirty tile and metadata line, and then sets the bounds of
+    every tile of the layer to the exact minimum and maximum of its samples,
+    rounded as under `Metadata surface`_. Stored blocks are read and decoded,
+    and a CLEARED block counts as the clear value. Block states, the stencil
+    flag and both surfaces are left as they are. A tile whose read fails gets
+    the bounds 0x000000 to 0xFFFFFF.
 
 QUERY_BEGIN, QUERY_END
     A slot counts the samples that pass every test (bits of the pass masks) in
@@ -834,8 +838,12 @@ After a tile that is not rejected is answered, its range is merged into the
 tile's bounds: the clamped range in general, and the clamp range (clamp on) or
 the whole format range (clamp off) when the range is unusable or the draw
 exports depth. The bounds tighten only from exact contents, at eviction or
-write-back of a tile the cache no longer uses, at CLEAR and at RESUMMARIZE. In
-this release the bounds only widen, except at CLEAR.
+write-back of a tile the cache no longer uses, at CLEAR and at RESUMMARIZE.
+Every eviction of a tile, clean or dirty, and every write-back by FLUSH sets its
+bounds to the exact minimum and maximum of its samples in the tile cache, with
+the lower bound rounded down for D32F, so a small occluder drawn over a far
+tile tightens that tile's bounds once the cache lets it go. The update is
+applied before any later use of the tile can read the entry.
 
 Any answer is correct as long as it is safe. REJECT is safe when no covered
 sample of the tile's would-be packets passes and no stencil would change.
@@ -914,7 +922,8 @@ An AXI error response (SLVERR or DECERR) never hangs the block. Each failed
 burst sets AXI_ERR_INFO and the address when none is held, counts in
 AXI_ERR_COUNT and sets IRQ_STATUS[1].
 
-- A failed tile fill installs, in each failed chunk, a depth inside the tile's
+- A failed tile fill installs, in each failed chunk of a RAW block and in the
+  whole of a QUARTER or HALF block with a failed chunk, a depth inside the tile's
   bounds (the lower end of ``zmax``, and for D32F clamped by order to the
   range from -infinity to +infinity), and marks the tile dirty so that memory
   later matches what the block used. Every sample of a tile with a failed
@@ -958,7 +967,4 @@ accepts.
 Not in this release
 -------------------
 
-- DDPCM compression (every block is stored RAW) and bounds tightening at
-  eviction.
-- RESUMMARIZE.
 - The power controller and the Q-channel accept.

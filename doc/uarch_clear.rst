@@ -4,7 +4,9 @@ Clear engine microarchitecture
 The clear engine (``cz_clear``) runs the whole-surface commands. A small
 sequencer takes one command, runs the cache maintenance the command needs,
 then runs one of three workers and pulses ``done_o`` when the worker and every
-write response are finished.
+write response are finished. DECOMPRESS and RESUMMARIZE share the layer walk,
+which hands every tile whose stored blocks must be read to a tile worker with
+its own DDPCM decoder.
 
 .. list-table::
    :header-rows: 1
@@ -14,13 +16,15 @@ write response are finished.
    * - ``cz_clear``
      - sequencer, tile counts, clear-both fill, plane-clear updates
    * - ``cz_clear_walk``
-     - decompress walk: metadata reads, beat buffer, per-beat write work
+     - layer walk: metadata reads, beat buffer, per-beat tile and write work
+   * - ``cz_clear_tile``
+     - tile worker: chunk reads, staging, decoder, RAW chunk writes, bounds
    * - ``cz_clear_wr``
      - write requests, data beats from a pattern, response count
    * - ``cz_clear_mul``
      - shift-and-add multiplier, one bit per clock
    * - ``cz_clear_pkg``
-     - write command with its data recipe
+     - write command with its data recipe, tile work and bounds
 
 Commands
 --------
@@ -52,13 +56,17 @@ Commands
      - FLUSH_INV, both planes
      - FLUSH_INV
      - walk the layer
+   * - RESUMMARIZE
+     - FLUSH_INV, both planes
+     - FLUSH_INV
+     - walk the layer
 
 Maintenance requests are issued one after the other, and each waits for its
 done pulse. A done pulse in the same clock as the handshake is accepted.
 
-Before CLEAR and DECOMPRESS two multiplies run by shift and add: tiles per
-layer (``tiles_x * tiles_y``), then that count times the layer count or times
-the layer to decompress. They take at most 20 clocks and are off the
+Before CLEAR, DECOMPRESS and RESUMMARIZE two multiplies run by shift and add:
+tiles per layer (``tiles_x * tiles_y``), then that count times the layer count
+or times the layer to walk. They take at most 20 clocks and are off the
 throughput path. The second operand is 10 bits wide, because a surface 4,096
 pixels high has 512 tile rows.
 
@@ -76,16 +84,24 @@ A plane clear sends ``MUPD_CLR_DEPTH`` or ``MUPD_CLR_STENC`` for tile indices
 the unused update fields (bounds valid and a full block mask for depth, zero
 for stencil) so the updates look like their names.
 
-The decompress walk reads the layer's metadata in bursts that stop at 512-byte
+The layer walk reads the layer's metadata in bursts that stop at 512-byte
 boundaries. Reads are issued against 32 credits of a beat buffer, so up to 32
 beats are in flight and read data is always taken. The head beat (four
 entries) is decoded in one clock. A beat with nothing to do leaves at once,
-otherwise it moves to a work register that emits one write command per clock:
+otherwise it moves to a work register. The register first sends each entry
+that needs stored blocks to the tile worker and waits for its result, and
+then emits one write command per clock:
 
 * one two-beat chunk for each CLEARED block in each of the four chunk rows
-  of an entry,
-* the stencil plane of each entry with stencil cleared,
+  of an entry (DECOMPRESS),
+* the stencil plane of each entry with stencil cleared (DECOMPRESS),
 * the whole metadata beat.
+
+DECOMPRESS gives the worker the QUARTER and HALF blocks of an entry and marks
+them RAW in the entry. RESUMMARIZE gives it every stored block and takes the
+bounds it returns. An entry of RESUMMARIZE whose blocks are all CLEARED takes
+the bound of the clear value without a read, and RESUMMARIZE writes only
+metadata beats.
 
 The port rules allow partial strobes only on the last metadata line of a
 surface, so every beat is written whole. A row is therefore split into one
@@ -97,7 +113,23 @@ bases are 4 KiB aligned, every tile, row and stencil address is the beat's
 base ORed with a shifted entry or row number, and only the per-beat bases need
 an adder.
 
-The write engine queues commands and pushes a job per accepted request. Data
+The tile worker takes one tile at a time. It reads the chunks of the blocks
+it is given with the burst plan of the tile cache fills (leading full rows as
+one run, then one span per row), stages them in a buffer of one tile, and
+sends the blocks to ``cz_ddpcm_dec`` one per clock, RAW blocks as orders. A
+decoded block that must become RAW is converted to stored words and written
+as four two-beat chunk commands. The minimum and maximum orders of the
+decoded blocks, and the clear value when the entry has a CLEARED block, give
+the tile's bounds, rounded as the metadata surface requires. The worker's
+reads share the CLEAR read stream with the metadata reads. A one-bit FIFO of
+32 entries records the owner of every burst, and beats return in request
+order, so each beat goes to its owner. The worker's requests go first unless
+a walk request is already on the port.
+
+The write engine queues commands and pushes a job per accepted request. A
+command carries 512 bits of data, which is a repeated pattern for the clear
+writes and a whole chunk for the worker, with even beats taking the low half
+and odd beats the high half. Data
 beats are generated from the job: every beat carries the pattern with full
 strobes, and the final beat takes the job's last-beat mask instead. Write responses are counted, and their error
 bit is dropped because the AXI manager already reports it.
@@ -120,8 +152,13 @@ Decisions
   consistent (CLEARED blocks, so no depth is read back).
 * In the last beat of the surface, entries past the last tile are masked off
   by strobes, as in the clear-both fill.
-* RESUMMARIZE is refused upstream. If it arrives anyway the engine completes
-  it without work, and an assertion fires.
+* A worker read that fails leaves the tile undefined (interface
+  specification, Errors). Its entry gets the bounds 000000 to FFFFFF, in
+  DECOMPRESS too, so the bounds still bracket whatever was written.
+* The tile worker runs one tile at a time, so a layer of compressed tiles
+  takes about one read latency per tile. No rate is required for DECOMPRESS
+  or RESUMMARIZE, and overlapping the reads of consecutive tiles needs a
+  second staging buffer.
 
 Verification
 ------------
@@ -130,10 +167,13 @@ Verification
 CLEAR stream memory with random latency and backpressure. For five surfaces
 (1x, 2x and 4x, D24 and D32F, tile counts that are not multiples of four, and
 one of 512 tile rows) it
-runs FLUSH, SURFACE, DECOMPRESS with one failed metadata beat, CLEAR of both
-planes, DECOMPRESS of the cleared layer and both plane clears. It checks the
-maintenance sequence, the update stream, and every byte of the metadata,
-depth and stencil surfaces against its own model of the layouts. On a
+runs FLUSH, SURFACE, RESUMMARIZE, DECOMPRESS with one failed metadata beat,
+CLEAR of both planes, DECOMPRESS of the cleared layer and both plane clears.
+The surfaces start with random entries, so every block state occurs, and the
+expected RAW words and bounds of QUARTER and HALF blocks come from the decoder
+of the DDPCM reference model. It checks the maintenance sequence, the update
+stream, and every byte of the metadata, depth and stencil surfaces against
+its own model of the layouts. On a
 free-running memory (latency up to 60 clocks) the decompress of a cleared
 256x256 4x layer wrote 41,216 beats in 41,333 clocks, and the clear of 2,048
 entries took 620 clocks including maintenance. The testbench also checks that
