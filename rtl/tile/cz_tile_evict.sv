@@ -270,9 +270,11 @@ module cz_tile_evict
   // ENCODE
   // ===========================================================================
   // Every block of the tile is encoded, the clean ones for the bounds only.
-  // Encoded chunks wait in one of two tile buffers for the write beats, so a
-  // job that writes enters the encoder only when a buffer is free, and its
-  // encoding overlaps the beats of the job before it.
+  // Encoded chunks wait in one of two tile buffers for the write beats. A
+  // buffer is taken by the first result of a job that writes, so the encoder
+  // latency overlaps the beats of earlier jobs. The stencil words leave the
+  // gather stage when the job enters the encoder, into one of two stencil
+  // buffers.
   typedef struct packed {
     logic [1:0] block;
     logic last;
@@ -298,16 +300,22 @@ module cz_tile_evict
   depth_t enc_out_max;
   enc_user_t enc_out_user;
   logic enc_done;
+  logic enc_out_ready;
+  logic enc_take;
 
   localparam int unsigned NumImages = 2;
-  logic [1:0] e_used_q;  // buffers that hold or await a job that writes
-  logic e_alloc_q;  // buffer of the next job to enter the encoder
-  logic e_fill_q;  // buffer that encoder results go to
-  logic e_read_q;  // buffer of the write beats
+  logic [1:0] e_used_q;  // image buffers taken
+  logic e_fill_q;  // image buffer that encoder results go to
+  logic e_read_q;  // image buffer of the write beats
+  logic [1:0] s_used_q;  // stencil buffers taken
+  logic s_alloc_q;
+  logic s_read_q;
   logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q[NumImages];
   sten_word_t [NumBanks-1:0] e_sten_q[NumImages];
   logic e_take;
+  logic s_take;
   logic e_release;
+  logic s_release;
 
   assign enc_job = table_q[enc_ptr_q[IdxWidth-1:0]];
   assign enc_writes = job_writes(enc_job);
@@ -315,8 +323,8 @@ module cz_tile_evict
       msaa
   ) == 4'hF ? 3 : (msaa == MSAA_2X ? 1 : 0)));
   assign enc_in_valid = stage_busy_q &&
-      ((enc_s_q != '0) || !enc_writes || (e_used_q != 2'(NumImages)));
-  assign e_take = enc_push && (enc_s_q == '0) && enc_writes;
+      ((enc_s_q != '0) || !enc_job.sten || (s_used_q != 2'(NumImages)));
+  assign s_take = enc_push && (enc_s_q == '0) && enc_job.sten;
   assign enc_push = enc_in_valid && enc_in_ready;
   assign enc_job_end = enc_push && enc_last;
   assign enc_base = slot_base(msaa, enc_job.slot);
@@ -337,20 +345,24 @@ module cz_tile_evict
     if (!rst_ni) begin
       enc_s_q   <= '0;
       e_used_q  <= '0;
-      e_alloc_q <= 1'b0;
       e_fill_q  <= 1'b0;
       e_read_q  <= 1'b0;
+      s_used_q  <= '0;
+      s_alloc_q <= 1'b0;
+      s_read_q  <= 1'b0;
     end else begin
       if (enc_push) enc_s_q <= enc_last ? 2'd0 : enc_s_q + 2'd1;
       e_used_q <= e_used_q + 2'(e_take) - 2'(e_release);
-      if (e_take) e_alloc_q <= !e_alloc_q;
       if (enc_done && enc_out_user.writes) e_fill_q <= !e_fill_q;
       if (e_release) e_read_q <= !e_read_q;
+      s_used_q <= s_used_q + 2'(s_take) - 2'(s_release);
+      if (s_take) s_alloc_q <= !s_alloc_q;
+      if (s_release) s_read_q <= !s_read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (e_take) e_sten_q[e_alloc_q] <= stage_sten_q;
+    if (s_take) e_sten_q[s_alloc_q] <= stage_sten_q;
   end
 
 
@@ -366,7 +378,7 @@ module cz_tile_evict
       .in_block_i (enc_block),
       .in_user_i  (enc_in_user),
       .out_valid_o(enc_out_valid),
-      .out_ready_i(1'b1),
+      .out_ready_i(enc_out_ready),
       .out_state_o(enc_out_state),
       .out_data_o (enc_out_data),
       .out_min_o  (enc_out_min),
@@ -390,14 +402,19 @@ module cz_tile_evict
     acc_states[enc_out_user.block] = enc_out_state;
   end
 
-  assign enc_done = enc_out_valid && enc_out_user.last;
+  // The first result of a job that writes waits for a free image buffer
+  assign enc_out_ready = !(enc_out_user.writes && (enc_out_user.block == '0) &&
+                           (e_used_q == 2'(NumImages)));
+  assign enc_take = enc_out_valid && enc_out_ready;
+  assign e_take = enc_take && enc_out_user.writes && (enc_out_user.block == '0);
+  assign enc_done = enc_take && enc_out_user.last;
   assign edn_ptr_d = edn_ptr_q + ptr_t'(enc_done);
   assign hist_set = enc_done && hist_has_q[edn_ptr_q[IdxWidth-1:0]];
   assign hist_set_idx = hist_idx_q[edn_ptr_q[IdxWidth-1:0]];
   assign hist_set_states = acc_states;
 
   always_ff @(posedge clk_i) begin
-    if (enc_out_valid) begin
+    if (enc_take) begin
       acc_min_q <= acc_min;
       acc_max_q <= acc_max;
       acc_states_q <= acc_states;
@@ -408,7 +425,7 @@ module cz_tile_evict
       res_max_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_max, surface_i.fmt);
     end
     // The codec returns a RAW block as ordered samples
-    if (enc_out_valid && enc_out_user.writes) begin
+    if (enc_take && enc_out_user.writes) begin
       if (enc_out_state == BLK_RAW) begin
         for (int unsigned i = 0; i < BlockSamples; i++) begin
           e_img_q[e_fill_q][enc_out_user.block][DepthWidth*i+:DepthWidth] <=
@@ -517,7 +534,7 @@ module cz_tile_evict
           end
         endcase
         beat.data[StencilWidth*b+:StencilWidth] =
-            e_sten_q[e_read_q][beat_base+p][StencilWidth*lane+:StencilWidth];
+            e_sten_q[s_read_q][beat_base+p][StencilWidth*lane+:StencilWidth];
       end
       beat.last = (cur_j == 3'(sten_burst_len(msaa)));
     end
@@ -568,6 +585,7 @@ module cz_tile_evict
   end
 
   assign e_release = beat_job_end;
+  assign s_release = beat_job_end && beat_job.sten;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -736,8 +754,8 @@ module cz_tile_evict
   `CZ_ASSERT(rsp_after_req, rsp_take |-> rsp_ptr_q != req_ptr_q || rsp_count_q < req_burst_q)
   `CZ_ASSERT(job_has_purpose, job_push |-> job_writes(job_i) || job_i.bounds)
   `CZ_ASSERT(encode_in_order, enc_out_valid |-> edn_ptr_q != enc_ptr_q || enc_in_valid)
-  `CZ_ASSERT(buffer_owner, enc_out_valid && enc_out_user.writes |-> e_used_q != '0)
-  `CZ_ASSERT(buffer_count, e_used_q <= 2'(NumImages))
+  `CZ_ASSERT(buffer_owner, enc_take && enc_out_user.writes |-> e_used_q != '0 || e_take)
+  `CZ_ASSERT(buffer_count, e_used_q <= 2'(NumImages) && s_used_q <= 2'(NumImages))
   `CZ_ASSERT(
       pointer_order,
       ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - enc_ptr_q) <= used && ptr_t'(enc_ptr_q - edn_ptr_q) <= used && ptr_t'(edn_ptr_q - rsp_ptr_q) <= used)
@@ -746,5 +764,6 @@ module cz_tile_evict
   `CZ_COVER(evict_clean_victim, enc_job_end && !enc_writes)
   `CZ_COVER(evict_compressed, enc_out_valid && enc_out_user.writes && enc_out_state != BLK_RAW)
   `CZ_COVER(evict_update_stall, evict_valid_o && !evict_ready_i)
+  `CZ_COVER(evict_image_wait, enc_out_valid && !enc_out_ready)
 
 endmodule
