@@ -3,6 +3,7 @@
 
 module tb_cz_tile_cache;
   import cz_pkg::*;
+  import cz_model_pkg::*;
 
   localparam int MaxTiles = 512;
   localparam int MaxActive = 40;
@@ -176,6 +177,9 @@ module tb_cz_tile_cache;
   longint n_errs = 0;
   longint n_nofill = 0;
   longint n_maint = 0;
+  longint n_bounds = 0;
+  longint n_setup[4] = '{0, 0, 0, 0};
+  longint n_state[4] = '{0, 0, 0, 0};
 
   // ===========================================================================
   // HELPERS
@@ -216,6 +220,29 @@ module tb_cz_tile_cache;
     return sbase + longint'(t) * m * 64 + s * 64 + y * 8 + x;
   endfunction
 
+  function automatic longint chunk_addr(int t, int s, int k);
+    return dbase + longint'(t) * m * 256 + (k * m + s) * 64;
+  endfunction
+
+  function automatic int chunks_of(bit [1:0] state);
+    return (state == BLK_QUARTER) ? 1 : (state == BLK_HALF) ? 2 : (state == BLK_RAW) ? 4 : 0;
+  endfunction
+
+  function automatic logic [31:0] order_of(logic [31:0] v);
+    return depth_order(v, d32f ? FMT_D32F : FMT_D24);
+  endfunction
+
+  function automatic logic [31:0] from_order(logic [31:0] v);
+    return depth_from_order(v, d32f ? FMT_D32F : FMT_D24);
+  endfunction
+
+  // One plane per tile and block, so that blocks written whole compress
+  function automatic logic [31:0] plane_depth(int t, int s, int x, int y);
+    logic [31:0] base;
+    base = d32f ? 32'h9000_0000 + 32'(t) * 32'h1_0000 : 32'h20_0000 + 32'(t) * 32'h1000;
+    return from_order(base + 32'(((t % 7) * 100 - 300) * x + ((t % 5) * 50 - 100) * y + 3 * s));
+  endfunction
+
   function automatic logic [7:0] mem_byte(longint a);
     if (!mem.exists(a)) mem[a] = 8'($urandom);
     return mem[a];
@@ -241,6 +268,45 @@ module tb_cz_tile_cache;
   // ===========================================================================
   // PHASE SETUP
   // ===========================================================================
+  cz_ddpcm_model codec = new(8, 32);
+
+  // A block of one plane (kind 0), of two planes split by an edge (kind 1) or
+  // of random samples (kind 2), stored in the state the reference encoder picks
+  function automatic void store_block(int t, int s, int kind);
+    cz_ddpcm_model::value_t block [];
+    cz_ddpcm_model::image_t image;
+    cz_ddpcm_model::value_t lo, hi;
+    blk_state_e state;
+    logic [31:0] base, base2;
+    int dx, dy, dx2, dy2;
+    block = new[64];
+    base = d32f ? 32'h9000_0000 + 32'($urandom_range(0, 32'h5000_0000)) :
+        32'($urandom_range(32'h10_0000, 32'hD0_0000));
+    base2 = base + 32'($urandom_range(0, 32'h8_0000));
+    dx = $urandom_range(0, 4000) - 2000;
+    dy = $urandom_range(0, 4000) - 2000;
+    dx2 = $urandom_range(0, 400) - 200;
+    dy2 = $urandom_range(0, 400) - 200;
+    for (int i = 0; i < n64; i++) begin
+      int x, y;
+      x = i % 8;
+      y = i / 8;
+      if (kind == 2) block[i] = order_of(rand_depth());
+      else if (kind == 1 && x + y > 6) block[i] = base2 + 32'(dx2 * x + dy2 * y);
+      else block[i] = base + 32'(dx * x + dy * y);
+      ref_d[t][s][i] = from_order(block[i]);
+    end
+    codec.encode(block, state, image, lo, hi);
+    mstate[t][s] = state;
+    n_setup[state]++;
+    // A RAW image holds orders, memory the stored words
+    if (state == BLK_RAW) begin
+      for (int i = 0; i < n64; i++) mem_set_word(depth_addr(t, s, i % 8, i / 8), ref_d[t][s][i]);
+    end else begin
+      for (int b = 0; b < chunks_of(state) * 64; b++)
+      mem[chunk_addr(t, s, b/64)+b%64] = image[8*b+:8];
+    end
+  endfunction
   function automatic void setup_surface(int mm, bit is_f, int n_tiles, int phase);
     m = mm;
     lg = (mm == 4) ? 2 : (mm == 2) ? 1 : 0;
@@ -265,6 +331,7 @@ module tb_cz_tile_cache;
       for (int s = 0; s < n4; s++) begin
         mstate[t][s]  = ($urandom_range(0, 2) == 0) ? BLK_CLEARED : BLK_RAW;
         err_blk[t][s] = 1'b0;
+        if (s < m && mstate[t][s] == BLK_RAW) store_block(t, s, $urandom_range(0, 2));
         for (int i = 0; i < n64; i++) begin
           int x, y;
           x = i % 8;
@@ -273,12 +340,7 @@ module tb_cz_tile_cache;
           def_s[t][s][i] = 1'b1;
           soft_d[t][s][i] = 1'b0;
           soft_s[t][s][i] = 1'b0;
-          if (s < m && mstate[t][s] == BLK_RAW) begin
-            ref_d[t][s][i] = rand_depth();
-            mem_set_word(depth_addr(t, s, x, y), ref_d[t][s][i]);
-          end else begin
-            ref_d[t][s][i] = dclear;
-          end
+          if (s >= m || mstate[t][s] == BLK_CLEARED) ref_d[t][s][i] = dclear;
           if (s < m && !mscl[t]) begin
             ref_s[t][s][i] = 8'($urandom);
             mem[sten_addr(t, s, x, y)] = ref_s[t][s][i];
@@ -298,6 +360,7 @@ module tb_cz_tile_cache;
     int slot;
     bit sten;
     bit [3:0] nofill;
+    bit plane;  // writes put every lane on the tile's plane
     int pkts[$];
     int outstanding;
   endclass
@@ -405,6 +468,7 @@ module tb_cz_tile_cache;
     r.slot = int'(rsvd.slot);
     r.sten = e.sten;
     r.nofill = e.nofill;
+    r.plane = ($urandom_range(0, 99) < 40);
     r.outstanding = 0;
     b = 2 * m;
     if (e.nofill != '0) begin
@@ -458,7 +522,7 @@ module tb_cz_tile_cache;
     if (cyc != rd.issue + TcReadLatency)
       fail($sformatf("read data after %0d cycles", cyc - rd.issue));
     w = rd_data;
-    write = ($urandom_range(0, 99) >= p_nowrite);
+    write = ($urandom_range(0, 99) >= p_nowrite) || r.plane;
     for (int i = 0; i < n32; i++) begin
       int x, y, s, idx;
       lane_pos(rd.pkt, i, x, y, s);
@@ -514,7 +578,8 @@ module tb_cz_tile_cache;
       int x, y, s, idx;
       lane_pos(rd.pkt, i, x, y, s);
       idx = y * 8 + x;
-      if ((!def_d[r.tile][s][idx] && !soft_d[r.tile][s][idx]) || $urandom_range(0, 1) == 1)
+      if (r.plane) w.depth[i] = plane_depth(r.tile, s, x, y);
+      else if ((!def_d[r.tile][s][idx] && !soft_d[r.tile][s][idx]) || $urandom_range(0, 1) == 1)
         w.depth[i] = rand_depth();
       if (r.sten && ((!def_s[r.tile][s][idx] && !soft_s[r.tile][s][idx]) || $urandom_range(
               0, 1
@@ -590,7 +655,7 @@ module tb_cz_tile_cache;
       t   = int'(off / (m * 256));
       c   = int'((off % (m * 256)) / 64);
       s   = c % m;
-      if (mstate[t][s] == BLK_RAW) begin
+      if (mstate[t][s] != BLK_CLEARED) begin
         err_blk[t][s] = 1'b1;
         for (int i = 0; i < n64; i++) begin
           def_d[t][s][i]  = 1'b0;
@@ -644,31 +709,81 @@ module tb_cz_tile_cache;
   // ===========================================================================
   // METADATA MODEL
   // ===========================================================================
+  // Samples of a stored block: RAW words from memory, compressed blocks
+  // through the codec reference model
+  function automatic void block_words(int t, int s, output logic [31:0] w[64]);
+    for (int i = 0; i < n64; i++) w[i] = dclear;
+    if (mstate[t][s] == BLK_RAW) begin
+      for (int i = 0; i < n64; i++) w[i] = mem_word(depth_addr(t, s, i % 8, i / 8));
+    end else if (mstate[t][s] != BLK_CLEARED) begin
+      cz_ddpcm_model::image_t image;
+      cz_ddpcm_model::value_t block [];
+      image = '0;
+      for (int b = 0; b < chunks_of(mstate[t][s]) * 64; b++)
+      image[8*b+:8] = mem_byte(chunk_addr(t, s, b / 64) + b % 64);
+      codec.decode(blk_state_e'(mstate[t][s]), image, block);
+      for (int i = 0; i < n64; i++) w[i] = from_order(block[i]);
+    end
+  endfunction
+
+
   function automatic void on_evict();
     int t;
+    bit all_def;
+    logic [31:0] lo, hi;
     t = int'(evict.tile_index);
     n_evicts++;
-    if (evict.op != MUPD_EVICT || evict.bounds_valid) fail("bad metadata update");
+    if (evict.op != MUPD_EVICT) fail("bad metadata update");
     if (t >= tiles) fail("update for an unknown tile");
     foreach (pinned_tile[sl]) begin
       if (pin_count[sl] > 0 && pinned_tile[sl] == t) fail("update for a pinned tile");
     end
+
+    // Bounds: exact over the tile when every sample is known, else a bracket
+    all_def = 1'b1;
+    lo = '1;
+    hi = '0;
+    for (int s = 0; s < m; s++) begin
+      for (int i = 0; i < n64; i++) begin
+        if (def_d[t][s][i]) begin
+          if (order_of(ref_d[t][s][i]) < lo) lo = order_of(ref_d[t][s][i]);
+          if (order_of(ref_d[t][s][i]) > hi) hi = order_of(ref_d[t][s][i]);
+        end else begin
+          all_def = 1'b0;
+        end
+      end
+    end
+    if (evict.bounds_valid) begin
+      hiz_t elo, ehi;
+      n_bounds++;
+      elo = d32f ? lo[31:8] : lo[23:0];
+      ehi = d32f ? hi[31:8] : hi[23:0];
+      checks++;
+      if (all_def && (evict.zmin != elo || evict.zmax != ehi))
+        fail($sformatf("tile %0d bounds %h..%h expected %h..%h", t, evict.zmin, evict.zmax, elo, ehi
+             ));
+      if (!all_def && hi >= lo && (evict.zmin > elo || evict.zmax < ehi))
+        fail($sformatf(
+             "tile %0d bounds %h..%h do not bracket %h..%h", t, evict.zmin, evict.zmax, elo, ehi));
+    end
+
     for (int s = 0; s < m; s++) begin
       if (evict.block_mask[s]) begin
-        if (evict.state[s] != BLK_RAW) fail("update state not RAW");
-        mstate[t][s] = BLK_RAW;
+        logic [31:0] w[64];
+        if (evict.state[s] == BLK_CLEARED) fail("update writes a CLEARED block");
+        mstate[t][s] = evict.state[s];
+        n_state[evict.state[s]]++;
+        block_words(t, s, w);
         for (int i = 0; i < n64; i++) begin
           if (def_d[t][s][i]) begin
             checks++;
-            if (mem_word(depth_addr(t, s, i % 8, i / 8)) !== ref_d[t][s][i])
+            if (w[i] !== ref_d[t][s][i])
               fail($sformatf(
                    "tile %0d block %0d sample %0d written %h expected %h",
                    t,
                    s,
                    i,
-                   mem_word(
-                       depth_addr(t, s, i % 8, i / 8)
-                   ),
+                   w[i],
                    ref_d[t][s][i]
                    ));
           end
@@ -693,12 +808,14 @@ module tb_cz_tile_cache;
   function automatic void check_image(bit depth, bit sten);
     for (int t = 0; t < tiles; t++) begin
       for (int s = 0; s < m; s++) begin
-        if (depth && err_blk[t][s] && mstate[t][s] != BLK_RAW)
+        logic [31:0] words[64];
+        if (depth && err_blk[t][s] && mstate[t][s] == BLK_CLEARED)
           fail($sformatf("failed fill of tile %0d block %0d not written back", t, s));
+        if (depth) block_words(t, s, words);
         for (int i = 0; i < n64; i++) begin
           logic [31:0] v;
           if (depth && def_d[t][s][i]) begin
-            v = (mstate[t][s] == BLK_RAW) ? mem_word(depth_addr(t, s, i % 8, i / 8)) : dclear;
+            v = words[i];
             checks++;
             if (v !== ref_d[t][s][i])
               fail($sformatf(
@@ -976,7 +1093,8 @@ module tb_cz_tile_cache;
     if (dut.u_fill.rq_load && dut.u_fill.iss_depth_bursts == 3'd4) ev_partial++;
     if (dut.u_slots.do_alloc && (dut.u_slots.r_ovr_blocks_q != '0 || dut.u_slots.r_ovr_sten_q))
       ev_history++;
-    if (dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q])
+    if ((dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q]) ||
+        (dut.u_fill.cop_active_q && dut.u_fill.gather_pending_i[dut.u_fill.clr_job.slot]))
       ev_gather_wait++;
     if (rd_valid && dut.rd_slot_ready && !dut.rd_space) ev_buffer_stall++;
 
@@ -1261,6 +1379,10 @@ module tb_cz_tile_cache;
     $display(
         "totals: reservations %0d reads %0d no-fill %0d fill beats %0d write-back beats %0d updates %0d read errors %0d maintenance %0d checks %0d",
         n_rsv, n_reads, n_nofill, n_fill_beats, n_wb_beats, n_evicts, n_errs, n_maint, checks);
+    $display("updates with bounds %0d, blocks written QUARTER %0d HALF %0d RAW %0d", n_bounds,
+             n_state[1], n_state[2], n_state[3]);
+    $display("blocks stored at setup: QUARTER %0d HALF %0d RAW %0d", n_setup[1], n_setup[2],
+             n_setup[3]);
     $display(
         "events: hits %0d dirty victims %0d evicting waits %0d history fills %0d second chances %0d",
         ev_hit, ev_dirty_victim, ev_wait, ev_history, ev_second);
@@ -1268,7 +1390,8 @@ module tb_cz_tile_cache;
         "events: stencil upgrades %0d forwarded reads %0d partial read bursts %0d fills behind gather %0d buffer stalls %0d",
         ev_upgrade, ev_fwd, ev_partial, ev_gather_wait, ev_buffer_stall);
     // The random phases must reach the corners they are written for
-    if (ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
+    if (n_bounds == 0 || n_setup[1] == 0 || n_setup[2] == 0 || n_state[1] == 0 ||
+        n_state[2] == 0 || ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
         ev_upgrade == 0 || ev_fwd == 0 || ev_partial == 0 || ev_gather_wait == 0 || n_errs == 0 || n_nofill == 0)
       $fatal(1, "a required corner was never reached");
     if (r0 < 0.95 || r1 < 0.95) $fatal(1, "resident read rate below 0.95 words per clock");
