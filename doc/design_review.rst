@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was raised later against
-the same plan. Every case below was worked through by hand on the plan and
+the same plan. Rows 19 to 23 come from a review of the compressed block
+formats by a reviewer who had only the requirements and the format section of
+the specification. Every case below was worked through by hand on the plan and
 held there. The table gives the fix we adopted and the test or run that covers
 it. Every test named in the table passed in the last run of ``make test``, and
 the test plan describes each one. Rows whose part is not built yet say so.
@@ -159,9 +161,9 @@ the test plan describes each one. Rows whose part is not built yet say so.
        second differences in every field, which overflows HALF, so edge blocks
        fall back to RAW and the traffic estimate fails.
      - high
-     - HALF is to be shaped for two planes, with a per-sample side mask and an
-       anchor and steps per side, falling back to RAW.
-     - Not built yet (compression). Case in the test plan
+     - HALF holds two planes, with a per-sample side mask and an anchor and
+       steps per side, falling back to RAW.
+     - ``unit/ddpcm_enc`` (edge blocks), ``unit/ddpcm_study``
    * - 18
      - After a failed tile fill installs the clear value, the bounds no longer
        bracket the cached depths while the slot is resident, so a later tile
@@ -171,3 +173,46 @@ the test plan describes each one. Rows whose part is not built yet say so.
        of ``zmax``, at least -infinity for D32F), marks the line dirty, and the
        block's contents are undefined until overwritten.
      - ``fill_error``, unit test of the tile cache
+   * - 19
+     - A block that two planes hold exactly is written RAW when no pair of
+       corner planes covers it: a plane with one sample raised by 2,048, or a
+       triangle vertex inside the block. The requirement asks for the smallest
+       format that reconstructs every sample.
+     - medium
+     - None in the formats, because a search over every split is not possible
+       in one clock. The specification defines the smallest format as the
+       smallest of QUARTER, the six corner pairs of HALF and RAW, and the case
+       is in the known-issues list.
+     - ``unit/ddpcm_enc`` (outlier blocks at and one past the HALF range)
+   * - 20
+     - The D24 conversion of an exported depth could be read as a float32
+       multiply or as the exact product. The two differ by one for about 8
+       percent of values (0x3E800002 gives 4194305 or 4194304).
+     - medium
+     - The specification takes the exact product, rounded once to nearest with
+       ties to even.
+     - ``unit/ds_export`` (sweeps of two exponents, 0x3E800002),
+       ``depth_export``
+   * - 21
+     - At the proof size N = 4, W = 16 both residual fields are one bit wide
+       and no image bit is unused, so a decoder that reads a field reversed or
+       takes the sign from the wrong bit still passes the proof.
+     - medium
+     - The proof runs at a size where both residual fields have at least two
+       bits and unused bits exist.
+     - ``make formal`` (sizes in the codec notes)
+   * - 22
+     - The layout formulas give an empty or reversed bit range for the QUARTER
+       zero field and a fixed 512-bit chunk at small sizes.
+     - low
+     - Chunk ``k`` is written with the general chunk size, and the zero field
+       exists only when it is not empty.
+     - ``make formal``, ``unit/ddpcm_enc`` and ``unit/ddpcm_dec`` at the
+       small size
+   * - 23
+     - The order definition said -0.0 and +0.0 are equal, which contradicts
+       the bit rule given just before it.
+     - low
+     - The specification says a negative zero never reaches the order,
+       because it is canonicalized first.
+     - Specification text only

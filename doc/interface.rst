@@ -690,9 +690,9 @@ decoder sign-extends it. Compression is lossless because the encoder only picks
 a format in which every sample is reconstructed exactly.
 
 The fields below are numbered in the block's *image*, a little-endian bit
-string in which chunk ``k`` is bits ``[512k + 511 : 512k]`` (a chunk has
-``N^2 x W/4`` bits in general) and byte ``b`` of a chunk is bits
-``[8b + 7 : 8b]``. A RAW image holds ``z`` of sample ``p`` at
+string in which chunk ``k`` is bits ``[C(k + 1) - 1 : Ck]`` with
+``C = N^2 x W/4`` (512 bits at ``N = 8``, ``W = 32``) and byte ``b`` of a chunk
+is bits ``[8b + 7 : 8b]``. A RAW image holds ``z`` of sample ``p`` at
 bits ``[W x p + W - 1 : W x p]``, which is the word order of the RAW layout in
 Depth surface, and the stored word is converted back from its order. The
 encoder sets every image bit that no field of the state uses to zero, and the
@@ -727,7 +727,8 @@ Bits (formula)            Bits (N=8, W=32)   Field     Value
 ``[3W-1:2W]``             [95:64]            ``DY``    ``z(0,1) - z(0,0)``
 ``[3W + kQ x p +: kQ]``   ``[96 + 6p +: 6]`` ``e[p]``  Residual of sample ``p``, zero for
                                                        ``p = 0, 1, N``
-``[N^2 W/4-1:3W+kQ N^2]``  [511:480]                    Zero
+``[N^2 W/4-1:3W+kQ N^2]``  [511:480]                    Zero, present only when
+                                                       ``3W + kQ N^2 < N^2 W/4``
 ========================= ================== ========= ========================================
 
 The residuals are second differences along the columns, except in rows 0 and
@@ -795,6 +796,9 @@ Encoder choice
 
 The encoder writes QUARTER when every residual ``e`` fits ``kQ`` bits, else
 HALF when a corner pair covers the block, else RAW. The state is never CLEARED.
+"Smallest format" means the smallest of these candidates. A block that two
+planes could hold but no corner pair covers is written RAW, for example a
+plane with one sample raised by 2,048, or a triangle vertex inside the block.
 Its min and max outputs are the exact smallest and largest order of the block
 in every state. The encoder and the decoder each take one block per clock.
 

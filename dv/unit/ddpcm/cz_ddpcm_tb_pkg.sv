@@ -19,6 +19,7 @@ package cz_ddpcm_tb_pkg;
     KindQuarterLimit,
     KindHalfLimit,
     KindBadCorners,
+    KindOutlier,
     KindCount
   } kind_e;
 
@@ -284,6 +285,24 @@ package cz_ddpcm_tb_pkg;
             block[side*(side-1)+1] += value_t'(offset);
             block[side*(side-2)] += value_t'(offset);
           end
+        end
+
+        // One sample of a plane moved to the edge of the HALF range or one past it.
+        // Two planes hold every such block, but the corner planes do so only inside the
+        // range, so the specification writes the others RAW.
+        KindOutlier: begin
+          bits = codec.half_bits;
+          plane(block, random_value(), random_step(), random_step());
+          split = $urandom_range(side + 1, side * (side - 1) - 2);
+          case ($urandom_range(
+              0, 3
+          ))
+            0: offset = (longint'(1) << (bits - 1)) - 1;
+            1: offset = -(longint'(1) << (bits - 1));
+            2: offset = longint'(1) << (bits - 1);
+            default: offset = -(longint'(1) << (bits - 1)) - 1;
+          endcase
+          block[split] += value_t'(offset);
         end
 
         default: foreach (block[p]) block[p] = random_value();
