@@ -86,7 +86,9 @@ last stage.
      -
      -
 
-A block leaves 9 cycles after it is taken. The register stages are
+A block leaves 9 cycles after it is taken, and the encoder unit test
+(``unit/ddpcm_enc`` in ``make test``) measures one block per clock at both
+sizes. The register stages are
 ``max(1 + log2(N^2), 8)``, so 8 at both sizes. The trees keep the lowest index
 of the minimum and maximum. The encoder does not use them, but the decoder's
 tree is the same module.
@@ -145,7 +147,9 @@ word (with a zero plane), or the QUARTER correction
      - skid buffer
      -
 
-A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``.
+A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``,
+and the decoder unit test (``unit/ddpcm_dec`` in ``make test``) measures one
+block per clock at both sizes.
 The prefix sums are Kogge-Stone trees with one add level per stage
 (``cz_ddpcm_prefix``). The decoder never reads image bits that the state does
 not use, so random bits in unused chunks or in the QUARTER slots 0, 1 and
@@ -217,32 +221,38 @@ one after the other and fails unless every one reports PASS. The harnesses
 hold reset in the first cycle and state every property as a one-expression
 immediate assert.
 
-================ ========================================== ============== ============ ===============
-Task             Property                                   Size           Engine       Kind
-================ ========================================== ============== ============ ===============
-``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof
+================ ========================================== ============== ============ =============== ========
+Task             Property                                   Size           Engine       Kind            Time
+================ ========================================== ============== ============ =============== ========
+``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof      12 s
                  duplicated, none without input, at most
                  ``Latency + 2`` held, bounded gap between
                  outputs while ready, not ready in reset
-``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof
+``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof      118 s
                  are attained at their index, and that      16 bits        bitwuzla     (k-induction,
                  index is the lowest                                                    depth 8)
-``order``        encoder into decoder: same order checks    N=4, W=16      smtbmc       bounded,
-                 as ``flow`` with free valid and ready                     bitwuzla     depth 40
-``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,
+``order``        encoder into decoder with free valid and   N=4, W=16      smtbmc       bounded,        427 s
+                 ready: in order, none lost or duplicated,                 bitwuzla     depth 40
+                 none without input, bounded gap between
+                 outputs while ready
+``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        34 s
                  the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
                  blocks that encode as RAW
 ``identity``     the same for every block                   N=4, W=16      smtbmc       not decided,
                                                                            bitwuzla     not in
                                                                                         ``make formal``
-================ ========================================== ============== ============ ===============
+================ ========================================== ============== ============ =============== ========
+
+The times are wall-clock times of one ``make formal`` run on a shared, loaded
+machine.
 
 ``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
 ``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
 original block rides through both pipelines in the user bits, so no reference
-queue is needed. A block takes 23 cycles from the encoder's input to the
-decoder's output, so depth 24 is the first at which a decoded block is
-checked, and depth 26 checks three blocks. The identity tasks hold the input
+queue is needed. A block takes 21 cycles from the encoder's input to the
+decoder's output (9 and 12), and the first block is taken in the second cycle
+after reset, so step 24 is the first at which a decoded block is checked and
+depth 26 checks three blocks. The identity tasks hold the input
 valid and the output ready, so a new block enters every cycle. Stalls are
 covered by ``flow`` and ``order``, which carry sequence numbers instead of
 samples. The ``cover`` task shows that a QUARTER, a HALF and a RAW block each
@@ -253,14 +263,20 @@ At the encoder's eight stages the same PDR run did not converge within 500 s,
 so the pipelines at their real depths are covered by the bounded ``order``
 task only.
 
-The identity for QUARTER and HALF blocks is not proved. At depth 24 the solver
-did not decide the first check within 30 minutes with bitwuzla, yices or
-ABC ``bmc3``, alone or split by state. The arithmetic itself is easy: the
-HALF residual round trip on 16 free samples is proved in seconds. What the
-solver cannot do quickly is match the decoder's planes, rebuilt from the image
-fields of the chosen corner pair, with the encoder's per-corner planes through
-both pipelines. The bounds are checked on the tree itself for the same reason.
-The identity of every format is checked at full size in simulation (below).
+The identity for QUARTER and HALF blocks is not proved. At depth 24 the first
+check was not decided by bitwuzla on QUARTER blocks alone in 30 minutes, by
+yices on HALF blocks alone in 16 minutes, or by bitwuzla and ABC ``bmc3`` on
+every block in 6 and 4 minutes. To find the cause we tried the arithmetic
+alone, outside the RTL. The HALF round trip (residual against a plane, then
+plane plus sign-extended residual) on 16 free samples is proved in seconds,
+so for HALF the hard part is matching the decoder's planes, rebuilt from the
+image fields of the chosen corner pair, with the encoder's per-corner planes
+through both pipelines. The QUARTER round trip (second differences, then the
+closed form of the specification) was not decided in 4 minutes even alone, so
+for QUARTER the bit-level arithmetic is the limit at ``W = 16``. The bounds
+are proved on the tree module instead of through the pipelines for the same
+reason. The identity of every format is checked at full size in simulation
+(below).
 
 Simulation checker
 ------------------
@@ -272,4 +288,4 @@ always taken, so it never stalls), and asserts that the decoded block equals
 the queued one and that the bounds are exact and attained. It is simulation
 only. We ran it bound into every encoder of the encoder unit testbench at both
 sizes, where it passed, and it fails when a residual bit of the decoder is
-flipped.
+flipped. The binding is not yet part of the unit testbench.
