@@ -58,7 +58,7 @@ mutants:
 SBY ?= sby
 FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
-FORMAL_TASKS := flow bounds order identity_raw
+FORMAL_TASKS := flow bounds order identity_raw cover
 
 formal:
 	@mkdir -p $(FORMAL_WORK)

@@ -32,7 +32,10 @@ cycle after it (``running_q``), so no block is taken while the logic behind
 the port is in reset. The data registers have no reset.
 
 ``cz_ddpcm_flow`` holds the valid bits, the skid buffer and the flow
-assertions. The encoder and the decoder each instantiate it.
+assertions. The encoder and the decoder each instantiate it. The enable
+drives every data flip-flop of its pipeline, about 46,000 in the encoder. It
+comes straight from the count register, so its buffer tree has the whole
+cycle.
 
 Encoder pipeline
 ----------------
@@ -238,13 +241,16 @@ Task             Property                                   Size           Engin
 ``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        34 s
                  the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
                  blocks that encode as RAW
-``identity``     the same for every block                   N=4, W=16      smtbmc       not decided,
-                                                                           bitwuzla     not in
+``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          26 s
+                 reach the decoder's output                                bitwuzla     reached at
+                                                                                        step 24
+``identity``     decoded block equals the original for      N=4, W=16      smtbmc       not decided,
+                 every block                                               bitwuzla     not in
                                                                                         ``make formal``
 ================ ========================================== ============== ============ =============== ========
 
 The times are wall-clock times of one ``make formal`` run on a shared, loaded
-machine.
+machine, except ``cover``, which was run alone with the same command.
 
 ``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
 ``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
@@ -255,8 +261,7 @@ after reset, so step 24 is the first at which a decoded block is checked and
 depth 26 checks three blocks. The identity tasks hold the input
 valid and the output ready, so a new block enters every cycle. Stalls are
 covered by ``flow`` and ``order``, which carry sequence numbers instead of
-samples. The ``cover`` task shows that a QUARTER, a HALF and a RAW block each
-reach the decoder's output.
+samples.
 
 ``flow`` proves the flow module with an enable-driven payload at three stages.
 At the encoder's eight stages the same PDR run did not converge within 500 s,
