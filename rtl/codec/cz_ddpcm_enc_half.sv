@@ -1,4 +1,4 @@
-// HALF candidate of the encoder: the first corner pair whose two planes covered every sample.
+// HALF candidate of the encoder: the first corner pair whose two planes cover every sample.
 module cz_ddpcm_enc_half
   import cz_ddpcm_pkg::*;
 #(
