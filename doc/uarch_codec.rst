@@ -274,9 +274,10 @@ yices on HALF blocks alone in 16 minutes, or by bitwuzla and ABC ``bmc3`` on
 every block in 6 and 4 minutes. To find the cause we tried the arithmetic
 alone, outside the RTL. The HALF round trip (residual against a plane, then
 plane plus sign-extended residual) on 16 free samples is proved in seconds,
-so for HALF the hard part is matching the decoder's planes, rebuilt from the
-image fields of the chosen corner pair, with the encoder's per-corner planes
-through both pipelines. The QUARTER round trip (second differences, then the
+so for HALF the hard part is matching the planes in the image fields of the
+chosen corner pair with the encoder's per-corner planes. Checking the
+encoder's HALF image against the decode formula at the encoder's output,
+without the decoder, was not decided in 10 minutes either. The QUARTER round trip (second differences, then the
 closed form of the specification) was not decided in 4 minutes even alone, so
 for QUARTER the bit-level arithmetic is the limit at ``W = 16``. The bounds
 are proved on the tree module instead of through the pipelines for the same
