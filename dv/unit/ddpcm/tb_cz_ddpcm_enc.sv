@@ -52,3 +52,21 @@ module tb_cz_ddpcm_enc;
     $finish;
   end
 endmodule
+
+// Decode of encode, checked on every block each encoder sends
+bind cz_ddpcm_enc cz_ddpcm_check #(
+    .Side (Side),
+    .Width(Width)
+) u_check (
+    .clk_i,
+    .rst_ni,
+    .in_valid_i,
+    .in_ready_i (in_ready_o),
+    .in_block_i,
+    .out_valid_i(out_valid_o),
+    .out_ready_i,
+    .out_state_i(out_state_o),
+    .out_data_i (out_data_o),
+    .out_min_i  (out_min_o),
+    .out_max_i  (out_max_o)
+);
