@@ -303,11 +303,10 @@ therefore always read back in issue order.
 Q-channel
 ~~~~~~~~~
 
-``qactive_o`` is high while the block holds work or sees a valid input. In this
-release there is no power controller, and the block answers every quiescence
-request (``qreq_ni`` low) by raising ``qdeny_o`` until ``qreq_ni`` returns high.
-``qaccept_no`` stays high. The full behaviour is given under `Power and
-quiescence`_.
+The Q-channel follows the AMBA low-power interface. ``qreq_ni`` is
+synchronized by two flops, so the block sees each edge two or three cycles
+after it. The rules of the handshake, the deny rule and the drain are given
+under `Power and quiescence`_.
 
 Registers
 ---------
@@ -337,7 +336,8 @@ register returns zero without error. Offsets are in bytes.
      - RO
      - 0x00000002
      - [0] busy (block not idle), [1] command FIFO empty, [2] command FIFO full,
-       [3] quiesced, [4] surface set, [15:8] contexts in use (bit per context)
+       [3] stopped (from the start of a quiescence drain until exit), [4] surface
+       set, [15:8] contexts in use (bit per context)
    * - 0x010
      - CMD_PUSH
      - WO
@@ -405,7 +405,11 @@ register returns zero without error. Offsets are in bytes.
      - PWR_STATUS
      - RO
      - 0
-     - [15:0] unit clock enables and bank chip enables
+     - Clock and chip enables in the cycle of the read: [7:0] tile-cache bank
+       ``b`` chip enable (depth or stencil macro), [8] command front end (not
+       counting the register access itself), [9] metadata cache, [10] HiZ
+       tester, [11] tile cache, [12] packet join, [13] depth-stencil datapath,
+       [14] clear and resolve engine, [15] AXI manager
    * - 0x100 + 4i
      - PERF[i]
      - RO
@@ -832,19 +836,152 @@ written. Outstanding AXI transactions are abandoned, so the AXI subordinate
 must be reset together with the block. The first transfer on any port can
 happen in the first cycle in which the corresponding ready is high.
 
+A reset returns the Q-channel to Q_RUN in every state: ``qaccept_no`` is high
+and ``qdeny_o`` low while ``rst_ni`` is low and after it, even when the block
+was quiesced or denying, and a drain in progress is abandoned. If ``qreq_ni``
+is low when reset ends, the block takes it as a new request. It has nothing to
+drain, so it accepts without any AXI transaction.
+
 Power and quiescence
 --------------------
 
-The intended behaviour, built with the power controller in a later release, is
-as follows. Every unit reports idle, and its clock enable drops within 16
-cycles of the block going idle. A valid on an input wakes the units it needs
-before the transfer is taken. Bank chip enables are asserted only for an
-access. On a quiescence request the block denies when the command FIFO holds
-commands or a draw is open, meaning that its end-of-draw beat has not been
-taken. Otherwise it stops taking commands and tiles, keeps taking packets of
-tiles already answered and shader returns until every context has retired,
-writes back dirty tile and metadata lines, waits for every AXI response, and
-accepts.
+Every unit has its own clock enable. A unit is clocked while it holds work,
+while any valid or strobe toward it is high, and for a few cycles after that.
+A valid on an input clocks the unit behind it in the same cycle, so a transfer
+is never lost or delayed by gating, and every ready keeps the timing it has
+without gating. An APB access clocks the command front end in both its phases,
+so registers are always answered without wait states. The block is *idle*
+when every unit reports idle, no command waits in the FIFO (commands held
+while quiesced do not count) and no valid is offered on the tile, packet,
+shader return or AXI response inputs. Every unit's clock enable is low within
+16 cycles of the block going idle.
+
+Each tile-cache bank, tag and register-file macro has its chip enable high
+only in a cycle in which it is read or written. PWR_STATUS shows the unit
+clock enables and the bank chip enables.
+
+Q-channel states
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``qreq_ni``
+     - ``qaccept_no``
+     - ``qdeny_o``
+     - Block
+   * - Q_RUN
+     - high
+     - high
+     - low
+     - Normal operation
+   * - Q_REQUEST
+     - low
+     - high
+     - low
+     - Drain in progress, or the deny decision not yet made
+   * - Q_STOPPED
+     - low
+     - low
+     - low
+     - Quiesced
+   * - Q_EXIT
+     - high
+     - low
+     - low
+     - Leaving quiescence
+   * - Q_DENIED
+     - low
+     - high
+     - high
+     - Request denied, running normally
+   * - Q_CONTINUE
+     - high
+     - high
+     - high
+     - Deny being withdrawn
+
+The power controller lowers ``qreq_ni`` only in Q_RUN and raises it only in
+Q_STOPPED or Q_DENIED. ``qaccept_no`` and ``qdeny_o`` change only in response
+to ``qreq_ni``, apart from a reset (see `Reset`_). They never change in the
+same cycle, and ``qdeny_o`` stays high until ``qreq_ni`` has returned high.
+
+Deny or drain
+~~~~~~~~~~~~~
+
+The block decides once, in the first cycle in which it sees ``qreq_ni`` low.
+It denies when the command FIFO holds a word or a command is executing, or
+when a draw is open, that is its DRAW_BEGIN has executed and its end-of-draw
+beat has not been taken. ``qdeny_o`` then rises within four cycles of
+``qreq_ni`` falling, the block runs normally, and ``qdeny_o`` falls within
+four cycles of ``qreq_ni`` rising.
+
+Otherwise it drains and then accepts. From the decision on, the block
+
+1. takes no command from the FIFO and no tile (``tile_ready_o`` low),
+2. keeps taking packets of tiles taken before the decision and shader
+   returns, and sends their results and shader requests, until every context
+   has retired and every query result has been written,
+3. writes back every dirty tile and metadata line, as FLUSH does but without
+   touching FENCE or IRQ_STATUS[0],
+4. waits until every AXI transaction has had its last response,
+5. lowers ``qaccept_no``.
+
+The drain has no time bound, because it waits for the rasterizer to send the
+packets of answered tiles and for the shader to return every late quad. A
+request that is neither denied nor accepted means a missing packet or return.
+
+Quiesced
+~~~~~~~~
+
+While quiesced every unit is idle and its clock is stopped, and the ports
+behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From the decision to drain until exit
+   * - Tile
+     - ``tile_ready_o`` low
+   * - Packet
+     - ``pkt_ready_o`` high only for packets of tiles taken before the
+       decision. Once quiesced no such tile remains and ``pkt_ready_o`` is low
+   * - HiZ answer, result, shader request
+     - Answers, results and requests of the drained work leave as usual. Once
+       quiesced every valid is low
+   * - Shader return
+     - ``sh_ret_ready_o`` high as always. Once quiesced no quad is
+       outstanding, so a return is a protocol error
+   * - AXI
+     - Transactions of the drain are issued and completed. Once quiesced no
+       transaction is outstanding and ``axi_ar_valid_o``, ``axi_aw_valid_o``
+       and ``axi_w_valid_o`` are low
+   * - APB
+     - Answered without wait states as in Q_RUN. A CMD_PUSH word goes into the
+       FIFO, or is refused with PSLVERR when the FIFO is full, and its command
+       executes only after exit
+   * - ``irq_o``
+     - Follows IRQ_STATUS and IRQ_ENABLE as in Q_RUN. An AXI error of a drain
+       write-back is reported as usual
+   * - ``qactive_o``
+     - High while the command FIFO holds a word or a tile, packet or shader
+       return valid is offered, low otherwise
+
+``qactive_o`` is high, in every state, while the block holds work (a unit not
+idle, a word in the command FIFO, an open draw) or a tile, packet or shader
+return valid is offered, and low during reset. It is combinational from these
+inputs and the power controller must synchronize it.
+
+Exit
+~~~~
+
+When ``qreq_ni`` rises in Q_STOPPED, ``qaccept_no`` rises within four cycles,
+and commands and tiles are taken again from the cycle in which it is high. The
+caches keep their lines, every one of them clean, and commands pushed while
+quiesced execute in order. A request in Q_RUN right after exit is decided
+afresh.
 
 Not in this release
 -------------------
@@ -852,4 +989,3 @@ Not in this release
 - DDPCM compression (every block is stored RAW) and bounds tightening at
   eviction.
 - RESUMMARIZE.
-- The power controller and the Q-channel accept.
