@@ -33,6 +33,20 @@
 #define CZ_STATUS_CTX_SHIFT    8u
 #define CZ_STATUS_CTX_MASK     (0xFFu << CZ_STATUS_CTX_SHIFT)
 
+/* PWR_STATUS */
+#define CZ_PWR_BANK_SHIFT      0u
+#define CZ_PWR_BANK_MASK       (0xFFu << CZ_PWR_BANK_SHIFT)
+#define CZ_PWR_UNIT_SHIFT      8u
+#define CZ_PWR_UNIT_MASK       (0xFFu << CZ_PWR_UNIT_SHIFT)
+#define CZ_PWR_CMD             (1u << 8)
+#define CZ_PWR_META            (1u << 9)
+#define CZ_PWR_HIZ             (1u << 10)
+#define CZ_PWR_TILE            (1u << 11)
+#define CZ_PWR_JOIN            (1u << 12)
+#define CZ_PWR_DS              (1u << 13)
+#define CZ_PWR_CLEAR           (1u << 14)
+#define CZ_PWR_AXI             (1u << 15)
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define CZ_IRQ_FENCE           (1u << 0)
 #define CZ_IRQ_AXI_ERR         (1u << 1)

@@ -547,6 +547,22 @@ package cz_pkg;
   localparam int unsigned IrqQuery = 3;
   localparam int unsigned NumIrq = 4;
 
+  // PWR_STATUS fields
+  typedef enum logic [2:0] {
+    PWR_CMD   = 3'd0,
+    PWR_META  = 3'd1,
+    PWR_HIZ   = 3'd2,
+    PWR_TILE  = 3'd3,
+    PWR_JOIN  = 3'd4,
+    PWR_DS    = 3'd5,
+    PWR_CLEAR = 3'd6,
+    PWR_AXI   = 3'd7
+  } pwr_unit_e;
+
+  localparam int unsigned NumPwrUnits = 8;
+  localparam int unsigned PwrBankShift = 0;
+  localparam int unsigned PwrUnitShift = 8;
+
   // Performance counters, 32-bit, at RegPerfBase + 4 * index
   typedef enum logic [4:0] {
     PERF_TILES_IN      = 5'd0,

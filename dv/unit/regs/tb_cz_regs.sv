@@ -59,6 +59,18 @@ module tb_cz_regs;
     expect_value("IrqAxiErrBit", 1 << IrqAxiErr);
     expect_value("IrqCmdErrBit", 1 << IrqCmdErr);
     expect_value("IrqQueryBit", 1 << IrqQuery);
+    expect_value("PwrBankShift", PwrBankShift);
+    expect_value("PwrUnitShift", PwrUnitShift);
+    expect_value("PwrBankMask", 32'hFF << PwrBankShift);
+    expect_value("PwrUnitMask", ((1 << NumPwrUnits) - 1) << PwrUnitShift);
+    expect_value("PWR_CMD", 1 << (PwrUnitShift + 32'(PWR_CMD)));
+    expect_value("PWR_META", 1 << (PwrUnitShift + 32'(PWR_META)));
+    expect_value("PWR_HIZ", 1 << (PwrUnitShift + 32'(PWR_HIZ)));
+    expect_value("PWR_TILE", 1 << (PwrUnitShift + 32'(PWR_TILE)));
+    expect_value("PWR_JOIN", 1 << (PwrUnitShift + 32'(PWR_JOIN)));
+    expect_value("PWR_DS", 1 << (PwrUnitShift + 32'(PWR_DS)));
+    expect_value("PWR_CLEAR", 1 << (PwrUnitShift + 32'(PWR_CLEAR)));
+    expect_value("PWR_AXI", 1 << (PwrUnitShift + 32'(PWR_AXI)));
 
     // ENUMS
     expect_value("CERR_OPCODE", 32'(CERR_OPCODE));
