@@ -4,5 +4,6 @@ proc
 flatten
 opt_clean
 check -assert
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+# The latch of the clock-gate model is intended, every other latch is not.
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u a:src=*cz_clock_gate.sv* %d
 stat

@@ -1,0 +1,1 @@
+rtl/pwr/cz_pwr.sv
