@@ -320,7 +320,9 @@ module cz_cmd
 
   assign cmd_pending_o = pop_valid || decode_busy;
   assign draw_open_o = |open;
-  assign idle_o = !cmd_pending_o && !ctx_busy && tile_idle && query_idle;
+  // Words held in the FIFO while quiesced are not work, so the unit can be
+  // gated with them. The decoder is never busy then.
+  assign idle_o = !decode_busy && (!pop_valid || quiesce_i) && !ctx_busy && tile_idle && query_idle;
 
   // The idle AND spans the whole block, so it is registered before the
   // register read mux and the busy counter.
