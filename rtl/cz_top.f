@@ -6,4 +6,5 @@
 -f rtl/ds/cz_ds.f
 -f rtl/axi/cz_axi_mst.f
 -f rtl/clear/cz_clear.f
+-f rtl/pwr/cz_pwr.f
 rtl/top/cz_top.sv

@@ -189,9 +189,16 @@ module cz_top
   assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && ds_idle &&
                       clear_idle && axi_idle;
 
+  // POWER
+  logic [NumPwrUnits-1:0] unit_clk, unit_clk_en, unit_idle, unit_wake;
+  logic quiesce;
+  logic pwr_flush_valid, pwr_flush_ready, pwr_flush_done;
+  logic dec_clr_valid, dec_clr_ready, dec_clr_done;
+  clr_cmd_t dec_clr_cmd;
+
   // COMMAND FRONT END
   cz_cmd u_cmd (
-      .clk_i              (clk_i),
+      .clk_i              (unit_clk[PWR_CMD]),
       .rst_ni             (rst_n),
       .apb_psel_i         (apb_psel_i),
       .apb_penable_i      (apb_penable_i),
@@ -220,10 +227,10 @@ module cz_top
       .release_i          (release_tile),
       .ctx_count_i        (ctx_count),
       .ctx_count_clear_o  (ctx_count_clear),
-      .clr_cmd_valid_o    (clr_cmd_valid),
-      .clr_cmd_ready_i    (clr_cmd_ready),
-      .clr_cmd_o          (clr_cmd),
-      .clr_done_i         (clr_done),
+      .clr_cmd_valid_o    (dec_clr_valid),
+      .clr_cmd_ready_i    (dec_clr_ready),
+      .clr_cmd_o          (dec_clr_cmd),
+      .clr_done_i         (dec_clr_done),
       .qry_rd_req_valid_o (rd_req_valid[StrQuery]),
       .qry_rd_req_ready_i (rd_req_ready[StrQuery]),
       .qry_rd_req_o       (rd_req[StrQuery]),
@@ -244,17 +251,17 @@ module cz_top
       .axi_rd_beat_i      (rd_beat),
       .axi_wr_beat_i      (wr_beat),
       .perf_evt_i         (perf_evt),
-      .quiesce_i          (1'b0),
+      .quiesce_i          (quiesce),
       .cmd_pending_o      (cmd_pending),
       .draw_open_o        (draw_open),
-      .pwr_status_i       ({8'h00, bank_ce}),
-      .block_idle_i       (units_idle),
+      .pwr_status_i       ({unit_clk_en, bank_ce}),
+      .block_idle_i       (units_idle && !cmd_pending),
       .idle_o             (cmd_idle)
   );
 
   // METADATA CACHE
   cz_meta_cache u_meta_cache (
-      .clk_i             (clk_i),
+      .clk_i             (unit_clk[PWR_META]),
       .rst_ni            (rst_n),
       .surface_i         (surface),
       .lk_valid_i        (tile_ctx_valid),
@@ -296,7 +303,7 @@ module cz_top
 
   // HIERARCHICAL Z
   cz_hiz u_hiz (
-      .clk_i                  (clk_i),
+      .clk_i                  (unit_clk[PWR_HIZ]),
       .rst_ni                 (rst_n),
       .surface_i              (surface),
       .ctx_i                  (ctx),
@@ -329,7 +336,7 @@ module cz_top
 
   // TILE CACHE
   cz_tile_cache u_tile_cache (
-      .clk_i             (clk_i),
+      .clk_i             (unit_clk[PWR_TILE]),
       .rst_ni            (rst_n),
       .surface_i         (surface),
       .rsv_valid_i       (rsv_valid),
@@ -377,7 +384,7 @@ module cz_top
 
   // PACKET JOIN
   cz_pkt_join u_pkt_join (
-      .clk_i      (clk_i),
+      .clk_i      (unit_clk[PWR_JOIN]),
       .rst_ni     (rst_n),
       .surface_i  (surface),
       .job_valid_i(job_valid),
@@ -394,7 +401,7 @@ module cz_top
 
   // DEPTH-STENCIL DATAPATH
   cz_ds u_ds (
-      .clk_i             (clk_i),
+      .clk_i             (unit_clk[PWR_DS]),
       .rst_ni            (rst_n),
       .surface_i         (surface),
       .ctx_i             (ctx),
@@ -424,7 +431,7 @@ module cz_top
 
   // CLEAR AND RESOLVE
   cz_clear u_clear (
-      .clk_i             (clk_i),
+      .clk_i             (unit_clk[PWR_CLEAR]),
       .rst_ni            (rst_n),
       .surface_i         (surface),
       .cmd_valid_i       (clr_cmd_valid),
@@ -462,7 +469,7 @@ module cz_top
 
   // AXI MANAGER
   cz_axi_mst u_axi_mst (
-      .clk_i          (clk_i),
+      .clk_i          (unit_clk[PWR_AXI]),
       .rst_ni         (rst_n),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
@@ -524,37 +531,77 @@ module cz_top
   logic unused_shader;
   assign unused_shader = sh_req_ready_i ^ (|sh_ret_i);
 
-  // Q-CHANNEL
-  // Without a power controller every request is denied once it is seen.
-  logic qreq_sync_n;
-  logic qdeny_d, qdeny_q;
+  // POWER CONTROLLER
+  // Every valid or strobe toward a unit wakes it in the same cycle. Strobes
+  // into the command front end need no term, because it runs whenever any
+  // other unit runs.
+  assign unit_idle[PWR_CMD] = cmd_idle;
+  assign unit_idle[PWR_META] = meta_idle;
+  assign unit_idle[PWR_HIZ] = hiz_idle;
+  assign unit_idle[PWR_TILE] = tile_idle;
+  assign unit_idle[PWR_JOIN] = join_idle;
+  assign unit_idle[PWR_DS] = ds_idle;
+  assign unit_idle[PWR_CLEAR] = clear_idle;
+  assign unit_idle[PWR_AXI] = axi_idle;
 
-  cz_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b1)
-  ) u_qreq_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .d_i   (qreq_ni),
-      .q_o   (qreq_sync_n)
+  assign unit_wake[PWR_CMD] = tile_valid_i;
+  assign unit_wake[PWR_META] = tile_ctx_valid || widen_valid || evict_valid || mc_upd_valid ||
+      mc_maint_valid || rd_valid[StrMeta] || wr_rsp_valid[StrMeta];
+  assign unit_wake[PWR_HIZ] = lk_valid || rsvd_valid;
+  assign unit_wake[PWR_TILE] = rsv_valid || tc_rd_valid || tc_wr_valid || release_valid ||
+      tc_maint_valid || rd_valid[StrTile] || wr_rsp_valid[StrTile];
+  assign unit_wake[PWR_JOIN] = job_valid || pkt_valid_i;
+  assign unit_wake[PWR_DS] = ds_req_valid || tc_rd_data_valid || (|ctx_count_clear);
+  assign unit_wake[PWR_CLEAR] = clr_cmd_valid || tc_maint_done || mc_maint_done ||
+      rd_valid[StrClear] || wr_rsp_valid[StrClear];
+  assign unit_wake[PWR_AXI] = (|rd_req_valid) || (|wr_req_valid) || (|wr_valid) ||
+      axi_r_valid_i || axi_b_valid_i;
+
+  cz_pwr u_pwr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .qreq_ni      (qreq_ni),
+      .qaccept_no   (qaccept_no),
+      .qdeny_o      (qdeny_o),
+      .qactive_o    (qactive_o),
+      .idle_i       (unit_idle),
+      .wake_i       (unit_wake),
+      .apb_psel_i   (apb_psel_i),
+      .ext_valid_i  (tile_valid_i || pkt_valid_i || sh_ret_valid_i),
+      .cmd_pending_i(cmd_pending),
+      .draw_open_i  (draw_open),
+      .quiesce_o    (quiesce),
+      .flush_valid_o(pwr_flush_valid),
+      .flush_ready_i(pwr_flush_ready),
+      .flush_done_i (pwr_flush_done),
+      .unit_clk_o   (unit_clk),
+      .clk_en_o     (unit_clk_en)
   );
 
-  assign qdeny_d = !qreq_sync_n;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) qdeny_q <= 1'b0;
-    else qdeny_q <= qdeny_d;
+  // Drain flush
+  // The decoder is idle and takes no command while quiesced, so the clear
+  // engine's port and its done strobe belong to the drain for that time.
+  assign clr_cmd_valid = dec_clr_valid || pwr_flush_valid;
+  always_comb begin
+    clr_cmd = dec_clr_cmd;
+    if (pwr_flush_valid) begin
+      clr_cmd = '0;
+      clr_cmd.op = CLR_OP_FLUSH;
+    end
   end
-
-  assign qaccept_no = 1'b1;
-  assign qdeny_o = qdeny_q;
-  assign qactive_o = rst_n && (!units_idle || cmd_pending || draw_open || tile_valid_i ||
-                               pkt_valid_i || sh_ret_valid_i);
+  assign dec_clr_ready = clr_cmd_ready && !pwr_flush_valid;
+  assign pwr_flush_ready = clr_cmd_ready;
+  assign dec_clr_done = clr_done && !quiesce;
+  assign pwr_flush_done = clr_done && quiesce;
 
   // CHECKS
   `CZ_ASSERT(top_no_shader_request, !sh_req_valid_o)
   `CZ_ASSERT_KNOWN(top_irq_known, irq)
-  `CZ_ASSERT(top_qaccept_idle, qaccept_no)
+  `CZ_ASSERT(top_flush_alone, !(dec_clr_valid && pwr_flush_valid))
+  `CZ_ASSERT(top_quiesced_no_tile, quiesce |-> !tile_ready)
+  `CZ_ASSERT(top_quiesced_axi_quiet, !qaccept_no |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid)
+  `CZ_ASSERT(top_gated_no_answer, !unit_clk_en[PWR_HIZ] |-> !hiz_valid)
+  `CZ_ASSERT(top_gated_no_result, !unit_clk_en[PWR_DS] |-> !res_valid)
+  `CZ_ASSERT(top_gated_no_read, !unit_clk_en[PWR_AXI] |-> !axi_ar_valid && !axi_aw_valid)
 
 endmodule
