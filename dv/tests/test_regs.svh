@@ -231,10 +231,11 @@ task automatic test_regs(cz_env env);
                  "IRQ_ENABLE written first after reset");
   env.write_reg(RegIrqEnable, 0);
 
-  // Q-CHANNEL WITHOUT A POWER CONTROLLER
+  // Q-CHANNEL ON AN IDLE BLOCK
+  // Nothing is queued or open, so the request drains at once and is accepted.
   env.q_request(accepted, denied);
-  env.check(denied && !accepted, $sformatf(
-            "Q-channel request: accepted %0d, denied %0d", accepted, denied));
-  env.expect_reg(RegStatus, 32'h0000_0002, 32'h0000_000F, "STATUS after a denied request");
+  env.check(accepted && !denied, $sformatf(
+            "Q-channel request on an idle block: accepted %0d, denied %0d", accepted, denied));
+  env.expect_reg(RegStatus, 32'h0000_0002, 32'h0000_000F, "STATUS after leaving quiescence");
 endtask
 `CZ_TEST(regs)
