@@ -22,16 +22,22 @@ releases its tile slot and counts toward retiring its draw context.
    packet port -> cz_pkt_join -> cz_ds -> result port, tile release
    cz_clear <- whole-surface commands, drives both caches
    cz_axi_mst <- streams TILE, META, CLEAR, QUERY
+   cz_pwr -> one gated clock per unit, Q-channel, drain flush through cz_clear
 
-Unit notes are in ``uarch_cmd.rst``, ``uarch_meta.rst``, ``uarch_hiz.rst``,
-``uarch_tile.rst``, ``uarch_ds.rst``, ``uarch_axi.rst`` and
-``uarch_clear.rst``.
+Every unit runs on its own gated clock from ``cz_pwr``, which stays on the
+free-running clock with the reset synchronizer. Unit notes are in
+``uarch_cmd.rst``, ``uarch_meta.rst``, ``uarch_hiz.rst``, ``uarch_tile.rst``,
+``uarch_ds.rst``, ``uarch_axi.rst``, ``uarch_clear.rst`` and
+``uarch_pwr.rst``.
 
 Interfaces between units
 ------------------------
 
-Every unit has ``clk_i`` and ``rst_ni``, driven by ``cz_reset_sync`` in
-``cz_top``, and an ``idle_o`` that is high when it holds no work. Streams use
+Every unit has ``clk_i``, its gated clock from ``cz_pwr``, and ``rst_ni``,
+driven by ``cz_reset_sync`` in ``cz_top``, and an ``idle_o`` that is high when
+it holds no work. A unit may be gated whenever ``idle_o`` is high and no valid
+or strobe toward it is high, so ``idle_o`` must cover every state that still
+has to move. Streams use
 valid and ready with the usual rules. Strobes are one cycle long and have no
 ready. The types are in ``cz_pkg``.
 
@@ -100,6 +106,14 @@ ready. The types are in ``cz_pkg``.
      - both caches
      - ``*_maint_*``, ``mc_upd_*``
      - Flush, invalidate and metadata field rewrites
+   * - ``cz_pwr``
+     - ``cz_clear``, ``cz_cmd``
+     - ``clr_cmd_*`` (muxed), ``quiesce_i``
+     - Drain flush, stop of commands and tiles
+   * - every unit
+     - ``cz_pwr``
+     - ``idle_o``
+     - Idle for clock gating and the drain
    * - units
      - ``cz_axi_mst``
      - memory stream ports

@@ -1,0 +1,148 @@
+Power controller microarchitecture
+==================================
+
+The power controller (``cz_pwr``) sits in ``cz_top`` on the free-running
+clock. It gives each of the eight units its own gated clock through
+``cz_clock_gate``, and it runs the Q-channel: the deny decision, the drain and
+the accept. The units themselves know nothing of gating. The only hook in a
+unit is the command front end's ``quiesce_i``, which stops commands and tiles.
+
+Clock enables
+-------------
+
+A unit's enable is the OR of its own work and a short hold.
+
+- *Work* is the unit's ``idle_o`` low, or any valid or strobe toward the unit
+  high. The wake terms are built in ``cz_top`` from the same wires that feed
+  the unit, so a transfer offered to a gated unit enables the clock edge at
+  which it is taken. No ready waits for a wake-up and no rate changes.
+- The *hold* is a counter per unit, loaded with ``HoldCycles`` (4) while the
+  unit works and counted down after. It covers single-cycle strobes that a
+  unit registers at its last working edge and that its ``idle_o`` does not
+  count, so they are cleared before the clock stops.
+- The command front end receives strobes from every other unit (commit,
+  end-of-draw, release, clear done, AXI errors and beats, performance events),
+  so its work also includes every other unit's enable. Its gate also takes
+  ``apb_psel_i``, so both phases of an APB access are clocked and the
+  registers answer without wait states. That term is left out of the enable
+  shown in PWR_STATUS, or every read of the register would see it set.
+
+When the block goes idle, every unit but the command front end is off after
+``HoldCycles`` cycles, and the command front end after twice that. The
+assertion ``pwr_off_after_idle`` checks the 16-cycle bound in every test, and
+a simulation-only monitor prints the worst delay per unit at the end of each
+run.
+
+.. list-table:: Wake terms
+   :header-rows: 1
+
+   * - Unit
+     - Woken by
+   * - ``cz_cmd``
+     - tile valid, APB select, any other unit enabled
+   * - ``cz_meta_cache``
+     - lookup, widen, eviction update, clear update, maintenance, META read
+       data and write response
+   * - ``cz_hiz``
+     - lookup result, reservation done
+   * - ``cz_tile_cache``
+     - reservation, datapath read and write, release, maintenance, TILE read
+       data and write response
+   * - ``cz_pkt_join``
+     - tile job, packet valid
+   * - ``cz_ds``
+     - request, tile-cache read data, context count clear
+   * - ``cz_clear``
+     - command, maintenance done from either cache, CLEAR read data and write
+       response
+   * - ``cz_axi_mst``
+     - read and write requests and data of any stream, R and B valid
+
+Shared state (``surface_o``, ``ctx_o``) is a level from the command front end.
+No unit copies it into a register outside a valid transfer, so a unit that is
+gated while it changes sees the new value at its next transfer.
+
+The tile-cache banks, the metadata tag and entry arrays and the AXI address
+rings have their chip enables (``ce_i`` of ``cz_ram_sp``, ``re_i`` and
+``we_i`` of ``cz_ram_1r1w``) high only for a read or a write. With the ASAP7
+macros a bank slice is enabled only when it is read or one of its slices is
+written. PWR_STATUS[7:0] shows the tile-cache bank enables.
+
+Q-channel
+---------
+
+``qreq_ni`` passes through a two-flop ``cz_sync`` that resets to high.
+``qaccept_no`` and ``qdeny_o`` are flops loaded from the next state, so they
+never glitch.
+
+.. list-table:: States of ``cz_pwr``
+   :header-rows: 1
+
+   * - State
+     - Leaves when
+     - To
+   * - ``Q_RUN``
+     - request seen, with a command pending or a draw open
+     - ``Q_DENIED``
+   * -
+     - request seen otherwise
+     - ``Q_RETIRE``
+   * - ``Q_RETIRE``
+     - command front end, HiZ tester, packet join and datapath idle
+     - ``Q_FLUSH``
+   * - ``Q_FLUSH``
+     - clear engine takes the flush
+     - ``Q_FLUSH_WAIT``
+   * - ``Q_FLUSH_WAIT``
+     - clear engine done
+     - ``Q_SETTLE``
+   * - ``Q_SETTLE``
+     - every unit idle, the AXI manager included
+     - ``Q_STOPPED``
+   * - ``Q_STOPPED``
+     - request released
+     - ``Q_RUN``
+   * - ``Q_DENIED``
+     - request released
+     - ``Q_RUN``
+
+``quiesce`` is high in every state but ``Q_RUN`` and ``Q_DENIED``. It holds
+``tile_ready_o`` low and keeps the decoder from popping the FIFO, and it reads
+as STATUS[3].
+
+Drain
+-----
+
+The deny rule leaves nothing to stop in the decoder: it is idle, the FIFO is
+empty and no draw is open when the drain starts. Tiles already taken run on,
+their packets are taken and their late quads return, and the contexts retire
+in the usual way. While ``quiesce`` is high the command front end reports idle
+with words in its FIFO, so its ``idle_o`` then means that every context has
+retired, the tile pipeline is empty and no query result is pending.
+
+The flush is the clear engine's FLUSH. ``cz_top`` muxes the drain's request
+onto the clear engine's command port, and routes ``done`` to the drain while
+``quiesce`` is high and to the decoder otherwise. The decoder cannot have a
+command in the clear engine then, so the two never meet (``top_flush_alone``).
+The decoder's FENCE and IRQ are untouched because it never sees the done.
+
+After the flush the drain waits for every unit to report idle. The AXI
+manager is idle only when every burst has had its last response, so the
+accept follows the last write response of the write-backs.
+
+Reset
+-----
+
+Every flop of ``cz_pwr`` resets to ``Q_RUN``, the synchronizer to high and the
+hold counters to zero, so the enables follow ``idle_o`` from the first cycle.
+The units' resets are asynchronous and need no clock.
+
+Checks
+------
+
+``cz_pwr`` asserts that a unit with work or an offered valid has its enable
+high, that every enable is low 16 cycles after the block went idle, that the
+command front end runs whenever another unit runs, and the handshake rules of
+the Q-channel, on both sides. ``cz_top`` asserts that a gated unit shows no
+output valid, that no tile is taken while quiesced and that the AXI port is
+quiet while quiesced.
