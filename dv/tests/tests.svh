@@ -23,3 +23,4 @@
 `include "test_axi_errors.svh"
 `include "test_backpressure.svh"
 `include "test_resets.svh"
+`include "test_pwr_drain.svh"
