@@ -68,6 +68,7 @@ module cz_ram_sp #(
   `CZ_ASSERT_CR(ram_sp_addr_range, ce_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
   `CZ_ASSERT_CR(ram_sp_ce_known, !$isunknown(ce_i), clk_i, 1'b1)
   `CZ_ASSERT_CR(ram_sp_ctrl_known, ce_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  `CZ_ASSERT_CR(ram_sp_write_has_slice, ce_i && we_i |-> wslice_i != '0, clk_i, 1'b1)
   `CZ_ASSERT_INIT(ram_sp_slices_even, Width == NumSlices * SliceWidth)
 
 endmodule
