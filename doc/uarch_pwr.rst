@@ -31,7 +31,33 @@ When the block goes idle, every unit but the command front end is off after
 ``HoldCycles`` cycles, and the command front end after twice that. The
 assertion ``pwr_off_after_idle`` checks the 16-cycle bound in every test, and
 a simulation-only monitor prints the worst delay per unit at the end of each
-run.
+run (it restarts at each reset). The worst figures over the top-level tests
+of ``make test-top`` are below, against the target of 16 cycles.
+
+.. list-table:: Cycles from the block going idle to the clock enable falling
+   :header-rows: 1
+
+   * - Unit
+     - Worst
+   * - ``cz_cmd``
+     - 8
+   * - ``cz_meta_cache``
+     - 3
+   * - ``cz_hiz``
+     - 1
+   * - ``cz_tile_cache``
+     - 1
+   * - ``cz_pkt_join``
+     - 0
+   * - ``cz_ds``
+     - 4
+   * - ``cz_clear``
+     - 4
+   * - ``cz_axi_mst``
+     - 4
+
+A zero means the unit was never still on when the block went idle, because
+its hold had run out while other units finished.
 
 .. list-table:: Wake terms
    :header-rows: 1
@@ -133,9 +159,13 @@ accept follows the last write response of the write-backs.
 Reset
 -----
 
-Every flop of ``cz_pwr`` resets to ``Q_RUN``, the synchronizer to high and the
-hold counters to zero, so the enables follow ``idle_o`` from the first cycle.
-The units' resets are asynchronous and need no clock.
+``cz_pwr`` resets to ``Q_RUN`` with the synchronizer high and the hold
+counters at zero. Every gate is open while the synchronized reset is low, so
+the units see clock edges in reset as they would ungated. Assertion attempts
+started before a reset in mid-traffic are cut off by those edges, and
+registers without reset load their inputs as without gating. The reported enables
+leave that term out, so PWR_STATUS reads zero from the first cycle after
+reset on an idle block.
 
 Checks
 ------
