@@ -82,6 +82,7 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Packets per clock on a stream of tile misses, 135-cycle memory latency (`dr8_miss_stream`) | none stated | 0.076 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.980 | `make test` |
+| Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 
 The scene figure splits into 6.68 bytes of tile reads, 5.97 of tile writes
 and 0.03 of metadata and clear traffic per sample.
@@ -97,9 +98,10 @@ and 0.03 of metadata and clear traffic per sample.
   with the codecs, and until then a surface cleared to the far value never
   gets a reject under LESS (`scene_small` answers no REJECT at all).
 - RESUMMARIZE is refused with a command error.
-- The power controller is not built. There is no clock gating, the 16-cycle
-  clock-enable target is not measured, the Q-channel denies every request, and
-  the OpenSTA power figure has not been produced.
+- The OpenSTA power figure has not been produced. Clock gating, chip enables
+  and the Q-channel drain are built.
+- The Q-channel drain has no time bound. It waits for the rasterizer to send
+  the packets of every tile taken before the request.
 - Bytes per sample misses its target by far (12.68 against 1.0 on the reduced
   scene), because blocks are RAW, bounds do not tighten and partly covered
   tiles move whole. The full-size scene (`make perf`) is not set up yet.
