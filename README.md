@@ -100,8 +100,6 @@ and 0.03 of metadata and clear traffic per sample.
 - RESUMMARIZE is refused with a command error.
 - The OpenSTA power figure has not been produced. Clock gating, chip enables
   and the Q-channel drain are built.
-- The Q-channel drain has no time bound. It waits for the rasterizer to send
-  the packets of every tile taken before the request.
 - Bytes per sample misses its target by far (12.68 against 1.0 on the reduced
   scene), because blocks are RAW, bounds do not tighten and partly covered
   tiles move whole. The full-size scene (`make perf`) is not set up yet.
