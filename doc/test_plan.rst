@@ -161,6 +161,16 @@ Tests
        edge where ``rst_ni`` rises, every register at its reset value, an idle
        AXI memory, and a checked frame
      - Reset in every kind of work
+   * - ``pwr_drain``
+     - A quiescence request with a draw open (denied within four cycles), then
+       requests during the draw until one is accepted with tiles, packets and
+       dirty lines in flight. At the accept: no AXI transaction outstanding,
+       ``qactive_o`` low, STATUS and PWR_STATUS, and every defined sample and
+       stencil value in memory against the model under the stored block
+       states. A command pushed while quiesced waits for the exit, a second
+       draw follows, and the image is checked after DECOMPRESS
+     - Q-channel deny and drain, corner case: a request with dirty lines
+       outstanding
 
 Metrics
 -------

@@ -208,7 +208,7 @@ to compile the testbench alone, and such a run always exits with 3.
        AXI error and command error sources, AXI error capture of a failed
        metadata write, byte counters against the memory model, PERF_CLEAR,
        reset of every register, accesses started on the edge where ``rst_ni``
-       rises, and the denied Q-channel request
+       rises, and a Q-channel request on the idle block, which is accepted
    * - ``cmd_errors``
      - Every malformed-command case of the command error table with its code,
        opcode, count and IRQ_STATUS[2], an unknown opcode followed by a
