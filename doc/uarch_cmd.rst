@@ -116,7 +116,9 @@ Where the contract leaves a choice we took the following.
 - Performance inputs are registered before counting. An event in the clock of
   a PERF_CLEAR write is lost.
 - While ``quiesce_i`` is high no word is popped, including the remaining words
-  of a command being loaded.
+  of a command being loaded, and ``idle_o`` does not count words waiting in
+  the FIFO, so the unit can be gated with commands held. The power
+  controller raises ``quiesce_i`` only with the decoder idle.
 - PSTRB and PPROT are ignored.
 
 Verification
