@@ -240,6 +240,16 @@ Tests
        quad. Every request field is checked, and the request count must equal
        the covered late quads
      - Design review row 15, shader request fields, results of late quads
+   * - ``pwr_drain``
+     - A quiescence request with a draw open (denied within four cycles), then
+       requests during the draw until one is accepted with tiles, packets and
+       dirty lines in flight. At the accept: no AXI transaction outstanding,
+       ``qactive_o`` low, STATUS and PWR_STATUS, and every defined sample and
+       stencil value in memory against the model under the stored block
+       states. A command pushed while quiesced waits for the exit, a second
+       draw follows, and the image is checked after DECOMPRESS
+     - Q-channel deny and drain, corner case: a request with dirty lines
+       outstanding
 
 Metrics
 -------

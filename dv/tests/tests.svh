@@ -40,3 +40,4 @@
 `include "test_compress_clear_inflight.svh"
 `include "test_compress_resummarize.svh"
 `include "test_compress_errors.svh"
+`include "test_pwr_drain.svh"
