@@ -409,7 +409,8 @@ register returns zero without error. Offsets are in bytes.
      - Clock and chip enables in the cycle of the read: [7:0] tile-cache bank
        ``b`` chip enable (depth or stencil macro), [8] command front end (not
        counting the register access itself), [9] metadata cache, [10] HiZ
-       tester, [11] tile cache, [12] packet join, [13] depth-stencil datapath,
+       tester, [11] tile cache, [12] packet path (join, scoreboard and export
+       stage), [13] depth-stencil datapath,
        [14] clear and resolve engine, [15] AXI manager
    * - 0x100 + 4i
      - PERF[i]

@@ -74,8 +74,8 @@ its hold had run out while other units finished.
    * - ``cz_tile_cache``
      - reservation, datapath read and write, release, maintenance, TILE read
        data and write response
-   * - ``cz_pkt_join``
-     - tile job, packet valid
+   * - ``cz_pkt_join``, ``cz_sb``, ``cz_ds_export``
+     - tile job, packet valid, shader return valid
    * - ``cz_ds``
      - request, tile-cache read data, context count clear
    * - ``cz_clear``

@@ -414,7 +414,7 @@ module cz_top
 
   // ORDERING SCOREBOARD
   cz_sb u_sb (
-      .clk_i         (clk_i),
+      .clk_i         (unit_clk[PWR_JOIN]),
       .rst_ni        (rst_n),
       .surface_i     (surface),
       .ctx_i         (ctx),
@@ -436,7 +436,7 @@ module cz_top
 
   // EXPORT CONVERSION
   cz_ds_export u_ds_export (
-      .clk_i      (clk_i),
+      .clk_i      (unit_clk[PWR_JOIN]),
       .rst_ni     (rst_n),
       .surface_i  (surface),
       .ctx_i      (ctx),
@@ -585,7 +585,7 @@ module cz_top
   assign unit_idle[PWR_META] = meta_idle;
   assign unit_idle[PWR_HIZ] = hiz_idle;
   assign unit_idle[PWR_TILE] = tile_idle;
-  assign unit_idle[PWR_JOIN] = join_idle;
+  assign unit_idle[PWR_JOIN] = join_idle && sb_idle && export_idle;
   assign unit_idle[PWR_DS] = ds_idle;
   assign unit_idle[PWR_CLEAR] = clear_idle;
   assign unit_idle[PWR_AXI] = axi_idle;
@@ -596,7 +596,7 @@ module cz_top
   assign unit_wake[PWR_HIZ] = lk_valid || rsvd_valid;
   assign unit_wake[PWR_TILE] = rsv_valid || tc_rd_valid || tc_wr_valid || release_valid ||
       tc_maint_valid || rd_valid[StrTile] || wr_rsp_valid[StrTile];
-  assign unit_wake[PWR_JOIN] = job_valid || pkt_valid_i;
+  assign unit_wake[PWR_JOIN] = job_valid || pkt_valid_i || sh_ret_valid_i;
   assign unit_wake[PWR_DS] = ds_req_valid || tc_rd_data_valid || (|ctx_count_clear);
   assign unit_wake[PWR_CLEAR] = clr_cmd_valid || tc_maint_done || mc_maint_done ||
       rd_valid[StrClear] || wr_rsp_valid[StrClear];
