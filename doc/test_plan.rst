@@ -267,12 +267,19 @@ still applies.
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
    * - ``late_quads_per_clock``
-     - ``late_rate``, with ``late_requests_per_clock`` and
-       ``late_returns_per_clock``
+     - ``late_rate``
      - 1.0
    * - ``late_quads_per_clock_zero_latency``
-     - ``late_rate_zero_latency``, with the request and return figures
+     - ``late_rate_zero_latency``
      - 1.0
+
+The late Z rate is counted from the 256th result to the last shader request,
+so the shader's own latency at the start and end of the stream stays out of
+the window. Both tests also print, without a target, the rate from the first
+to the last result (``late_quads_per_clock_end_to_end``), the shader's return
+rate in the same window (``late_returns_per_clock_steady``), because results
+cannot leave faster than the shader returns, and the request and return rates
+over their own first and last transfers.
 
 Cover points
 ------------
