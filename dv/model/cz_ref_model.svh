@@ -39,7 +39,7 @@ class cz_packet_record;
     bit [MaxQuadsPerPkt-1:0] quads_covered;
     quads_covered = '0;
     for (int unsigned q = 0; q < quads(); q++)
-      quads_covered[q] = (packet.coverage & quad_lanes(q)) != '0;
+    quads_covered[q] = (packet.coverage & quad_lanes(q)) != '0;
     return quads_covered;
   endfunction
 
@@ -182,7 +182,7 @@ class cz_ref_model;
     open_records = 0;
     send_late.delete();
     send_late_seen = 0;
-    send_samples = 1;
+    send_samples   = 1;
     draw_late_z.delete();
     draw_export.delete();
   endfunction
@@ -428,7 +428,8 @@ class cz_ref_model;
       result.unknown_mask[lane] = lane_result.unknown;
       if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
       if (lane_result.stencil_write)
-        write_stencil(key, lane_result.stencil, !lane_result.unknown && !lane_result.stencil_unknown);
+        write_stencil(key, lane_result.stencil,
+                      !lane_result.unknown && !lane_result.stencil_unknown);
       else if (lane_result.unknown && state.stencil_enable) begin
         stencil_defined = read_stencil(key, stored_stencil);
         write_stencil(key, stored_stencil, 0);
@@ -564,7 +565,7 @@ class cz_ref_model;
   // Packets belong to the tiles in order, each tile up to its last packet
   local function void bind_packets();
     cz_packet_record entry;
-    cz_tile_record owner;
+    cz_tile_record   owner;
     while (packet_queue.size() > 0 && wanting_packets.size() > 0) begin
       owner = wanting_packets[0];
       entry = new();
@@ -591,10 +592,10 @@ class cz_ref_model;
     entry.done = 1;
     open_records--;
     foreach (by_tag[entry.packet.tag][i])
-      if (by_tag[entry.packet.tag][i] == entry) begin
-        by_tag[entry.packet.tag].delete(i);
-        break;
-      end
+    if (by_tag[entry.packet.tag][i] == entry) begin
+      by_tag[entry.packet.tag].delete(i);
+      break;
+    end
     if (by_tag[entry.packet.tag].size() == 0) by_tag.delete(entry.packet.tag);
   endfunction
 
@@ -669,7 +670,7 @@ class cz_ref_model;
     bit late;
     bit depth_export;
 
-    tile = entry.tile;
+    tile   = entry.tile;
     answer = entry.answer;
     foreach (entry.packets[p]) tile_packets.push_back(entry.packets[p].packet);
     checks++;
@@ -800,8 +801,8 @@ class cz_ref_model;
         end
         kept[j] = 1'b1;
         lane_sample(entry.tile, entry.packet, lane, key);
-        lane_result = fine_lane(state, entry.tile.back_facing, force_pass, key,
-                                late_incoming(entry, q, j));
+        lane_result =
+            fine_lane(state, entry.tile.back_facing, force_pass, key, late_incoming(entry, q, j));
         result.pass_mask[lane] = lane_result.pass;
         result.unknown_mask[lane] = lane_result.unknown;
         if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
@@ -853,8 +854,13 @@ class cz_ref_model;
     checks++;
     results_checked++;
     entry = open_record(result.tag);
-    where = $sformatf("result tag %04h%s", result.tag,
-                      result.is_quad ? $sformatf(" quad %0d", result.quad_index) : "");
+    where = $sformatf(
+        "result tag %04h%s",
+        result.tag,
+        result.is_quad ? $sformatf(
+            " quad %0d", result.quad_index
+        ) : ""
+    );
     if (entry == null) begin
       error({where, " with no packet outstanding"});
       return;
@@ -890,7 +896,7 @@ class cz_ref_model;
 
     quad_results_checked++;
     quad = result.quad_index;
-    if (quad >= entry.quads() || !entry.covered_quads()[quad]) begin
+    if (quad >= entry.quads() || !entry.covered_quads() [quad]) begin
       error({where, ": no such covered quad in the packet"});
       return;
     end
@@ -899,7 +905,9 @@ class cz_ref_model;
       return;
     end
     if (!entry.late && !entry.may_convert)
-      error({where, ": quad result for a packet of a draw without late Z, and no late draw before it"});
+      error({
+            where, ": quad result for a packet of a draw without late Z, and no late draw before it"
+            });
     if (!entry.returned[quad]) error({where, ": quad result before its shader return"});
     if ((result.pass_mask & ~entry.quad_lanes(quad)) != '0)
       error($sformatf("%s: mask %08h has lanes outside the quad", where, result.pass_mask));
@@ -920,7 +928,7 @@ class cz_ref_model;
     else position_last[position] = entry.seq;
 
     entry.quad_results[quad] = 1'b1;
-    entry.quad_masks[quad] = result.pass_mask & entry.quad_lanes(quad);
+    entry.quad_masks[quad]   = result.pass_mask & entry.quad_lanes(quad);
     try_finish(entry);
   endfunction
 

@@ -77,7 +77,9 @@ module tb_model_selftest;
       expect_true(cz_ref_model::export_d24(inputs[i]) == outputs[i], $sformatf(
                   "export %08h to D24 gives %06h, expected %06h",
                   inputs[i],
-                  cz_ref_model::export_d24(inputs[i]),
+                  cz_ref_model::export_d24(
+                      inputs[i]
+                  ),
                   outputs[i]
                   ));
   endtask
@@ -246,7 +248,7 @@ module tb_model_selftest;
     for (int q = 0; q < 8; q++) begin
       model.take_return(2, q, 16'h000F, depth);
       result.quad_index = 3'(q);
-      result.pass_mask = (q == 0) ? 32'hF : 32'h0;
+      result.pass_mask  = (q == 0) ? 32'hF : 32'h0;
       model.take_result(result);
     end
     model.run_commands();
@@ -270,7 +272,7 @@ module tb_model_selftest;
     void'($urandom(1313));
     scene = new(256, 256, 2, MSAA_4X, FMT_D32F);
     scene.generate_scene();
-    raster = new(FMT_D32F, MSAA_4X, 256, 256);
+    raster  = new(FMT_D32F, MSAA_4X, 256, 256);
     covered = 0;
     foreach (scene.triangles[i]) covered += raster.draw_triangle(scene.triangles[i], 1);
     expect_true(covered == scene.covered[0] + scene.covered[1], "scene coverage recount");

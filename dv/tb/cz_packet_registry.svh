@@ -24,8 +24,7 @@ class cz_sent_packet;
   function logic [QuadSamples-1:0] quad_coverage(int unsigned quad);
     logic [QuadSamples-1:0] lanes;
     lanes = '0;
-    for (int unsigned j = 0; j < 4 * samples(); j++)
-      lanes[j] = packet.coverage[4*samples()*quad+j];
+    for (int unsigned j = 0; j < 4 * samples(); j++) lanes[j] = packet.coverage[4*samples()*quad+j];
     return lanes;
   endfunction
 
@@ -43,11 +42,11 @@ class cz_sent_packet;
     request.draw_id = tile.draw_id;
     request.layer = tile.layer;
     pixel_of_lane(first_lane, x, y, sample);
-    request.quad_x = QuadCoordWidth'((32'(tile.tile_x) * TileDim + x) / 2);
-    request.quad_y = QuadCoordWidth'((32'(tile.tile_y) * TileDim + y) / 2);
+    request.quad_x   = QuadCoordWidth'((32'(tile.tile_x) * TileDim + x) / 2);
+    request.quad_y   = QuadCoordWidth'((32'(tile.tile_y) * TileDim + y) / 2);
     request.coverage = quad_coverage(quad);
     for (int unsigned j = 0; j < 4 * samples(); j++)
-      request.depth[j] = depth_canon(packet.depth[first_lane+j], fmt);
+    request.depth[j] = depth_canon(packet.depth[first_lane+j], fmt);
     return request;
   endfunction
 
@@ -121,8 +120,8 @@ class cz_packet_registry;
     entry.fmt = fmt;
     entry.msaa = msaa;
     entry.late_z = draw_late_z.exists(tile.draw_id) ? draw_late_z[tile.draw_id] : 0;
-    entry.depth_export = draw_depth_export.exists(tile.draw_id) ?
-        draw_depth_export[tile.draw_id] : 0;
+    entry.depth_export = draw_depth_export.exists(tile.draw_id) ? draw_depth_export[tile.draw_id] :
+        0;
     entry.requested = '0;
     by_tag[packet.tag] = entry;
   endfunction

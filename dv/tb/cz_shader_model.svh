@@ -82,8 +82,8 @@ class cz_shader_model;
 
   task run();
     vif.cb.request_ready <= 1'b0;
-    vif.cb.return_valid <= 1'b0;
-    vif.cb.return_data <= '0;
+    vif.cb.return_valid  <= 1'b0;
+    vif.cb.return_data   <= '0;
     forever begin
       `CZ_NEXT_EDGE(vif.cb)
       cycle++;
@@ -98,7 +98,7 @@ class cz_shader_model;
         cycles_out_of_reset = 0;
         late_request_seen = 1'b0;
         vif.cb.request_ready <= 1'b0;
-        vif.cb.return_valid <= 1'b0;
+        vif.cb.return_valid  <= 1'b0;
         continue;
       end
       cycles_out_of_reset++;
@@ -147,12 +147,16 @@ class cz_shader_model;
     if (requests_taken == 0) first_request_cycle = cycle;
     last_request_cycle = cycle;
     requests_taken++;
-    where = $sformatf("shader request sb_tag %0d pkt_tag %04h quad %0d", request.sb_tag,
-                      request.pkt_tag, request.quad_index);
+    where = $sformatf(
+        "shader request sb_tag %0d pkt_tag %04h quad %0d",
+        request.sb_tag,
+        request.pkt_tag,
+        request.quad_index
+    );
     if (!registry.late_draw_seen) tb_error({where, ": no draw with late Z has begun"});
     foreach (held[i])
-      if (held[i].request.sb_tag == request.sb_tag)
-        tb_error({where, ": sb_tag already held by the shader"});
+    if (held[i].request.sb_tag == request.sb_tag)
+      tb_error({where, ": sb_tag already held by the shader"});
 
     // Fields against the packet the rasterizer sent
     sent = registry.find(request.pkt_tag);
@@ -186,22 +190,19 @@ class cz_shader_model;
         tb_error($sformatf(
                  "%s: coverage %04h, expected %04h", where, request.coverage, wanted.coverage));
       for (int j = 0; j < QuadSamples; j++)
-        if (request.depth[j] != wanted.depth[j]) begin
-          tb_error($sformatf(
-                   "%s: depth %0d is %08h, expected %08h",
-                   where,
-                   j,
-                   request.depth[j],
-                   wanted.depth[j]
-                   ));
-          break;
-        end
+      if (request.depth[j] != wanted.depth[j]) begin
+        tb_error($sformatf(
+                 "%s: depth %0d is %08h, expected %08h", where, j, request.depth[j], wanted.depth[j]
+                 ));
+        break;
+      end
       if (wanted.coverage == '0) tb_error({where, ": the quad has no covered lane"});
       if (sent.requested[request.quad_index]) tb_error({where, ": quad requested twice"});
       sent.requested[request.quad_index] = 1'b1;
       if (sent.tested_late()) late_request_seen = 1'b1;
       else if (!late_request_seen)
-        tb_error({where, ": packet of a draw without late Z converted with no late quad before it"});
+        tb_error({where, ": packet of a draw without late Z converted with no late quad before it"
+                 });
     end
 
     quad = new();
@@ -212,20 +213,21 @@ class cz_shader_model;
     held.push_back(quad);
     if (held.size() > max_held) max_held = held.size();
     if (held.size() > NumSbEntries)
-      tb_error($sformatf("shader holds %0d quads, more than the %0d scoreboard tags", held.size(),
-                         NumSbEntries));
+      tb_error(
+          $sformatf(
+          "shader holds %0d quads, more than the %0d scoreboard tags", held.size(), NumSbEntries));
   endfunction
 
   // ===========================================================================
   // RETURNS
   // ===========================================================================
   local function void offer_return();
-    int unsigned due[$];
-    int unsigned pick;
+    int unsigned   due  [$];
+    int unsigned   pick;
     cz_shader_quad quad;
     foreach (held[i]) if (held[i].due_cycle <= cycle) due.push_back(i);
     if (due.size() == 0) return;
-    pick = due[rng.range(0, due.size() - 1)];
+    pick = due[rng.range(0, due.size()-1)];
     quad = held[pick];
     held.delete(pick);
     return_offered = shade(quad);
@@ -250,14 +252,14 @@ class cz_shader_model;
       if (rng.chance(cfg.shader_discard_pct)) keep = '0;
       else
         for (int j = 0; j < QuadSamples; j++)
-          if (rng.chance(cfg.shader_sample_discard_pct)) keep[j] = 1'b0;
+        if (rng.chance(cfg.shader_sample_discard_pct)) keep[j] = 1'b0;
       if (quad.request.coverage != '0 && (quad.request.coverage & keep) == '0) quads_discarded++;
       samples_discarded += $countones(quad.request.coverage & ~keep);
       item.data.coverage = quad.request.coverage & keep;
       // Bits the request had clear must be ignored by the block
       for (int j = 0; j < QuadSamples; j++)
-        if (!quad.request.coverage[j] && rng.chance(cfg.shader_extra_bits_pct))
-          item.data.coverage[j] = 1'b1;
+      if (!quad.request.coverage[j] && rng.chance(cfg.shader_extra_bits_pct))
+        item.data.coverage[j] = 1'b1;
     end
     if (item.depth_export)
       for (int j = 0; j < QuadSamples; j++) item.data.depth[j] = export_value();
@@ -287,7 +289,7 @@ class cz_shader_model;
         32'h3F7F_FFFF  // just below 1.0
     };
     bit [31:0] value;
-    if (rng.chance(cfg.export_special_pct)) return special[rng.range(0, special.size() - 1)];
+    if (rng.chance(cfg.export_special_pct)) return special[rng.range(0, special.size()-1)];
     // Random finite value in [0, 1)
     value = {1'b0, 8'(rng.range(100, 126)), 23'(rng.next())};
     return value;

@@ -14,8 +14,8 @@ function automatic longint unsigned covered_quads(cz_raster raster);
   lanes = 4 * raster.samples;
   quads = 0;
   foreach (raster.packets[i])
-    for (int unsigned q = 0; q < PktSamples / lanes; q++)
-      if (((raster.packets[i].coverage >> (q * lanes)) & ((32'd1 << lanes) - 1)) != 0) quads++;
+  for (int unsigned q = 0; q < PktSamples / lanes; q++)
+  if (((raster.packets[i].coverage >> (q * lanes)) & ((32'd1 << lanes) - 1)) != 0) quads++;
   return quads;
 endfunction
 
@@ -25,14 +25,16 @@ task automatic late_settle(cz_env env, cz_model_flow flow, string what);
   env.wait_cycles(32);
   env.check(env.shader_model.held_count() == 0, $sformatf(
             "%s: shader still holds %0d quads", what, env.shader_model.held_count()));
-  env.check(env.shader_model.requests_taken ==
-                env.shader_model.returns_taken + env.shader_model.dropped_at_reset, $sformatf(
-            "%s: %0d shader requests, %0d returns, %0d dropped at reset",
-            what,
-            env.shader_model.requests_taken,
-            env.shader_model.returns_taken,
-            env.shader_model.dropped_at_reset
-            ));
+  env.check(
+      env.shader_model.requests_taken ==
+                env.shader_model.returns_taken + env.shader_model.dropped_at_reset,
+      $sformatf(
+      "%s: %0d shader requests, %0d returns, %0d dropped at reset",
+      what,
+      env.shader_model.requests_taken,
+      env.shader_model.returns_taken,
+      env.shader_model.dropped_at_reset
+      ));
 endtask
 
 // Waits until the shader holds at least count quads

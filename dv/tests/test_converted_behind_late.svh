@@ -30,9 +30,9 @@ task automatic test_converted_behind_late(cz_env env);
       draw_id++;
       flow.draw_begin(draw_id, 1, 0);
       for (int unsigned tile_y = 0; tile_y < 2; tile_y++)
-        for (int unsigned tile_x = 0; tile_x < 4; tile_x++)
-          flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y,
-                                   flow.raster.encode_depth(0.5 - 0.1 * round));
+      for (int unsigned tile_x = 0; tile_x < 4; tile_x++)
+      flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y, flow.raster.encode_depth(
+                               0.5 - 0.1 * round));
       flow.raster.end_draw(draw_id);
       held_late += covered_quads(flow.raster);
       flow.send();
@@ -50,9 +50,9 @@ task automatic test_converted_behind_late(cz_env env);
       draw_id++;
       flow.draw_begin(draw_id);
       for (int unsigned tile_y = 0; tile_y < 2; tile_y++)
-        for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-          flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y,
-                                   flow.raster.encode_depth(0.7 - 0.1 * round));
+      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+      flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y, flow.raster.encode_depth(
+                               0.7 - 0.1 * round));
       flow.raster.end_draw(draw_id);
       free_packets = 2 * 4 * slots;
       flow.send();

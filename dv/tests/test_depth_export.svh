@@ -34,7 +34,7 @@ task automatic test_depth_export(cz_env env);
     draw_id++;
     flow.draw_begin(draw_id, 0, 1);
     for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
-      flow.raster.value_tile(draw_id, 0, tile_x, 0, values, 100, 0, 0);
+    flow.raster.value_tile(draw_id, 0, tile_x, 0, values, 100, 0, 0);
     flow.raster.end_draw(draw_id);
     flow.send();
     flow.set_state(cz_ref_model::make_state(formats[format], CMP_GREATER));
@@ -42,7 +42,7 @@ task automatic test_depth_export(cz_env env);
     draw_id++;
     flow.draw_begin(draw_id);
     for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
-      flow.raster.uniform_tile(draw_id, 0, tile_x, 0, flow.raster.encode_depth(0.3));
+    flow.raster.uniform_tile(draw_id, 0, tile_x, 0, flow.raster.encode_depth(0.3));
     flow.raster.end_draw(draw_id);
     flow.send();
     late_settle(env, flow, "depth_export inverted clamp");
@@ -67,9 +67,9 @@ task automatic test_depth_export(cz_env env);
           draw_id++;
           flow.draw_begin(draw_id, late_z, 1);
           for (int unsigned tile_y = 0; tile_y < 3; tile_y++)
-            for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
-              flow.raster.value_tile(draw_id, (tile_x + late_z) % 2, tile_x, tile_y, values, 80,
-                                     tile_y % 2, 0);
+          for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
+          flow.raster.value_tile(draw_id, (tile_x + late_z) % 2, tile_x, tile_y, values, 80,
+                                 tile_y % 2, 0);
           flow.raster.end_draw(draw_id);
           flow.send();
         end
@@ -78,8 +78,8 @@ task automatic test_depth_export(cz_env env);
         draw_id++;
         flow.draw_begin(draw_id);
         for (int unsigned tile_y = 0; tile_y < 3; tile_y++)
-          for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
-            flow.raster.value_tile(draw_id, tile_x % 2, tile_x, tile_y, values, 50, 0, 0);
+        for (int unsigned tile_x = 0; tile_x < 6; tile_x++)
+        flow.raster.value_tile(draw_id, tile_x % 2, tile_x, tile_y, values, 50, 0, 0);
         flow.raster.end_draw(draw_id);
         flow.send();
       end

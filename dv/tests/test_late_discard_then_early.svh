@@ -23,9 +23,9 @@ task automatic test_late_discard_then_early(cz_env env);
       draw_id++;
       flow.draw_begin(draw_id, 1, 0);
       for (int unsigned tile_y = 0; tile_y < 4; tile_y++)
-        for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-          flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y,
-                                   flow.raster.encode_depth(0.3 - 0.05 * round));
+      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+      flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y, flow.raster.encode_depth(
+                               0.3 - 0.05 * round));
       flow.raster.end_draw(draw_id);
       late_quads += covered_quads(flow.raster);
       flow.send();
@@ -34,14 +34,15 @@ task automatic test_late_discard_then_early(cz_env env);
       draw_id++;
       flow.draw_begin(draw_id);
       for (int unsigned tile_y = 0; tile_y < 4; tile_y++)
-        for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-          flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y,
-                                   flow.raster.encode_depth(0.6 - 0.05 * round));
+      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+      flow.raster.uniform_tile(draw_id, 0, tile_x, tile_y, flow.raster.encode_depth(
+                               0.6 - 0.05 * round));
       flow.raster.end_draw(draw_id);
       flow.send();
     end
     late_settle(env, flow, "late_discard_then_early");
-    env.check(flow.model.late_samples_discarded != 0, "late_discard_then_early: no sample discarded");
+    env.check(flow.model.late_samples_discarded != 0,
+              "late_discard_then_early: no sample discarded");
     flow.decompress_and_check(0, 1);
   end
   $display(

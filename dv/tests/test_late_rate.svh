@@ -62,7 +62,7 @@ task automatic late_rate_run(cz_env env, string name, int unsigned min_latency,
   flow.send();
 
   // Results and requests seen at every cycle
-  base = flow.model.results_checked;
+  base   = flow.model.results_checked;
   waited = 0;
   do begin
     env.wait_cycles(1);
@@ -72,9 +72,10 @@ task automatic late_rate_run(cz_env env, string name, int unsigned min_latency,
     returns_at.push_back(env.shader_model.returns_taken);
   end while (results_at[$] < count && waited < 400_000);
   late_settle(env, flow, name);
-  env.check(env.shader_model.requests_taken == count, $sformatf(
-            "%s: %0d shader requests for %0d covered quads", name,
-            env.shader_model.requests_taken, count));
+  env.check(
+      env.shader_model.requests_taken == count, $sformatf(
+      "%s: %0d shader requests for %0d covered quads", name, env.shader_model.requests_taken, count
+      ));
   // The steady window runs from the 256th result to the last request, so it
   // leaves out the shader's own latency at the start and at the end
   first = 0;
@@ -88,8 +89,13 @@ task automatic late_rate_run(cz_env env, string name, int unsigned min_latency,
     if (steady_last == 0 && requests_at[i] >= count) steady_last = i;
   end
   env.check(last > first && steady_last > steady_first, $sformatf(
-            "%s: no measurement window (results at %0d to %0d, steady %0d to %0d)", name, first,
-            last, steady_first, steady_last));
+            "%s: no measurement window (results at %0d to %0d, steady %0d to %0d)",
+            name,
+            first,
+            last,
+            steady_first,
+            steady_last
+            ));
   if (last <= first) last = first + 1;
   if (steady_last <= steady_first) steady_last = steady_first + 1;
   end_to_end = real'(count - 1) / real'(last - first);

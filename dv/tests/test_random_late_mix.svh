@@ -72,7 +72,9 @@ task automatic test_random_late_mix(cz_env env);
       env.cfg.export_special_pct = $urandom_range(0, 50);
       draw_id = (draw_id + 1) % 256;
       flow.draw_begin(draw_id, mode[0], mode[1]);
-      repeat ($urandom_range(1, 5)) begin
+      repeat ($urandom_range(
+          1, 5
+      )) begin
         triangle = shapes.random_triangle($urandom_range(layer_counts[surface] - 1));
         triangle.back_facing = $urandom_range(1);
         void'(flow.raster.draw_triangle(triangle, draw_id));
@@ -85,8 +87,8 @@ task automatic test_random_late_mix(cz_env env);
     late_settle(env, flow, "random_late_mix");
     flow.decompress_and_check(0, layer_counts[surface]);
   end
-  $display("random_late_mix: %0d late draws, %0d late quads, %0d converted packets",
-           late_draws, flow.model.late_quads_applied, flow.model.converted_packets);
+  $display("random_late_mix: %0d late draws, %0d late quads, %0d converted packets", late_draws,
+           flow.model.late_quads_applied, flow.model.converted_packets);
   env.check(flow.model.late_quads_applied != 0, "random_late_mix: no late quad was tested");
   flow.finish();
 endtask

@@ -8,8 +8,8 @@ task automatic late_frame(cz_env env, cz_model_flow flow, int unsigned first_dra
   for (int draw = 0; draw < 3; draw++) begin
     flow.draw_begin(first_draw + draw, draw != 1, draw == 2);
     for (int unsigned tile_y = 0; tile_y < 4; tile_y++)
-      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-        flow.raster.value_tile(first_draw + draw, 0, tile_x, tile_y, values, 70);
+    for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+    flow.raster.value_tile(first_draw + draw, 0, tile_x, tile_y, values, 70);
     flow.raster.end_draw(first_draw + draw);
     flow.send();
   end
@@ -39,8 +39,8 @@ task automatic test_reset_with_quads(cz_env env);
     flow.set_state(cz_ref_model::make_state(FMT_D24, CMP_LESS));
     flow.draw_begin(2 * round + 1, 1, round == 2);
     for (int unsigned tile_y = 0; tile_y < 4; tile_y++)
-      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-        flow.raster.value_tile(2 * round + 1, 0, tile_x, tile_y, values, 80);
+    for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+    flow.raster.value_tile(2 * round + 1, 0, tile_x, tile_y, values, 80);
     flow.raster.end_draw(2 * round + 1);
     flow.send();
     wait_held(env, 64, 50_000);
@@ -57,7 +57,8 @@ task automatic test_reset_with_quads(cz_env env);
     env.reset($urandom_range(2, 12));
     env.read_reg(RegId, value);
     env.check(value == IdValue, $sformatf("reset_with_quads: ID after reset reads %08h", value));
-    env.check(env.irq.cycles() - start < 64, "reset_with_quads: first APB read after reset was late");
+    env.check(env.irq.cycles() - start < 64,
+              "reset_with_quads: first APB read after reset was late");
     env.expect_reg(RegStatus, 32'h0000_0002, '1, "reset_with_quads: STATUS after reset");
     env.check(env.mem.quiet(), "reset_with_quads: AXI memory holds bursts after reset");
     flow.model.reset();

@@ -65,8 +65,8 @@ task automatic test_sb_full(cz_env env);
     draw_id++;
     flow.draw_begin(draw_id, draw == 0, 0);
     for (int unsigned tile_y = 0; tile_y < 8; tile_y++)
-      for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
-        flow.raster.value_tile(draw_id, 0, tile_x, tile_y, values, 70);
+    for (int unsigned tile_x = 0; tile_x < 8; tile_x++)
+    flow.raster.value_tile(draw_id, 0, tile_x, tile_y, values, 70);
     flow.raster.end_draw(draw_id);
     flow.send();
   end
