@@ -76,6 +76,7 @@ task automatic late_rate_run(cz_env env, string name, int unsigned min_latency,
       env.shader_model.requests_taken == count, $sformatf(
       "%s: %0d shader requests for %0d covered quads", name, env.shader_model.requests_taken, count
       ));
+
   // The steady window runs from the 256th result to the last request, so it
   // leaves out the shader's own latency at the start and at the end
   first = 0;
