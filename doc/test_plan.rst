@@ -309,7 +309,11 @@ Status
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. ``make test`` was last run by the CI script on a clean clone of
 commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
-``dv/regress.list``.
+``dv/regress.list``. The late Z tests were added after that run. They were
+run at commit def18cd with ``scripts/regress.py`` (the runner of ``make
+test``), together with ``smoke``, ``random_draws``, ``dr7_fine_rate``,
+``queries``, ``resets``, ``cmd_errors`` and ``axi_errors``, and all 18 passed.
+The rest of the list was not run at that commit.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +424,39 @@ commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
      - 1
      - Pass
    * - ``resets``
+     - 1
+     - Pass
+   * - ``late_discard_then_early``
+     - 1
+     - Pass
+   * - ``converted_behind_late``
+     - 1
+     - Pass
+   * - ``depth_export``
+     - 1
+     - Pass
+   * - ``sb_full``
+     - 1
+     - Pass
+   * - ``reset_with_quads``
+     - 1
+     - Pass
+   * - ``random_late_mix``
+     - 1
+     - Pass
+   * - ``random_late_mix``
+     - 2
+     - Pass
+   * - ``random_late_mix``
+     - 3
+     - Pass
+   * - ``late_rate``
+     - 1
+     - Pass
+   * - ``late_rate_zero_latency``
+     - 1
+     - Pass
+   * - ``shader_req_fields``
      - 1
      - Pass
 
