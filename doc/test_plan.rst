@@ -277,12 +277,19 @@ still applies.
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
    * - ``late_quads_per_clock``
-     - ``late_rate``, with ``late_requests_per_clock`` and
-       ``late_returns_per_clock``
+     - ``late_rate``
      - 1.0
    * - ``late_quads_per_clock_zero_latency``
-     - ``late_rate_zero_latency``, with the request and return figures
+     - ``late_rate_zero_latency``
      - 1.0
+
+The late Z rate is counted from the 256th result to the last shader request,
+so the shader's own latency at the start and end of the stream stays out of
+the window. Both tests also print, without a target, the rate from the first
+to the last result (``late_quads_per_clock_end_to_end``), the shader's return
+rate in the same window (``late_returns_per_clock_steady``), because results
+cannot leave faster than the shader returns, and the request and return rates
+over their own first and last transfers.
 
 Cover points
 ------------
@@ -312,7 +319,11 @@ Status
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. ``make test`` was last run by the CI script on a clean clone of
 commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
-``dv/regress.list``.
+``dv/regress.list``. The late Z tests were added after that run. They were
+run at commit def18cd with ``scripts/regress.py`` (the runner of ``make
+test``), together with ``smoke``, ``random_draws``, ``dr7_fine_rate``,
+``queries``, ``resets``, ``cmd_errors`` and ``axi_errors``, and all 18 passed.
+The rest of the list was not run at that commit.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +434,39 @@ commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
      - 1
      - Pass
    * - ``resets``
+     - 1
+     - Pass
+   * - ``late_discard_then_early``
+     - 1
+     - Pass
+   * - ``converted_behind_late``
+     - 1
+     - Pass
+   * - ``depth_export``
+     - 1
+     - Pass
+   * - ``sb_full``
+     - 1
+     - Pass
+   * - ``reset_with_quads``
+     - 1
+     - Pass
+   * - ``random_late_mix``
+     - 1
+     - Pass
+   * - ``random_late_mix``
+     - 2
+     - Pass
+   * - ``random_late_mix``
+     - 3
+     - Pass
+   * - ``late_rate``
+     - 1
+     - Pass
+   * - ``late_rate_zero_latency``
+     - 1
+     - Pass
+   * - ``shader_req_fields``
      - 1
      - Pass
 
