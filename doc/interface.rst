@@ -555,8 +555,9 @@ DECOMPRESS
     Writes back every dirty tile and metadata line, and then makes every block
     of the layer RAW in memory, decoding every QUARTER and HALF block and
     writing it back RAW, writing the clear value into every CLEARED block and
-    the stencil clear value into every tile whose stencil is cleared. Afterwards the depth and stencil surfaces of that layer hold the
-    exact image, and the layer's metadata entries have every block RAW and the
+    the stencil clear value into every tile whose stencil is cleared.
+    Afterwards the depth and stencil surfaces of that layer hold the exact
+    image, and the layer's metadata entries have every block RAW and the
     stencil-cleared bit clear.
 
 RESUMMARIZE
@@ -893,8 +894,8 @@ applied twice. The block keeps these orders.
 - A metadata entry is updated by the HiZ commit, by tile-cache evictions and by
   clears. Each update is an atomic read-modify-write, and an update accepted
   before a lookup is seen by that lookup.
-- An evicted tile whose write-back is in flight stays visible to the tile
-  cache until its metadata update has been applied. A new use of that tile
+- An evicted tile, clean or dirty, stays visible to the tile cache until its
+  metadata update (written blocks and exact bounds) has been applied. A new use of that tile
   waits for it and then reads the tile back from memory.
 - On the AXI port a read never passes an outstanding write to the same 64-byte
   line, and writes to one line from different streams are ordered by their

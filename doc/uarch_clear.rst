@@ -173,9 +173,11 @@ The surfaces start with random entries, so every block state occurs, and the
 expected RAW words and bounds of QUARTER and HALF blocks come from the decoder
 of the DDPCM reference model. It checks the maintenance sequence, the update
 stream, and every byte of the metadata, depth and stencil surfaces against
-its own model of the layouts. On a
-free-running memory (latency up to 60 clocks) the decompress of a cleared
-256x256 4x layer wrote 41,216 beats in 41,333 clocks, and the clear of 2,048
-entries took 620 clocks including maintenance. The testbench also checks that
+its own model of the layouts. On a free-running memory (latency up to 60
+clocks, ``make test``, unit ``clear``) the decompress of a cleared 256x256 4x
+layer wrote 41,216 beats in 41,290 clocks, the clear of 2,048 entries took 560
+clocks including maintenance, and the resummarize of that layer with random
+block states read 16,300 tile beats in 79,709 clocks, about one read latency
+per tile, as expected from a worker that takes one tile at a time. The testbench also checks that
 every write beat has full strobes except the one holding the surface's last
 metadata entry.

@@ -23,9 +23,9 @@ The unit is split into five modules.
    * - ``cz_tile_slots``
      - tags, reference counts, dirty bits, replacement order, reservation stage, maintenance walk
    * - ``cz_tile_fill``
-     - miss queue (32 jobs), read requests, read data scatter, clear-value fills
+     - miss queue (32 jobs), read requests, depth staging (two tiles), decoder, block and stencil scatter, clear-value fills
    * - ``cz_tile_evict``
-     - write-back table (16 jobs), bank gather, write bursts, responses, metadata updates
+     - write-back table (32 jobs), state history, bank gather, encoder, encoded tile buffers, write bursts, responses, metadata updates
    * - ``cz_tile_banks``
      - depth and stencil banks, write buffers, read pipeline with forwarding, bank arbitration
    * - ``cz_tile_pkg``
@@ -56,11 +56,12 @@ because the smallest tile (1x) carries two packets, so one reservation every
 second clock keeps the datapath at one packet per clock.
 
 On a miss the slot comes first from the never-used slots and then from the
-replacement queue. A dirty victim gets a write-back job and its slot is marked
-as gathering. Fills of the new tile can be requested at once, but their bank
-writes wait until the gather of the victim has read the old contents out. A
-clean victim is dropped without an update. The reservation output does not
-wait for the fill.
+replacement queue. Every victim, clean or dirty, gets a write-back job and its
+slot is marked as gathering. A clean victim's job writes nothing and exists
+only to send the exact bounds of the contents. Fills of the new tile can be
+requested at once, but their bank writes wait until the gather of the victim
+has read the old contents out. The reservation output does not wait for the
+fill.
 
 Replacement is least recently unpinned, approximated with second chance. A
 slot enters a FIFO of 257 entries (one per slot and a spare for the requeue
@@ -75,61 +76,97 @@ Evicting tags and state history
 
 A victim's write-back job stays in the write-back table until its metadata
 update is accepted. While it is there, a reservation of the same tile waits.
+This holds for clean victims too, so a bounds update queued for a tile can
+never land after the widening of a later use of that tile. A new use waits,
+allocates again after the update and commits its widening after its own
+reservation, so the metadata cache applies the merge on top of the exact
+bounds.
 
-Every job pushed also leaves a record of its tile, the blocks it writes and
-its stencil flag in a 64-entry history ring. A reservation that matches any
-record treats those blocks as RAW and its stencil as not cleared, whatever
-the lookup entry says. This covers lookups that read the entry before the
-update was accepted. Such a lookup can reach the reservation after up to 15
-younger jobs already in the table and one more job for each of the 22 tiles
-that can sit between the metadata cache input and the reservation stage (16
-in the metadata cache, 6 in the HiZ test pipeline), so the ring must hold at
-least 38 records. History is cleared whenever the cache drops its lines,
-because a clear follows.
+Every job that writes also leaves a record of its tile, its blocks, their new
+states and its stencil flag in a 64-entry history ring. A push removes its
+blocks from older records of the tile, so each block of a tile has at most one
+record. The states are filled in when the job's encoding ends, which is
+before its update and so before a waiting reservation of that tile looks
+again. A reservation that matches a record takes the recorded state of each
+recorded block, and a stencil that is not cleared, whatever the lookup entry
+says. This covers lookups that read the entry before the update was accepted.
+Such a lookup can reach the reservation after up to 31 younger jobs already
+in the table and one more job for each of the 22 tiles that can sit between
+the metadata cache input and the reservation stage (16 in the metadata cache,
+6 in the HiZ test pipeline), so the ring must hold at least 54 records.
+History is cleared whenever the cache drops its lines, because a clear
+follows.
 
 Fills
 -----
 
-The miss queue holds 32 jobs, which is the reservation window. Three pointers
-walk it independently:
+The miss queue holds 32 jobs, which is the reservation window. A job carries
+the stored state of each block it reads, from the lookup entry or the
+history. Three pointers walk the queue independently:
 
-- The request pointer issues read bursts. When every block of the tile is
-  read, the tile moves as whole bursts of 16 beats (two at 4x, one at 2x, one
-  of eight beats at 1x). Otherwise each chunk row gets one burst spanning the
-  lowest to the highest block read. A stencil plane is one burst of 2m beats.
+- The request pointer issues read bursts. A block occupies chunk rows 0 (a
+  QUARTER block), 0 and 1 (HALF) or 0 to 3 (RAW), and because the chunk rows
+  of a tile are contiguous, the leading rows that hold every block of the
+  tile are read as one run in bursts of up to 16 beats. An all-QUARTER tile is
+  one burst of ``m x 64`` bytes and an all-RAW tile moves as before. Every
+  further row gets one burst spanning its lowest to highest block. A stencil
+  plane is one burst of 2m beats.
 - The data pointer takes read beats in request order. Two beats form a chunk,
-  which is written to its two slices in the slot's banks. Beats of blocks that
-  are not read (inside a span) are dropped. Stencil beats are collected for
-  the whole tile and written as one word per bank.
+  which is written into a depth staging buffer of one tile. Beats of blocks
+  that the row does not hold (inside a span) are dropped. Stencil beats are
+  collected for the whole tile and written as one word per bank.
 - The clear pointer writes every CLEARED block and a cleared stencil plane of
   a job in one bank operation per bank, with the slices of all cleared blocks
   enabled at once.
 
-Blocks with ``no_fill`` set are not filled at all. A slot counts its
-outstanding fill parts (read part, clear part, and a stencil part when a hit
-adds a stencil line) and datapath reads of that slot wait until the count is
-zero.
+There are two staging buffers, so one tile is decoded while the next
+arrives. A full buffer sends its blocks to ``cz_ddpcm_dec`` one per clock,
+with RAW blocks converted to orders on the way in, and each decoded block is
+converted back to stored words and written to its slices in every bank of
+the slot in one scatter operation. A chunk takes at least two beats and the
+decoder takes a block per clock, so the decoder never limits a fill. The
+scatter port also takes the stencil words, which go first when both wait.
 
-A beat returned with ``err`` makes its whole chunk take the in-bounds value
-and sets the block's dirty bit. For D24 the value is the entry's ``zmax``.
-For D32F it is the stored value of order ``hiz_lo(zmax)``, clamped between
-the orders of -inf and +inf. The upper clamp keeps a ``zmax`` of 24'hFFFFFF
-(the whole range after a failed metadata fill) from producing a NaN. A
-failed stencil fill installs the stencil clear value and marks the stencil
-dirty.
+Blocks with ``no_fill`` set are not filled at all. A slot counts its
+outstanding fill parts (depth read, stencil read and clear part, and a
+stencil part when a hit adds a stencil line) and datapath reads of that slot
+wait until the count is zero.
+
+A beat returned with ``err`` makes its chunk of a RAW block take the
+in-bounds value. A QUARTER or HALF block with a failed chunk cannot be
+decoded, so the whole block takes it. Either way the block's dirty bit is
+set. For D24 the value is the entry's ``zmax``. For D32F it is the stored
+value of order ``hiz_lo(zmax)``, clamped between the orders of -inf and
++inf. The upper clamp keeps a ``zmax`` of 24'hFFFFFF (the whole range after a
+failed metadata fill) from producing a NaN. A failed stencil fill installs
+the stencil clear value and marks the stencil dirty.
 
 Write-back
 ----------
 
-The write-back table holds 16 jobs from victims and from maintenance walks.
+The write-back table holds 32 jobs from victims and from maintenance walks.
 The gather reads the slot's row from every bank of the slot into a staging
-buffer of one tile (eight depth and eight stencil words). Write requests and
-write beats follow in job order. Only dirty blocks are written. When every
-block is dirty the tile moves as whole bursts, otherwise each chunk row gets a
-burst spanning the dirty blocks with zero strobes on clean blocks. The
-metadata update (MUPD_EVICT, written blocks RAW, ``bounds_valid`` = 0) is sent
-after the last write response of the job, so a later fill of the same tile
-can never overtake the data in memory.
+buffer of one tile (eight depth and eight stencil words). Every block of the
+tile then goes through ``cz_ddpcm_enc``, one per clock, the clean blocks for
+the bounds only. The encoder returns the smallest exact state, the chunk
+image and the exact minimum and maximum order of each block. The images of a
+job that writes wait in one of two encoded tile buffers, so such a job enters
+the encoder only when a buffer is free, and its encoding overlaps the write
+beats of the job before it. Jobs that write nothing need no buffer.
+
+Write requests and beats follow in job order once a job's encoding is done.
+Only the chunks of the new state of each dirty block are written. The
+leading rows that hold every block of the tile move as whole bursts,
+otherwise each row gets a burst spanning its blocks with zero strobes on the
+blocks it does not hold. The metadata update (MUPD_EVICT) carries the new
+states of the written blocks and, for every victim and every FLUSH
+write-back, ``bounds_valid`` = 1 with the minimum and maximum over the tile's
+``m`` blocks converted to 24-bit bounds (``hiz_of``, rounded down for D32F).
+An INVALIDATE of the depth plane writes back the stencil with
+``bounds_valid`` = 0, because a depth clear follows. The update is sent after
+the last write response of the job, so a later fill of the same tile can
+never overtake the data in memory. A job that writes nothing sends its update
+once it has been encoded.
 
 A datapath write dirties every block of its slot, because a packet word holds
 samples of every block. The update also carries ``stencil_cleared`` = 0 when
@@ -185,6 +222,65 @@ the lines. The other operations then drop every line, the replacement queue
 and the history. ``maint_done_o`` pulses once the write-back table is empty,
 that is after every write response and every metadata update.
 
+Miss streaming
+--------------
+
+A stream of tile misses needs, for every tile, one reservation, one fill,
+one victim job and one metadata lookup, and each of them has a window of work
+in flight. At 135 cycles of read and write latency the windows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Window
+     - Estimated tiles per clock at 135 cycles
+   * - miss queue (reservation window)
+     - 32 jobs, held until their read data has been staged
+     - about 0.2
+   * - depth staging
+     - 2 tiles, held until decoded
+     - one tile per 2 to 8 beats, never binding
+   * - slots at 4x
+     - 64, pinned from reservation to the last packet
+     - about 0.3
+   * - AXI reads
+     - 64 bursts, one to four per tile
+     - above 0.4
+   * - write-back table
+     - 32 jobs, held until the update is accepted
+     - about 0.2 when every victim is dirty
+
+We ran ``dr8_miss_stream`` and ``miss_stream_4x`` of ``make test`` with
+temporary probes in the top-level testbench (not kept in the repository).
+In ``dr8_miss_stream`` (1x, every victim dirty and written RAW, eight beats,
+while its fills are QUARTER, two beats) the binding window was none of the
+ones above but the write-back pipeline ahead of the write requests:
+
+- With one encoded tile buffer, a dirty victim entered the encoder only after
+  the beats of the one before it had left, so each cost the encoder latency
+  plus its beats, and the stream fell to 0.042 packets per clock.
+- With two buffers taken at encoder entry it reached 0.081. The buffers were
+  full in 87 percent of the cycles and the reservation waited for a
+  write-back job in 78 percent. A table of 32 jobs gave the same 0.081.
+- With the image buffer taken at the first encoder result instead, the
+  encoder latency hides behind the beats of the job before, and the stream
+  reached 0.101 with 16 write bursts outstanding, which was then the whole
+  table of 16 jobs.
+- With the table at 32 jobs the stream reached 0.133 packets per clock, with
+  at most 19 write bursts outstanding. That is the rate of the write data
+  (eight beats per RAW tile, 0.125 tiles per clock), measured over the
+  results, which finish before the last write-backs.
+
+The stencil words, which must leave the gather stage before the next gather,
+have two buffers of their own taken at encoder entry.
+
+On a stream of compressed 4x tiles (``miss_stream_4x``, 1,024 QUARTER tiles,
+full packets, depth writes off so every victim is clean) the cache reaches
+30.09 fine-tested samples per clock against the target of 14. A tile there is
+one read burst of eight beats and eight packets, so the packet port (one
+packet per clock) and the read data (one beat per clock) bound it at 32.
+
 Decisions where the contract is silent
 --------------------------------------
 
@@ -194,15 +290,23 @@ Decisions where the contract is silent
 - Stencil-only dirty slots are written back with an update whose
   ``block_mask`` is zero.
 - The D32F in-bounds value is clamped to the order of +inf as well as -inf.
+- A clean victim is queued like a dirty one, with nothing to write, so that
+  its exact bounds reach the metadata entry and its tag stays visible until
+  they do.
+- A QUARTER or HALF block with a failed chunk takes the in-bounds value in
+  every sample, because it cannot be decoded.
+- The bounds of a tile with undefined samples (a failed fill) are taken from
+  whatever the slot holds, which is what memory holds after the write-back.
 
 Limits
 ------
 
 - A reservation that needs a slot takes two clocks, so tiles that are not
   rejected are reserved at most every second clock.
-- The state history covers the last 16 write-backs. A lookup entry that is
-  older than that (16 write-backs between the metadata lookup and the
-  reservation) could refill with stale block states.
+- The state history covers the last 64 jobs that write. A lookup entry that
+  is older than that could refill with stale block states.
+- The unit holds one DDPCM encoder and one decoder, and the clear engine a
+  second decoder. Each is a large block of logic (64 samples per clock).
 - The tag compare covers 256 tags in one stage, and ``rd_ready_o`` depends
   combinationally on the read address (slot fill count and bank buffer
   occupancy). Both are the first places to look when timing closes.
@@ -212,7 +316,13 @@ Verification
 
 The unit testbench (``dv/unit/tile``) drives random reservations over a small
 set of tiles in each mode, with rejects, end-of-draw beats, ``no_fill``
-blocks, stencil on and off, and injected read errors. A datapath model reads
+blocks, stencil on and off, and injected read errors. Each stored block
+starts as one plane, two planes split by an edge or random samples, and is
+written to memory in the state that the DDPCM reference model picks, so fills
+read QUARTER, HALF and RAW blocks. Written blocks are decoded with the same
+model before they are compared, and every update's bounds are checked
+against the exact minimum and maximum of the reference image (a bracket when
+a failed fill left samples undefined). A datapath model reads
 and writes reserved slots and releases them. The memory model has random
 latency, backpressure and errors, and the metadata model accepts updates with
 random delays. Every read word is checked against a reference image, every

@@ -50,7 +50,7 @@ module cz_tile_evict
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned TableDepth = 16;
+  localparam int unsigned TableDepth = 32;
   localparam int unsigned IdxWidth = $clog2(TableDepth);
   localparam int unsigned PtrWidth = IdxWidth + 1;
 
@@ -116,7 +116,7 @@ module cz_tile_evict
   // ===========================================================================
   // A lookup can read the metadata entry before the eviction update of its
   // tile and reach the reservation much later, so the states written by every
-  // job are kept in a ring that outlives the table. Up to 15 younger jobs can
+  // job are kept in a ring that outlives the table. Up to 31 younger jobs can
   // be in the table when the lookup is made, and each of the 22 tiles that can
   // sit between the metadata cache input and this stage can push one more.
   // A push takes its blocks out of older records of the tile, so each block
