@@ -4,8 +4,10 @@ module cz_ddpcm_formal
   import cz_ddpcm_pkg::*;
 #(
     parameter int unsigned Side      = 4,
-    parameter int unsigned Width     = 8,
-    parameter bit          FreeReady = 1'b1  // decoder output may stall
+    parameter int unsigned Width     = 16,
+    parameter bit          FreeValid = 1'b1,  // encoder input may idle
+    parameter bit          FreeReady = 1'b1,  // decoder output may stall
+    parameter int unsigned OnlyState = 0      // nonzero: blocks that encode to this state only
 ) (
     input logic clk_i,
 
@@ -17,29 +19,30 @@ module cz_ddpcm_formal
   localparam int unsigned Count = Side * Side;
   localparam int unsigned BlockWidth = Count * Width;
 
-  // Original block and the encoder's bounds ride along as user bits
+  // The original block and its state ride along as user bits. The bounds are
+  // proved on the tree itself, because a tree compared through both pipelines
+  // is far harder for the solver.
   typedef struct packed {
     logic [Count-1:0][Width-1:0] block;
-    logic [Width-1:0] min;
-    logic [Width-1:0] max;
     blk_state_e state;
   } carry_t;
 
   logic rst_ni;
   logic init_q = 1'b1;
 
+  logic enc_valid_in;
   logic enc_ready;
   logic enc_valid;
   blk_state_e enc_state;
   logic [BlockWidth-1:0] enc_data;
-  logic [Width-1:0] enc_min, enc_max;
+  logic [Width-1:0] unused_enc_min, unused_enc_max;
   logic [Count-1:0][Width-1:0] enc_user;
 
   logic dec_ready;
   logic dec_out_ready;
   logic dec_valid;
   logic [Count-1:0][Width-1:0] dec_block;
-  logic [Width-1:0] dec_min, dec_max;
+  logic [Width-1:0] unused_dec_min, unused_dec_max;
   carry_t enc_carry, dec_carry;
 
   // ===========================================================================
@@ -59,7 +62,7 @@ module cz_ddpcm_formal
   ) u_enc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
+      .in_valid_i (enc_valid_in),
       .in_ready_o (enc_ready),
       .in_block_i (in_block_i),
       .in_user_i  (in_block_i),
@@ -67,12 +70,13 @@ module cz_ddpcm_formal
       .out_ready_i(dec_ready),
       .out_state_o(enc_state),
       .out_data_o (enc_data),
-      .out_min_o  (enc_min),
-      .out_max_o  (enc_max),
+      .out_min_o  (unused_enc_min),
+      .out_max_o  (unused_enc_max),
       .out_user_o (enc_user)
   );
 
-  assign enc_carry = '{block: enc_user, min: enc_min, max: enc_max, state: enc_state};
+  assign enc_valid_in = FreeValid ? in_valid_i : 1'b1;
+  assign enc_carry = '{block: enc_user, state: enc_state};
   assign dec_out_ready = FreeReady ? out_ready_i : 1'b1;
 
   cz_ddpcm_dec #(
@@ -90,38 +94,24 @@ module cz_ddpcm_formal
       .out_valid_o(dec_valid),
       .out_ready_i(dec_out_ready),
       .out_block_o(dec_block),
-      .out_min_o  (dec_min),
-      .out_max_o  (dec_max),
+      .out_min_o  (unused_dec_min),
+      .out_max_o  (unused_dec_max),
       .out_user_o (dec_carry)
   );
 
   // ===========================================================================
   // PROPERTIES
   // ===========================================================================
-  logic min_attained, max_attained, bounds_bracket;
-
-  always_comb begin
-    min_attained   = 1'b0;
-    max_attained   = 1'b0;
-    bounds_bracket = 1'b1;
-    for (int i = 0; i < Count; i++) begin
-      min_attained |= dec_carry.block[i] == dec_carry.min;
-      max_attained |= dec_carry.block[i] == dec_carry.max;
-      bounds_bracket &= (dec_carry.block[i] >= dec_carry.min) &&
-          (dec_carry.block[i] <= dec_carry.max);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (enc_valid) assert (enc_state != BLK_CLEARED);
       if (dec_valid) assert (dec_block == dec_carry.block);
-      if (dec_valid) assert (dec_min == dec_carry.min);
-      if (dec_valid) assert (dec_max == dec_carry.max);
-      if (dec_valid) assert (min_attained);
-      if (dec_valid) assert (max_attained);
-      if (dec_valid) assert (bounds_bracket);
     end
+  end
+
+  // Case split by format, the three cases together cover every block
+  always_comb begin
+    if (OnlyState != 0 && enc_valid) assume (enc_state == blk_state_e'(OnlyState));
   end
 
   // Every format reaches the decoder output
