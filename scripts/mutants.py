@@ -60,7 +60,8 @@ def unit_dir(unit):
 
 def unit_module(unit):
     return {"cmd": "cz_cmd", "meta": "cz_meta_cache", "hiz": "cz_hiz", "tile": "cz_tile_cache",
-            "ds": "cz_ds", "axi": "cz_axi_mst", "clear": "cz_clear", "common": "common"}[unit]
+            "ds": "cz_ds", "axi": "cz_axi_mst", "clear": "cz_clear", "common": "common",
+            "sb": "cz_sb", "codec": "cz_ddpcm", "pwr": "cz_pwr"}[unit]
 
 
 def read_table(path):
