@@ -313,7 +313,8 @@ commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
 run at commit def18cd with ``scripts/regress.py`` (the runner of ``make
 test``), together with ``smoke``, ``random_draws``, ``dr7_fine_rate``,
 ``queries``, ``resets``, ``cmd_errors`` and ``axi_errors``, and all 18 passed.
-The rest of the list was not run at that commit.
+At commit 2675a45 the late Z entries of the list passed again, together with
+nine more seeds of them. The rest of the list was not run at either commit.
 
 .. list-table::
    :header-rows: 1
