@@ -15,7 +15,7 @@ const
   W_BYPASS: true;              -- conflict and tail see the entry in W
   S_BYPASS: true;              -- conflict sees the packet in S
   LINK_RELEASE_CHECK: true;    -- W does not link a tail released in the same cycle
-  RETURN_RELEASE_CHECK: true;  -- a return counts as not waiting when P releases its predecessor
+  RETURN_RELEASE_CHECK: true;  -- P chains a successor that returns in the cycle of the release
   MERGE_RL_WITH_P: true;       -- early rl counts the release in P of the same cycle
   VISIT_RELEASE_IN_R: true;    -- early last packet sees the release in P of the same cycle
   FREED_TAG_WAIT: true;        -- a released tag can be allocated from the next cycle
@@ -93,6 +93,11 @@ type
     last_seen: boolean;
   end;
 
+  ready_rec: record
+    tag: tag_t;
+    visit: rec_t;              -- copied beside the tag at the push
+  end;
+
   shreq_rec: record
     tag: tag_t;
     pkt: pkt_t;
@@ -134,10 +139,12 @@ var
   fresh: tcount_t;             -- tags handed out by the counter
   freed: array [tag_t] of tag_t;
   freed_count: tcount_t;
-  readyq: array [tag_t] of tag_t;
+  readyq: array [tag_t] of ready_rec;
   ready_count: tcount_t;
+  head_valid: boolean;         -- registered ready-queue head
+  head: ready_rec;
   chain_valid: boolean;
-  chain: tag_t;
+  chain: ready_rec;
   payload: array [tag_t] of payload_rec;
   retbuf: array [tag_t] of retbuf_rec;
 
@@ -280,6 +287,12 @@ begin
   return n;
 end;
 
+function ready_ok(r: ready_rec): boolean;
+begin
+  return entries[r.tag].valid & entries[r.tag].returned & !entries[r.tag].waiting
+         & entries[r.tag].visit = r.visit;
+end;
+
 function work_done(): boolean;
 begin
   return next_pkt = PACKETS & !in_valid & !c_valid & !r_valid & !s_valid & !w_valid
@@ -392,6 +405,8 @@ begin
   freed_count := 0;
   undefine readyq;
   ready_count := 0;
+  head_valid := false;
+  undefine head;
   chain_valid := false;
   undefine chain;
   undefine payload;
@@ -484,12 +499,16 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     p_fire: boolean;
     p_tag: tag_t;
     p_from_chain: boolean;
+    p_visit: rec_t;
     p_release_tile: boolean;
     p_rec: rec_t;
     p_item: ds_rec;
     x_succ_valid: boolean;
     x_succ: tag_t;
+    x_chain: boolean;
     y_ready: boolean;
+    y_visit: rec_t;
+    queue_pop: boolean;
     s_stall: boolean;
     s_fire: boolean;
     s_last: boolean;
@@ -545,30 +564,37 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       endif;
     endif;
 
-    -- Stage P: chain register first, then the ready queue
+    -- Stage P: chain register first, then the ready-queue head
     p_fire := false;
     undefine p_tag;
+    undefine p_visit;
     p_from_chain := false;
     if relq_count + (m_valid ? 1 : 0) + (f_valid ? 1 : 0) < RELEASE_DEPTH then
       if chain_valid then
         p_fire := true;
-        p_tag := chain;
+        p_tag := chain.tag;
+        p_visit := chain.visit;
         p_from_chain := true;
-      elsif ready_count > 0 then
+      elsif head_valid then
         p_fire := true;
-        p_tag := readyq[0];
+        p_tag := head.tag;
+        p_visit := head.visit;
       endif;
     endif;
     p_release_tile := false;
     undefine p_rec;
     x_succ_valid := false;
     undefine x_succ;
+    x_chain := false;
     undefine p_item;
     if p_fire then
       if !entries[p_tag].valid | !entries[p_tag].returned | entries[p_tag].waiting then
         error "release of an entry that is not valid, returned and ready";
       endif;
-      p_rec := entries[p_tag].visit;
+      if p_visit != entries[p_tag].visit then
+        error "visit beside the released tag differs from its entry";
+      endif;
+      p_rec := p_visit;
       if !records[p_rec].busy | records[p_rec].count = 0 then
         error "release counted in a free visit record";
       endif;
@@ -576,6 +602,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       x_succ_valid := entries[p_tag].has_succ;
       if x_succ_valid then
         x_succ := entries[p_tag].succ;
+        x_chain := entries[x_succ].returned | (RETURN_RELEASE_CHECK & ret = x_succ);
       endif;
 
       -- Both RAM reads are issued here
@@ -587,6 +614,9 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       p_item.keep := retbuf[p_tag].keep;
       p_item.release_tile := p_release_tile;
     endif;
+    -- Ready-queue head refill
+    queue_pop := ready_count > 0 & (!head_valid | (p_fire & !p_from_chain));
+
     if p_fire then
       rl_next := seq_next(rl);
     else
@@ -724,7 +754,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
 
     -- With both readies high and no quad at the shader something must move
     if ds_ready & sh_ready & !(exists t: tag_t do held[t] endexists)
-       & !(out_pop | req_pop | p_fire | s_fire | r_move | c_move | take_in
+       & !(out_pop | req_pop | p_fire | queue_pop | s_fire | r_move | c_move | take_in
            | merge_early | merge_release | m_valid | f_valid | w_valid) then
       error "no progress with the shader idle and the datapath ready";
     endif;
@@ -736,7 +766,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     cover "full visit record table holds R" r_valid & r_to_s & !r_rec_found;
     cover "full early queue holds R" r_valid & !r_to_s & early_count = EARLY_DEPTH;
     cover "release credit holds P"
-      !p_fire & (chain_valid | ready_count > 0);
+      !p_fire & (chain_valid | head_valid);
     cover "full output queue holds the merge"
       out_count = OUT_DEPTH & (early_count > 0 | relq_count > 0);
     cover "early head waits for a released quad"
@@ -756,6 +786,10 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     cover "return in the cycle its predecessor is released"
       ret < TAGS & p_fire & x_succ_valid & x_succ = ret;
     cover "chain register releases" p_fire & p_from_chain;
+    cover "chain register ahead of the ready-queue head" p_fire & p_from_chain & head_valid;
+    cover "head refilled in the cycle of its release"
+      p_fire & !p_from_chain & queue_pop;
+    cover "ready queue held behind a full head" ready_count > 0 & !queue_pop;
     cover "last packet in R while P releases its visit"
       r_move & !r_to_s & packets[r_pkt].last & open_valid & p_fire & p_rec = r_rec;
     cover "discarded quad released" p_fire & !retbuf[p_tag].keep;
@@ -791,6 +825,7 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
     endif;
 
     y_ready := false;
+    undefine y_visit;
     if ret < TAGS then
       if !entries[ret].valid | entries[ret].returned then
         error "return hits a tag that is not waiting for it";
@@ -801,8 +836,8 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
       packets[held_req[ret].pkt].keep[held_req[ret].quad] := keep;
       held[ret] := false;
       undefine held_req[ret];
-      y_ready := !entries[ret].waiting
-                 | (RETURN_RELEASE_CHECK & p_fire & x_succ_valid & x_succ = ret);
+      y_ready := !entries[ret].waiting;
+      y_visit := entries[ret].visit;
       entries[ret].returned := true;
     endif;
 
@@ -812,20 +847,16 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
         chain_valid := false;
         undefine chain;
       else
-        for i: tag_t do
-          if i + 1 < ready_count then
-            readyq[i] := readyq[i + 1];
-          endif;
-        endfor;
-        ready_count := ready_count - 1;
-        undefine readyq[ready_count];
+        head_valid := false;
+        undefine head;
       endif;
 
-      -- Successor: returned at the start of the cycle goes to the chain
+      -- Successor returned before or in this cycle goes to the chain
       if x_succ_valid then
-        if entries[x_succ].returned & ret != x_succ then
+        if x_chain then
           chain_valid := true;
-          chain := x_succ;
+          chain.tag := x_succ;
+          chain.visit := entries[x_succ].visit;
         endif;
         entries[x_succ].waiting := false;
       endif;
@@ -845,8 +876,20 @@ ruleset ret: tcount_t; keep: boolean; sh_ready: boolean; ds_ready: boolean do
         records[p_rec].busy := false;
       endif;
     endif;
+    if queue_pop then
+      head_valid := true;
+      head := readyq[0];
+      for i: tag_t do
+        if i + 1 < ready_count then
+          readyq[i] := readyq[i + 1];
+        endif;
+      endfor;
+      ready_count := ready_count - 1;
+      undefine readyq[ready_count];
+    endif;
     if y_ready then
-      readyq[ready_count] := ret;
+      readyq[ready_count].tag := ret;
+      readyq[ready_count].visit := y_visit;
       ready_count := ready_count + 1;
     endif;
     rl := rl_next;
@@ -1103,3 +1146,17 @@ invariant "a waiting entry has a valid predecessor linked to it"
         entries[u].valid & entries[u].has_succ & entries[u].succ = t
       endexists
   endforall;
+
+invariant "release candidates are returned, not waiting and carry their visit"
+  (!chain_valid | ready_ok(chain))
+  & (!head_valid | ready_ok(head))
+  & (forall i: tag_t do i >= ready_count | ready_ok(readyq[i]) endforall);
+
+invariant "a tag is a release candidate at most once"
+  (!chain_valid | !head_valid | chain.tag != head.tag)
+  & (forall i: tag_t do
+       i >= ready_count
+       | ((!chain_valid | readyq[i].tag != chain.tag) & (!head_valid | readyq[i].tag != head.tag)
+          & forall j: tag_t do j >= ready_count | j = i | readyq[j].tag != readyq[i].tag endforall)
+     endforall);
+
