@@ -384,16 +384,26 @@ Scoreboard pipeline model
 
 ``model/sb_pipeline.m`` is a cycle model of the ordering scoreboard as the
 scoreboard microarchitecture note describes it. It holds the lookup stages C,
-R, S and W with their match vectors, the entry table with its tail, waiting
-and successor fields, the fresh-tag counter and the freed-tag queue, the ready
-queue and the chain register, release stage P with its credit, stages M and
-F, the return buffer and the payload RAM, the visit records, and the early,
-release and output queues with the ``RL`` and ``RO`` counters. Every register
-is read at the start of a cycle and written at its end, and one firing of the
-clock rule is one cycle. The parameters of the clock rule are the inputs of
-that cycle: a shader return of any tag the shader holds, with its coverage
-kept or fully discarded, the shader request ready and the datapath ready. The
-packet join offers the next packet at any time between cycles.
+R, S and W with their match vectors, the entry table with its tail, waiting and
+successor fields, the fresh-tag counter and the freed-tag queue, the ready
+queue with its registered head, the chain register, release stage P with its
+credit, stages M and F, the return buffer and the payload RAM, the visit
+records, and the early, release and output queues with the ``RL`` and ``RO``
+counters. Every register is read at the start of a cycle and written at its
+end, and one firing of the clock rule is one cycle. The parameters of the clock
+rule are the inputs of that cycle: a shader return of any tag the shader holds,
+with its coverage kept or fully discarded, the shader request ready and the
+datapath ready. The packet join offers the next packet at any time between
+cycles.
+
+The release path follows the note. A return reads only the registered
+``waiting`` bit and pushes its tag, with the tag's visit record, into the ready
+queue when that bit is clear. The queue head moves into the head register
+whenever the register is empty or P releases from it, so a return is released
+two cycles later at the earliest. When P releases an entry, it loads the
+successor into the chain register if the successor has returned or returns in
+this cycle, and P takes the chain register first in the next cycle. P counts
+the release in the visit record carried beside the tag.
 
 The workload is one tile-cache slot at 4x MSAA, so every packet has two
 quads. Three packets arrive, and each belongs to a late-Z draw or to a draw
@@ -468,6 +478,9 @@ The following invariants hold in every state.
   only once. An allocated tag is never valid.
 - Each position has at most one tail, and a waiting entry has a valid
   predecessor whose successor pointer names it.
+- The chain register, the ready-queue head and the ready queue hold only
+  valid, returned entries that are not waiting, each with the visit record of
+  its entry, and no tag is held twice among them.
 - ``RL`` minus ``RO`` equals the releases in M, F and the release queue, and
   the ``rl`` of every early entry lies between ``RO`` and ``RL``. An early
   packet therefore waits only for quads that have already been released, and
@@ -475,9 +488,10 @@ The following invariants hold in every state.
 
 Within the cycle the model also checks that a return hits a valid entry that
 has not returned, that P releases only a valid, returned entry that is not
-waiting, that no queue overflows, and that the shader never holds two
-requests with one tag. A tail that is still valid when W links behind it must
-be the quad that S found, not a new use of its tag.
+waiting and counts it in the entry's own visit record, that no queue overflows,
+and that the shader never holds two requests with one tag. A tail that is still
+valid when W links behind it must be the quad that S found, not a new use of
+its tag.
 
 The run fails unless it reaches each of the following conditions (rumur
 cover statements).
@@ -492,17 +506,19 @@ cover statements).
 - A tail taken from W, a tail released before W links it, and a tail released
   in the cycle in which W links it.
 - A return in the cycle in which its predecessor is released, and a release
-  from the chain register.
+  from the chain register, also while the ready-queue head is full.
+- A head refilled in the cycle in which P releases it, and a ready queue held
+  behind a full head.
 - An early last packet in R while P releases a quad of its visit.
 - A fully discarded quad released.
 
-We check progress without a liveness property. On a first version of this
-model rumur's liveness proof settled about 1,300 states per second after the
-search, so it would have needed about half an hour. Instead a cycle in which both
-readies are high and the shader holds no quad must move something, and a
-state with work left and no enabled rule fails by deadlock detection. The
-workload is finite, so an entry that can never be released ends in one of
-those two failures.
+We check progress without a liveness property. On a first version of this model
+rumur's liveness proof settled about 1,300 states per second after the search,
+so it would have needed about half an hour. Instead a cycle in which both
+readies are high and the shader holds no quad must move something (a refill of
+the ready-queue head counts), and a state with work left and no enabled rule
+fails by deadlock detection. The workload is finite, so an entry that can never
+be released ends in one of those two failures.
 
 Results
 ~~~~~~~
@@ -520,9 +536,9 @@ shared 8-core machine.
      - Wall time
    * - sb_pipeline
      - no error
-     - 2,378,533
-     - 6,938,232
-     - 128 s
+     - 3,284,884
+     - 9,161,264
+     - 162 s
 
 The model follows the note exactly, and with the note's rules it finds no
 error. Each rule below was checked by setting its choice to the other value,
@@ -544,7 +560,7 @@ and each such run gives the counterexample named.
      - W does not link a tail that P releases in the same cycle
      - S3
    * - ``RETURN_RELEASE_CHECK``
-     - A return counts as not waiting when P releases its predecessor
+     - P chains a successor that returns in the cycle of the release
      - S4
    * - ``MERGE_RL_WITH_P``
      - ``rl`` counts the release in P of the same cycle
@@ -584,10 +600,13 @@ pointer is lost with it, so the new entry waits forever ("a waiting entry has
 a valid predecessor linked to it").
 
 **S4. Return in the cycle its predecessor is released.** A late-Z quad and a
-converted quad on the same position. The converted quad returns in the cycle
-in which P releases the late quad. The return reads the old waiting bit, and P
-does not chain the quad because it had not returned at the start of the cycle.
-The quad is in neither queue and is never released ("no progress").
+converted quad on the same position. The late quad returns and is released from
+the ready-queue head two cycles later, and the converted quad returns in that
+cycle. The return reads the registered waiting bit, which is still set, so it
+does not push the quad, and P does not chain the quad because it had not
+returned at the start of the cycle. The quad is in neither the ready queue nor
+the chain register and is never released ("no progress"). With the note's rule
+P loads the quad into the chain register and releases it in the next cycle.
 
 **S5. Early release of the tile by a packet in R.** A late-Z quad is
 outstanding on quad 1 of slot 0. The next visit, of the other draw, has a
