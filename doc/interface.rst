@@ -526,7 +526,7 @@ words after it are decoded as new commands.
        SET_DEPTH_SURFACE. A FLUSH without a surface only posts its fence
    * - 5
      - CERR_UNSUPPORTED
-     - A feature not built in this release
+     - Reserved. No command is refused with it in this release
    * - 6
      - CERR_OVERFLOW
      - A push into a full FIFO. The opcode field reads 0

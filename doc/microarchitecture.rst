@@ -160,9 +160,9 @@ Decisions
 - The metadata update ports apply updates in acceptance order, and a lookup
   accepted after an update sees it. The HiZ commit merges ranges atomically
   in the metadata cache rather than writing values computed at test time.
-- The eviction of a dirty slot sends a metadata update with the written
-  blocks marked RAW. Clean victims send nothing, because the bounds are not
-  tightened in this release.
+- The eviction of a slot, clean or dirty, sends a metadata update with the
+  exact bounds of its contents and, for a dirty slot, the new block states of
+  the blocks it wrote.
 - End-of-draw beats and rejected tiles travel the full tile path so that
   context retirement and answers stay in tile order.
 - Tile releases stay on the datapath's request stream, also for late quads.

@@ -217,15 +217,16 @@ The specification and the RTL take these rules with the following choices.
 - Rule 1: the specification picks the lower end of the carried ``zmax`` (at
   least -infinity for D32F) as the installed depth, which lies inside the
   bounds read at allocation, so the model's argument holds for it.
-- Rules 5 and 11: the bounds are not tightened in this release, so a clean
-  victim sends no metadata update at all, and the commit's widening is an
-  atomic min and max merge inside the metadata cache instead of a write of a
-  carried entry. A merge never drops an earlier widening, which is what rule
-  11 protects.
+- Rules 5 and 11: every victim, clean or dirty, sends its exact bounds and
+  keeps its tag visible until that update is applied, and the commit's
+  widening is an atomic min and max merge inside the metadata cache instead
+  of a write of a carried entry. A merge never drops an earlier widening,
+  which is what rule 11 protects.
 - Rule 8 follows from the command order: whole-surface commands wait for every
   earlier draw to retire, and a later draw's tiles are not taken before its
   DRAW_BEGIN executes, which is after the command has finished.
-- Rule 16 belongs to the scoreboard, which is not built in this release.
+- Rule 16 belongs to the scoreboard. Its pipeline is checked by the
+  ``sb_pipeline`` model below.
 
 Counterexamples
 ---------------

@@ -294,4 +294,4 @@ always taken, so it never stalls), and asserts that the decoded block equals
 the queued one and that the bounds are exact and attained. It is simulation
 only. We ran it bound into every encoder of the encoder unit testbench at both
 sizes, where it passed, and it fails when a residual bit of the decoder is
-flipped. The binding is not yet part of the unit testbench.
+flipped. The encoder unit testbench binds it into every encoder it builds.

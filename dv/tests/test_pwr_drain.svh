@@ -1,5 +1,6 @@
 // Memory image after a drain: every defined sample and every metadata entry
-// as stored, without DECOMPRESS
+// as stored, without DECOMPRESS. Compressed blocks are decoded by the codec
+// model.
 task automatic pwr_check_drained_image(cz_env env, cz_model_flow flow);
   cz_ref_model model;
   meta_entry_t meta;
@@ -8,13 +9,24 @@ task automatic pwr_check_drained_image(cz_env env, cz_model_flow flow);
   longint key;
   int unsigned errors;
   int unsigned compared;
+  cz_ddpcm_model codec;
+  cz_ddpcm_model::image_t image;
+  cz_ddpcm_model::value_t block[];
   model = flow.model;
+  codec = new();
   model.run_commands();
   errors   = 0;
   compared = 0;
   for (int unsigned index = 0; index < model.layer_tiles(); index++) begin
     meta = env.mem.read_word64(model.meta_address(index));
     for (int unsigned s = 0; s < msaa_samples(model.surface.msaa); s++) begin
+      if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF) begin
+        image = '0;
+        for (int unsigned k = 0; k < ((meta.state[s] == BLK_QUARTER) ? 1 : 2); k++)
+        for (int unsigned w = 0; w < 16; w++)
+        image[512*k+32*w+:32] = env.mem.read_word32(model.depth_address(index, s, 0, 2 * k) + w * 4);
+        codec.decode(blk_state_e'(meta.state[s]), image, block);
+      end
       for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
         key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
         if (model.read_depth(key, wanted)) begin
@@ -24,7 +36,7 @@ task automatic pwr_check_drained_image(cz_env env, cz_model_flow flow);
           end else if (meta.state[s] == BLK_RAW) begin
             if (env.mem.read_word32(model.depth_address(index, s, pixel % 8, pixel / 8)) != wanted)
               errors++;
-          end else begin
+          end else if (block[pixel] != depth_order(wanted, model.surface.fmt)) begin
             errors++;
           end
         end

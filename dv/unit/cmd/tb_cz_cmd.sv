@@ -1293,7 +1293,8 @@ module tb_cz_cmd;
       sync_and_check();
       if (n == 20) perf_on = 1'b1;
     end
-    if (single_codes[5:1] != 5'b11111 || single_ops[9:0] != 10'h3FF)
+    // Every command is supported, so CERR_UNSUPPORTED never occurs
+    if (single_codes[5:1] != 5'b01111 || single_ops[9:0] != 10'h3FF)
       fail($sformatf("single commands cover codes %b, opcodes %b", single_codes, single_ops));
 
     for (int b = 0; b < NumBatches; b++) begin
