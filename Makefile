@@ -60,12 +60,15 @@ FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
 FORMAL_TASKS := flow bounds order identity_raw cover
 
+# The tasks run side by side and each one's status is checked after all have ended.
 formal:
 	@mkdir -p $(FORMAL_WORK)
 	@for task in $(FORMAL_TASKS); do \
 	  echo "sby ddpcm $$task"; \
 	  ( cd $(FORMAL_DDPCM) && $(SBY) -f -d $(FORMAL_WORK)/ddpcm_$$task cz_ddpcm.sby $$task ) \
-	    > $(FORMAL_WORK)/ddpcm_$$task.log 2>&1; \
+	    > $(FORMAL_WORK)/ddpcm_$$task.log 2>&1 & \
+	done; wait
+	@for task in $(FORMAL_TASKS); do \
 	  tail -n 4 $(FORMAL_WORK)/ddpcm_$$task.log; \
 	  grep -qx "PASS.*" $(FORMAL_WORK)/ddpcm_$$task/status 2>/dev/null \
 	    || { echo "ddpcm $$task: no PASS (see $(FORMAL_WORK)/ddpcm_$$task.log)"; exit 1; }; \

@@ -9,20 +9,22 @@ one 450 MHz clock on ASAP7.
 
 ```
  APB ──────► cz_cmd ──── contexts, surface ────► every unit
- tiles ────► │    └───── whole-surface commands ──► cz_clear
+ tiles ────► │    └───── whole-surface commands ──► cz_clear (DDPCM decoder)
              ▼
        cz_meta_cache ──► cz_hiz ──► cz_tile_cache ──► cz_hiz commit ──► HiZ answers
-                                                            │ tile jobs
- packets ────────────────────────────► cz_pkt_join ◄───────┘
+                                    (DDPCM encoder    │ tile jobs
+                                     and decoder)     │
+ packets ────────────────────────────► cz_pkt_join ◄──┘
                                              ▼
-                                          cz_ds ◄──► tile cache banks
-                                             └──► results
+            shader requests ◄──────────── cz_sb ◄──────── shader returns
+                                             ▼
+                                      cz_ds_export ──► cz_ds ◄──► tile cache banks
+                                                         └──► results
  cz_cmd, cz_meta_cache, cz_tile_cache, cz_clear ──► cz_axi_mst ──► AXI4
+ cz_pwr: one gated clock per unit, Q-channel
 ```
 
 ## Features
-
-Built in this release:
 
 - Command front end with an APB register file, a 64-word command FIFO,
   eight shadowed draw contexts, fences, interrupts and performance counters.
@@ -30,20 +32,27 @@ Built in this release:
   block states and stencil-cleared bit.
 - Hierarchical-Z test of one tile per clock with min and max bounds, depth
   clamp of the tile range, the stencil side-effect guard and forwarding of
-  pending widenings.
+  pending widenings. Bounds tighten to the exact contents of every tile the
+  tile cache evicts or writes back, and at RESUMMARIZE.
 - Tile cache of 64 KiB of depth in eight banks plus a stencil array, with
-  tile reservation, non-blocking fills, clear-value fills and write-back of
-  dirty tiles.
+  tile reservation, non-blocking fills that read only the chunks of each
+  block's state, clear-value fills and compressed write-back of dirty tiles.
+- Lossless DDPCM compression of 64-sample blocks to QUARTER (one plane) or
+  HALF (two planes with a side mask), one block per clock in the encoder and
+  in the decoder, with RAW as the fallback.
+- Ordering scoreboard for 256 late-Z quads in flight, with per-position
+  primitive order, conversion of early packets that meet a late quad, and a
+  256-entry return buffer. Depth export in D24 and D32F.
 - Depth-stencil datapath of 32 samples per clock with all eight compare
   functions, depth bounds, depth clamp, D24 and D32F, and front and back
   stencil.
-- Fast clear of one or both planes by metadata, DECOMPRESS and FLUSH.
+- Fast clear of one or both planes by metadata, DECOMPRESS, RESUMMARIZE and
+  FLUSH.
 - Occlusion queries on eight slots, with 64-bit results written to memory.
 - AXI4 manager with one ID per stream, a read-after-write guard, write
   coalescing and error capture.
-
-Blocks are stored RAW in this release. The known-issues list below names what
-is not built yet.
+- Power controller with one gated clock per unit, bank chip enables and an
+  AMBA Q-channel that drains, writes back and accepts.
 
 ## Documents
 
@@ -51,7 +60,9 @@ is not built yet.
 - `doc/microarchitecture.rst` and `doc/uarch_*.rst`: unit structure.
 - `doc/design_review.rst`: cases found against the plan and their tests.
 - `doc/test_plan.rst`, `doc/testbench.rst`: verification.
-- `doc/protocol_models.rst`: the Murphi models of the bounds protocol.
+- `doc/protocol_models.rst`: the Murphi models of the bounds protocol and the
+  scoreboard pipeline.
+- `doc/codec_study.rst`: the share of each block format on the generated scene.
 - `doc/synthesis.rst`: the ASAP7 synthesis flow and RAM macro mapping.
 - `include/cz_regs.h`: register and command header for software.
 
@@ -65,6 +76,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` against its test |
+| `make formal` | SymbiYosys proofs of the DDPCM codec at reduced size |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 | `make synth` | Synthesizes the full design on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 
@@ -78,34 +90,50 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Fine test on cache-resident traffic, stencil off (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Fine test on cache-resident traffic, stencil on (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
-| DRAM bytes per fine-tested sample, two-layer scene at 256 x 256, 4x, D32F (`scene_small`) | at most 1.0 | 12.68 | `make test` |
-| Packets per clock on a stream of tile misses, 135-cycle memory latency (`dr8_miss_stream`) | none stated | 0.076 | `make test` |
+| DRAM bytes per fine-tested sample, two-layer scene at 256 x 256, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
+| Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.09 | `make test` |
+| Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
+| Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
+| Late-Z quads per clock, zero-latency shader (`late_rate_zero_latency`) | 1 | 1.000 | `make test` |
+| Scoreboard late quads and early packets per clock (unit test `sb`) | 1 | 1.000 and 1.000 | `make test` |
+| DDPCM encoder and decoder blocks per clock (unit tests) | 1 | 1.000 and 1.000 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.980 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 
-The scene figure splits into 6.68 bytes of tile reads, 5.97 of tile writes
-and 0.03 of metadata and clear traffic per sample.
+The scene figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
+and 0.04 of metadata and clear traffic per sample. Of the blocks written
+back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
 
 ## Known issues
 
-- Late Z, depth export and the ordering scoreboard are not built. DRAW_BEGIN
-  with late Z or depth export is refused with a command error, and the shader
-  ports stay idle.
-- DDPCM compression is not built. Every block is stored RAW, so every tile
-  visit moves four bytes per sample each way.
-- The HiZ bounds only widen. Tightening from exact contents at eviction comes
-  with the codecs, and until then a surface cleared to the far value never
-  gets a reject under LESS (`scene_small` answers no REJECT at all).
-- RESUMMARIZE is refused with a command error.
-- The OpenSTA power figure has not been produced. Clock gating, chip enables
-  and the Q-channel drain are built.
-- Bytes per sample misses its target by far (12.68 against 1.0 on the reduced
-  scene), because blocks are RAW, bounds do not tighten and partly covered
-  tiles move whole. The full-size scene (`make perf`) is not set up yet.
-- Miss streaming reaches 0.076 packets per clock (2.4 samples per clock) at
-  135 cycles of latency. RAW storage alone limits it to 8 samples per clock
-  at 4x. The rest of the gap has not been analyzed.
+- Bytes per sample misses its target by far (11.28 against 1.0 on the reduced
+  scene). In the reduced scene most blocks hold three or more visible
+  triangles and stay RAW (`doc/codec_study.rst`), and with the scene's random
+  order nearly every tile visit is a miss with a write-back. The full-size
+  scene (`make perf`) is not set up.
+- The encoder writes RAW for some blocks that two planes could hold, because
+  HALF only tries the six pairs of corner planes (a plane with one outlying
+  sample, a triangle vertex inside the block). The specification defines the
+  smallest format over these candidates.
+- Decode of encode is proved by `make formal` only for blocks that encode as
+  RAW (N = 4, W = 16, bounded at depth 26). For QUARTER and HALF blocks the
+  solvers reached no decision, so the identity is checked in simulation by a
+  checker bound into every encoder of the encoder unit test. The proof size
+  has one-bit residual fields, which the format review found too weak.
+- Late-Z quads reach 0.998 per clock with the random-latency shader, below
+  the target of 1. In the same window the shader model itself returns 0.999
+  quads per clock, and with a zero-latency shader the block reaches 1.000.
+- The tile cache's state history covers the last 64 write-backs. A metadata
+  lookup older than that when its tile is reserved could fill with stale
+  block states. No test reaches this case.
+- The design is far above the planned size of about 100,000 cells. Generic
+  Yosys runs of single units give about 203,000 cells and 46,000 flops for
+  the encoder, 119,000 and 50,000 for the decoder (the clear engine holds a
+  second decoder) and 113,000 and 31,000 for the scoreboard, mostly samples
+  and packets in pipeline registers.
+- The OpenSTA power figure has not been produced. The Q-channel rules are
+  checked by assertions in simulation, not by a proof.
 - The metadata cache sustains 0.980 lookups with widenings per clock instead
   of 1, because an update's read shares the register-file read port with
   lookups when both address the same macro.
@@ -117,8 +145,8 @@ and 0.03 of metadata and clear traffic per sample.
   under its own valid flag, so no test can see it, but their eqy proofs did
   not finish within 10 minutes. `make mutants` reports them as known
   survivors. Two more rows are waived and one is proved equivalent.
-- Coverage and formal checks are not in CI yet. The protocol models run with
-  `make model` outside CI.
+- Coverage is not in CI yet. The protocol models run with `make model`
+  outside CI.
 - `make synth` maps every large RAM to the PDK macros but did not finish on the
   full design within 40 minutes (technology mapping of the flattened netlist),
   so there is no cell count, area or timing yet. The design holds about
