@@ -27,6 +27,8 @@ class cz_env;
   local cz_tile_packets pending[$];
   local semaphore command_lock;
 
+  cz_qchannel_model qchannel;  // SoC power controller on the Q-channel
+
   function new(virtual cz_ctrl_if ctrl, virtual cz_apb_if apb_vif, virtual cz_axi_if axi_vif,
                virtual cz_tile_if tile_vif, virtual cz_packet_if packet_vif,
                virtual cz_shader_if shader_vif, int unsigned seed);
@@ -44,6 +46,7 @@ class cz_env;
     results = monitor.results;
     hiz_answers = new();
     command_lock = new(1);
+    qchannel = new(ctrl, apb_vif, axi_vif, tile_vif, packet_vif, shader_vif, mem, seed);
   endfunction
 
   task start();
@@ -51,6 +54,7 @@ class cz_env;
     ctrl.cb.qreq_n <= 1'b1;
     apb.idle();
     fork
+      qchannel.run();
       mem.run();
       irq.run();
       driver.run();

@@ -84,6 +84,7 @@ package cz_tb_pkg;
     int unsigned slverr_per_mille = 0;  // read bursts answered with SLVERR
   endclass
 
+  `include "cz_qchannel_model.svh"
   `include "cz_apb_driver.svh"
   `include "cz_axi_mem.svh"
   `include "cz_irq_monitor.svh"
