@@ -1,0 +1,119 @@
+// Reset with qreq_ni held as it is, unlike env.reset, which raises it
+task automatic qchannel_hold_reset(cz_env env, cz_model_flow flow, bit low_at_release);
+  bit [31:0] status;
+  bit slverr;
+  if (!at_clock_edge()) @(env.ctrl.cb);
+  env.ctrl.cb.rst_n <= 1'b0;
+  env.wait_cycles(3);
+  if (low_at_release && env.qchannel.state == cz_qchannel_model::QRun) env.qchannel.lower();
+  env.wait_cycles(12);
+  env.flush();
+  flow.model.reset();
+  env.ctrl.cb.rst_n <= 1'b1;
+
+  // An access in the first cycle after reset
+  env.apb.read(RegStatus, status, slverr);
+  env.check(!slverr && (status & ~32'h8) == 32'h2, $sformatf(
+            "first access after reset: STATUS 0x%08h, PSLVERR %0d", status, slverr));
+endtask
+
+// Clear, a few draws, image after DECOMPRESS
+task automatic qchannel_reset_frame(cz_env env, cz_model_flow flow, ref int unsigned draw_id);
+  flow.set_surface(56, 40, 1, MSAA_2X, FMT_D32F);
+  flow.clear(1, 1, flow.raster.encode_depth(1.0), 8'h11);
+  repeat (3) begin
+    draw_id = (draw_id + 1) % 256;
+    flow.set_state(qchannel_random_state(flow, FMT_D32F));
+    flow.draw_begin(draw_id);
+    qchannel_random_draw(flow, 56, 40, 1, MSAA_2X, FMT_D32F, draw_id, 4);
+    flow.send();
+  end
+  flow.wait_model();
+endtask
+
+task automatic qchannel_expect_fresh_accept(cz_env env, string what);
+  bit accepted;
+  bit denied;
+  bit [31:0] status;
+  env.qchannel.wait_answer(accepted, denied);
+  env.check(accepted, $sformatf("%s: request pending at reset release %s", what,
+                                denied ? "denied" : "not answered"));
+  env.read_reg(RegStatus, status);
+  env.check(status[3], $sformatf("%s: quiesced after reset, STATUS 0x%08h", what, status));
+  env.wait_cycles($urandom_range(1, 30));
+  env.qchannel.raise();
+  env.qchannel.wait_run();
+endtask
+
+task automatic test_qchannel_reset(cz_env env);
+  cz_model_flow flow;
+  cz_quiesce_image_check image;
+  bit accepted;
+  bit denied;
+  int unsigned draw_id;
+  longint unsigned fresh_before;
+  flow = new(env, "qchannel_reset");
+  flow.stress();
+  env.cfg.watchdog_cycles = 2_000_000;
+  void'($urandom(env.cfg.seed + 814));
+  flow.start_checker();
+  image = new(flow, 1);
+  draw_id = 0;
+
+  // Reset while quiesced, qreq_ni kept low through the reset
+  qchannel_reset_frame(env, flow, draw_id);
+  env.qchannel.accept_check = image;
+  env.qchannel.lower();
+  env.qchannel.wait_answer(accepted, denied);
+  env.check(accepted, "quiesce before the reset not accepted");
+  if (accepted) env.qchannel.run_accept_check();
+  env.qchannel.accept_check = null;
+  fresh_before = env.qchannel.fresh_requests;
+  qchannel_hold_reset(env, flow, 1);
+  env.check(env.qchannel.fresh_requests == fresh_before + 1, "qreq_ni not low at reset release");
+  qchannel_expect_fresh_accept(env, "reset while quiesced");
+  qchannel_reset_frame(env, flow, draw_id);
+  flow.decompress_and_check(0, 1);
+
+  // Reset while denied with a draw open, qreq_ni kept low
+  flow.draw_begin(200);
+  env.wait_cycles(30);
+  env.qchannel.lower();
+  env.qchannel.wait_answer(accepted, denied);
+  env.check(denied, "open draw before the reset: request not denied");
+  qchannel_hold_reset(env, flow, 1);
+  qchannel_expect_fresh_accept(env, "reset while denied");
+  qchannel_reset_frame(env, flow, draw_id);
+  flow.decompress_and_check(0, 1);
+
+  // Reset from Q_RUN with qreq_ni lowered during the reset
+  qchannel_reset_frame(env, flow, draw_id);
+  qchannel_hold_reset(env, flow, 1);
+  qchannel_expect_fresh_accept(env, "qreq_ni lowered in reset");
+  qchannel_reset_frame(env, flow, draw_id);
+  flow.decompress_and_check(0, 1);
+
+  // Reset during a drain with slow write-backs; env.reset raises qreq_ni with it
+  qchannel_reset_frame(env, flow, draw_id);
+  env.cfg.axi_min_latency = 300;
+  env.cfg.axi_max_latency = 400;
+  env.qchannel.lower();
+  env.wait_cycles(40);
+  env.check(env.qchannel.state == cz_qchannel_model::QRequest, $sformatf(
+            "drain with slow memory answered within 40 cycles (state %s)",
+            env.qchannel.state.name()));
+  env.reset(16);
+  flow.model.reset();
+  env.cfg.axi_min_latency = 2;
+  env.cfg.axi_max_latency = 60;
+  env.qchannel.wait_run();
+  env.check(env.qchannel.state == cz_qchannel_model::QRun, "channel not in Q_RUN after reset");
+  env.qchannel.accept_check = image;
+  qchannel_reset_frame(env, flow, draw_id);
+  qchannel_expect(env, 1, "after the reset of a drain");
+  flow.decompress_and_check(0, 1);
+
+  qchannel_finish(env);
+  flow.finish();
+endtask
+`CZ_TEST(qchannel_reset)
