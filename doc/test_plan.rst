@@ -44,6 +44,14 @@ Unless a test measures throughput, every output sees random backpressure
 (70 % ready), inputs have random gaps and the AXI memory has random latency of
 2 to 60 cycles. Throughput windows run with every ready high.
 
+Every test runs with the power controller model of the testbench watching the
+Q-channel, whether or not it requests. The Q-channel tests also check memory
+at every accept, while the block is quiesced and before any DECOMPRESS. The
+surface must then equal the model as a write-back leaves it, with RAW blocks
+holding the exact samples, CLEARED blocks standing for the clear value and
+bounds that bracket each tile, and no AXI transaction may be outstanding. The
+testbench notes give the handshake rules the model checks.
+
 Tests
 -----
 
@@ -139,6 +147,65 @@ Tests
        ``irq_o``, and the three query errors (end of an idle slot, begin of an
        active slot, result address not 8-byte aligned)
      - Occlusion queries
+   * - ``qchannel_accept_dirty``
+     - Random draws with depth, stencil and metadata lines left dirty, then a
+       request, four times per surface (72 x 40, 4x D32F and 1x D24, two
+       layers), and a second request with clean caches. Every request must be
+       accepted, FENCE and IRQ_STATUS[0] must not change, STATUS[3] must be
+       clear after exit, and memory is checked at each accept and after
+       DECOMPRESS
+     - Corner case: a Q-channel request arriving with dirty lines (shader
+       quads outstanding are not covered until late Z is merged)
+   * - ``qchannel_deny``
+     - Requests with four words of a nine-word command in the FIFO, with an
+       open draw that has no tile yet, with an open draw whose tiles run while
+       the deny is held (STATUS[3] clear), and with FLUSH and CLEAR queued
+       behind an open draw. Each must be denied, and the request after the
+       draws retire must be accepted
+     - Deny rule, normal work while denied
+   * - ``qchannel_during_ops``
+     - CLEAR (both planes and each alone), FLUSH and DECOMPRESS with 40 to
+       160 cycles of memory latency, each followed by a request after 0 to
+       about 400 cycles and once after a FLUSH has completed. Each kind must
+       see at least one deny and one accept
+     - Requests during CLEAR, FLUSH and DECOMPRESS
+   * - ``qchannel_reset``
+     - Reset while quiesced and while denied with ``qreq_ni`` kept low, reset
+       with ``qreq_ni`` lowered during the reset, and reset during a drain with
+       300 to 400 cycles of memory latency. An APB read starts on the edge
+       where ``rst_ni`` rises. A request pending at the release must be
+       accepted without AXI traffic, and a checked frame follows each reset
+     - Reset in every Q-channel state, access in the first cycle after reset
+   * - ``qchannel_exit_traffic``
+     - Six rounds of an accept followed by FLUSH, state, a draw and its tiles
+       pushed while quiesced. FENCE must not move, no tile may be answered and
+       ``qactive_o`` must be high until exit. The tile is already offered when
+       ``qaccept_no`` rises, and everything held must then complete. Two
+       requests in a row end the test
+     - Traffic offered in the first cycle after leaving quiescence, commands
+       held while quiesced
+   * - ``qchannel_random``
+     - Random draws, clears, FLUSH and DECOMPRESS on 96 x 40 (2x D24) and
+       72 x 56 (4x D32F), two layers each, with requests from the power
+       controller model every 10 to 900 cycles, answers held 1 to 80 cycles,
+       and gaps of every length between 40 pushes per surface, seeds 1, 2 and 3. Both accepts
+       and denies must occur, and every accept is checked
+     - Random requests during random traffic
+   * - ``qchannel_tile_ahead``
+     - Every tile and end-of-draw beat of one or two draws taken and answered
+       while the rasterizer holds all or half of the packets. The request must
+       not be denied and must not be accepted while packets are missing, and
+       must be accepted once they are sent (64 x 48, 4x D32F, four rounds)
+     - Design review row 14, quiesce with the tile channel ahead of the packet
+       channel
+   * - ``clock_enable_idle``
+     - Twelve bursts of random draws, clears and DECOMPRESS ending in a FLUSH
+       on 80 x 48 (4x D24, two layers), with PWR_STATUS read back to back from
+       the end of the pushes until the block has been idle for 64 cycles. The
+       block is idle from the cycle after ``qactive_o`` was last high with the
+       AXI memory quiet. Every unit's enable must be seen high during traffic
+       and low within 16 cycles of idle
+     - Clock enables after idle, in steps of two cycles
    * - ``axi_errors``
      - SLVERR and DECERR injected one at a time on reads and writes of every
        stream during random draws, clears of each plane, DECOMPRESS, FLUSH and
@@ -184,6 +251,11 @@ still applies.
    * - ``miss_packets_per_clock``
      - ``dr8_miss_stream``
      - none stated (recorded)
+   * - ``clock_enable_off_cycles_<unit>``
+     - ``clock_enable_idle``, worst of twelve bursts for ``cmd``, ``meta``,
+       ``hiz``, ``tile``, ``join``, ``ds``, ``clear`` and ``axi``, and
+       ``chip_enable_off_cycles_banks``
+     - at most 16
    * - ``bytes_per_sample``
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
@@ -201,6 +273,10 @@ Cover points
 - A CLEAR of each plane alone and of both.
 - An eviction of a partly drawn cleared tile.
 - A tile fill answered with SLVERR.
+- Q-channel requests accepted with dirty lines, denied for a queued command
+  and for an open draw, during each of CLEAR, FLUSH and DECOMPRESS, with
+  ``qreq_ni`` changing on an edge and mid-cycle, a reset in Q_STOPPED and
+  Q_DENIED and during a drain, and ``qreq_ni`` low at reset release.
 - A reset with traffic on every port.
 
 Status

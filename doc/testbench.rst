@@ -165,6 +165,75 @@ A test that wants to choose its packets itself clears ``env.auto_packets``,
 reads ``env.hiz_answers`` and puts tiles and packets into ``env.tiles`` and
 ``env.packets`` directly.
 
+Power controller model
+----------------------
+
+``env.qchannel`` (``cz_qchannel_model``) stands for the SoC power controller
+on the Q-channel. It is created and started with the environment and stays
+passive until a test asks for a request, so every test runs with its checks
+on. The model drives ``qreq_ni`` directly rather than through a clocking
+block. Each change waits for a rising edge and then, with a chance of 75 %,
+for a random part of the period, so ``qreq_ni`` moves mid-cycle as often as on
+an edge. It lowers ``qreq_ni`` only in Q_RUN and raises it only once the block
+has accepted or denied.
+
+The model samples every signal it checks on the falling clock edge, where
+they have settled for the next rising edge. Cycles are counted from the first
+rising edge after a ``qreq_ni`` change, or from the edge after it when the
+change fell on an edge. A change of ``env.reset`` or ``env.q_request`` through
+the clocking block is taken as a change on that edge. These rules are checked
+in every cycle:
+
+- ``qaccept_no`` and ``qdeny_o`` are never both asserted and never change in
+  the same cycle. They are high and low while ``rst_ni`` is low.
+- ``qaccept_no`` falls only while ``qreq_ni`` is low and ``qdeny_o`` is low,
+  and rises only while ``qreq_ni`` is high. ``qdeny_o`` rises only while
+  ``qreq_ni`` is low and ``qaccept_no`` is high, and falls only while
+  ``qreq_ni`` is high, so a deny is held until ``qreq_ni`` returns.
+- No change answers a ``qreq_ni`` edge fewer than two cycles after it, the
+  depth of the synchronizer.
+- A deny rises, a deny falls and ``qaccept_no`` rises within four cycles
+  (``answer_limit``) of the ``qreq_ni`` edge. An accept may take as long as
+  the drain, up to ``accept_limit`` cycles (100,000).
+- No tile is taken more than four cycles after ``qreq_ni`` falls in a request
+  that ends in an accept.
+- ``qactive_o`` is high in every cycle in which a tile, packet or shader
+  return valid is offered. While quiesced it is high exactly when such a valid
+  is offered or the command FIFO holds a word, counted as the CMD_PUSH writes
+  taken since ``qreq_ni`` fell.
+- While quiesced ``tile_ready_o``, ``pkt_ready_o``, ``hiz_valid_o``,
+  ``res_valid_o``, ``sh_req_valid_o`` and the AXI AR, AW and W valids are low,
+  ``sh_ret_ready_o`` is high, and the AXI memory has no transaction
+  outstanding.
+- When ``qreq_ni`` is low at the release of ``rst_ni``, the request must be
+  accepted, with no AXI address or write beat before the accept.
+
+The controller is taken to be reset with the block, so the model raises
+``qreq_ni`` as soon as it sees ``rst_ni`` low. A test that wants a request
+pending at the release sets ``keep_request_in_reset``.
+
+Tests use ``lower``, ``wait_answer``, ``raise`` and ``wait_run`` for single
+steps, or ``request(accepted, denied, hold)`` for a whole handshake that holds
+the answer for ``hold`` cycles. ``start_random`` makes the model request on its
+own after random gaps of ``min_gap`` to ``max_gap`` cycles, holding each answer
+for ``min_hold`` to ``max_hold`` cycles. A test that pushes work during random
+requests brackets each push with ``traffic_begin`` and ``traffic_end``, so a
+push and a request never overlap and the reference model holds exactly the
+work the block has taken when it accepts.
+
+A test hands the model a ``cz_quiesce_check`` in ``accept_check``, whose
+``at_accept`` task runs while the block is quiesced, before ``qreq_ni`` rises.
+The top-level tests use ``cz_quiesce_image_check``. It brings the reference
+model up to date, requires that nothing is owed and that the AXI memory is
+quiet, reads STATUS (bit 3 set, and not busy with no context in use when
+nothing is held) and compares memory with the model without a DECOMPRESS.
+Every metadata entry must have zero spare bits, CLEARED blocks beyond the
+sample count and RAW or CLEARED blocks below it. A RAW block must hold the
+model's depths, a CLEARED block must stand for samples that all equal the
+clear value, the stencil must match or, with ``stencil_cleared`` set, equal
+the stencil clear value, and the bounds must bracket the defined samples.
+Twenty cycles later PWR_STATUS must read zero.
+
 Checks in ``tb_top``
 --------------------
 

@@ -34,6 +34,7 @@ class cz_qchannel_model;
   int unsigned max_gap = 600;
   int unsigned min_hold = 1;  // random mode: cycles quiesced or denied before qreq_ni rises
   int unsigned max_hold = 60;
+  bit keep_request_in_reset = 1'b0;  // else qreq_ni rises with rst_ni, as the controller resets too
 
   // OBSERVED STATE
   q_state_e state;
@@ -181,6 +182,13 @@ class cz_qchannel_model;
                 ctrl.qdeny
                 ));
     if (!reset_active && in_request()) requests_cut_by_reset++;
+    if (!qreq_level && !keep_request_in_reset) begin
+      ctrl.qreq_n = 1'b1;
+      qreq_level = 1'b1;
+      qreq_time = $realtime;
+      qreq_at_edge = 1'b0;
+      note_change();
+    end
     reset_active = 1'b1;
     accepted_q = 1'b0;
     denied_q = 1'b0;
@@ -264,7 +272,7 @@ class cz_qchannel_model;
       else if (seen < 2)
         violation($sformatf("qdeny_o rose %0d cycles after qreq_ni, before the synchronizer",
                             seen));
-      else if (cycles > answer_limit)
+      else if (cycles > answer_limit && !fresh_request)
         violation($sformatf(
                   "qdeny_o rose %0d cycles after qreq_ni fell, limit %0d", cycles, answer_limit));
       if (fresh_request) violation("request pending at reset release was denied");

@@ -66,6 +66,7 @@ task automatic test_clock_enable_idle(cz_env env);
     for (int poll = 0; !idle_long; poll++) begin
       if (poll % 16 == 15) begin
         env.apb.read(RegFence, value, slverr);
+        flow.model.run_commands();
         idle_long = !slverr && value == flow.fence_value && flow.model.outstanding() == 0 &&
             $realtime - busy_time > Window * period;
         if (poll > 200_000) begin

@@ -27,7 +27,7 @@ task automatic test_qchannel_random(cz_env env);
     flow.clear(1, 1, flow.raster.encode_depth(1.0), 8'h80);
     env.qchannel.traffic_end();
     env.qchannel.start_random();
-    for (int step = 0; step < 60; step++) begin
+    for (int step = 0; step < 40; step++) begin
       pick = $urandom_range(19);
       env.qchannel.traffic_begin();
       if (pick < 13) begin

@@ -2,6 +2,7 @@
 task automatic qchannel_hold_reset(cz_env env, cz_model_flow flow, bit low_at_release);
   bit [31:0] status;
   bit slverr;
+  env.qchannel.keep_request_in_reset = 1'b1;
   if (!at_clock_edge()) @(env.ctrl.cb);
   env.ctrl.cb.rst_n <= 1'b0;
   env.wait_cycles(3);
@@ -10,6 +11,7 @@ task automatic qchannel_hold_reset(cz_env env, cz_model_flow flow, bit low_at_re
   env.flush();
   flow.model.reset();
   env.ctrl.cb.rst_n <= 1'b1;
+  env.qchannel.keep_request_in_reset = 1'b0;
 
   // An access in the first cycle after reset
   env.apb.read(RegStatus, status, slverr);

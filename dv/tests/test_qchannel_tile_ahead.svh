@@ -90,9 +90,13 @@ task automatic test_qchannel_tile_ahead(cz_env env);
     env.wait_cycles($urandom_range(1, 20));
     env.qchannel.raise();
     env.qchannel.wait_run();
-    env.check(flow.model.outstanding() == 0, $sformatf(
-              "round %0d: %0d tiles or results owed after the drain", round,
-              flow.model.outstanding()));
+    if (accepted)
+      env.check(flow.model.outstanding() == 0, $sformatf(
+                "round %0d: %0d tiles or results owed after the drain",
+                round,
+                flow.model.outstanding()
+                ));
+    else flow.wait_model();
   end
 
   env.auto_packets = 1;
