@@ -154,8 +154,16 @@ Tests
        accepted, FENCE and IRQ_STATUS[0] must not change, STATUS[3] must be
        clear after exit, and memory is checked at each accept and after
        DECOMPRESS
-     - Corner case: a Q-channel request arriving with dirty lines (shader
-       quads outstanding are not covered until late Z is merged)
+     - Corner case: a Q-channel request arriving with dirty lines
+   * - ``qchannel_accept_late``
+     - Four rounds of early draws that leave dirty lines, then a late Z draw
+       (every other one exporting depth) whose quads the shader holds. The
+       request must be neither denied nor accepted for 500 cycles while the
+       shader holds quads, and must be accepted once they return. Memory is
+       checked at each accept and after DECOMPRESS. The test enters the build
+       when late Z and the shader model are in the testbench
+     - Corner case: a Q-channel request arriving with dirty lines and shader
+       quads outstanding
    * - ``qchannel_deny``
      - Requests with four words of a nine-word command in the FIFO, with an
        open draw that has no tile yet, with an open draw whose tiles run while
@@ -188,8 +196,8 @@ Tests
      - Random draws, clears, FLUSH and DECOMPRESS on 96 x 40 (2x D24) and
        72 x 56 (4x D32F), two layers each, with requests from the power
        controller model every 10 to 900 cycles, answers held 1 to 80 cycles,
-       and gaps of every length between 40 pushes per surface, seeds 1, 2 and 3. Both accepts
-       and denies must occur, and every accept is checked
+       and gaps of every length between 40 pushes per surface, seeds 1, 2
+       and 3. Both accepts and denies must occur, and every accept is checked
      - Random requests during random traffic
    * - ``qchannel_tile_ahead``
      - Every tile and end-of-draw beat of one or two draws taken and answered
