@@ -178,11 +178,13 @@ an edge. It lowers ``qreq_ni`` only in Q_RUN and raises it only once the block
 has accepted or denied.
 
 The model samples every signal it checks on the falling clock edge, where
-they have settled for the next rising edge. Cycles are counted from the first
-rising edge after a ``qreq_ni`` change, or from the edge after it when the
-change fell on an edge. A change of ``env.reset`` or ``env.q_request`` through
-the clocking block is taken as a change on that edge. These rules are checked
-in every cycle:
+they have settled for the next rising edge. An answer seen in the cycle that
+ends ``j`` rising edges after the first edge following a ``qreq_ni`` change
+was given ``j`` cycles after it, so the edge that changed the output came at
+most ``j`` periods after ``qreq_ni``. When the change fell exactly on an edge,
+the count starts at the next edge, which the synchronizer is sure to see. A
+change made by ``env.reset`` or ``env.q_request`` through the clocking block
+is taken as a change on that edge. These rules are checked in every cycle:
 
 - ``qaccept_no`` and ``qdeny_o`` are never both asserted and never change in
   the same cycle. They are high and low while ``rst_ni`` is low.
@@ -190,13 +192,14 @@ in every cycle:
   and rises only while ``qreq_ni`` is high. ``qdeny_o`` rises only while
   ``qreq_ni`` is low and ``qaccept_no`` is high, and falls only while
   ``qreq_ni`` is high, so a deny is held until ``qreq_ni`` returns.
-- No change answers a ``qreq_ni`` edge fewer than two cycles after it, the
-  depth of the synchronizer.
-- A deny rises, a deny falls and ``qaccept_no`` rises within four cycles
-  (``answer_limit``) of the ``qreq_ni`` edge. An accept may take as long as
-  the drain, up to ``accept_limit`` cycles (100,000).
-- No tile is taken more than four cycles after ``qreq_ni`` falls in a request
-  that ends in an accept.
+- No output answers a ``qreq_ni`` change at fewer than two cycles (one when
+  the change fell on an edge), the depth of the synchronizer.
+- A deny rises, a deny falls and ``qaccept_no`` rises at four cycles
+  (``answer_limit``) or fewer. An accept may take as long as the drain, up to
+  ``accept_limit`` cycles (100,000). A request pending at reset release has
+  no deny timing, because it must not be denied at all.
+- In a request that ends in an accept, no tile is taken later than four
+  cycles after ``qreq_ni`` falls.
 - ``qactive_o`` is high in every cycle in which a tile, packet or shader
   return valid is offered. While quiesced it is high exactly when such a valid
   is offered or the command FIFO holds a word, counted as the CMD_PUSH writes

@@ -51,7 +51,7 @@ class cz_qchannel_model;
 
   // qreq_ni as driven
   local bit qreq_level;
-  local realtime qreq_time;  // time of the last change, or of the reset release
+  local realtime first_edge;  // first rising edge after the last change or reset release
   local bit qreq_at_edge;  // that change fell on a rising edge
   local bit answered;  // the block responded to the last change
   bit drain_decided;  // no deny came within the limit
@@ -103,18 +103,15 @@ class cz_qchannel_model;
   // ===========================================================================
   // TIMING
   // ===========================================================================
-  // Rising edges from the qreq_ni change to the end of the cycle being sampled.
-  // A change exactly on an edge counts from the next edge, which the
-  // synchronizer is sure to see.
+  // Cycle j ends at the j-th rising edge after the first edge that follows the
+  // qreq_ni change, so an output first seen in cycle j was changed by the edge
+  // ending cycle j - 1. A change exactly on an edge is counted from the next
+  // edge, which the synchronizer is sure to see.
   local function int cycles_since_change(realtime now);
-    realtime cycle_end;
-    realtime first_edge;
-    cycle_end  = now + period / 2.0;
-    first_edge = qreq_at_edge ? qreq_time + period : qreq_time;
-    return int'((cycle_end - first_edge) / period + 0.5);
+    return int'((now + period / 2.0 - first_edge) / period);
   endfunction
 
-  // The earliest edge that can have seen the change
+  // One more when the edge of the change itself may have captured it
   local function int cycles_since_seen(realtime now);
     return qreq_at_edge ? cycles_since_change(now) + 1 : cycles_since_change(now);
   endfunction
@@ -185,7 +182,7 @@ class cz_qchannel_model;
     if (!qreq_level && !keep_request_in_reset) begin
       ctrl.qreq_n = 1'b1;
       qreq_level = 1'b1;
-      qreq_time = $realtime;
+      first_edge = last_edge_time + period;
       qreq_at_edge = 1'b0;
       note_change();
     end
@@ -202,7 +199,7 @@ class cz_qchannel_model;
   // env.reset and env.q_request drive qreq_ni on a rising edge through the clocking block
   local function void adopt_drive();
     qreq_level = ctrl.qreq_n;
-    qreq_time = $realtime - period / 2.0;
+    first_edge = last_edge_time + period;
     qreq_at_edge = 1'b1;
     note_change();
   endfunction
@@ -224,7 +221,7 @@ class cz_qchannel_model;
     fresh_request = !qreq_level;
     axi_since_release = 1'b0;
     answered = 1'b0;
-    qreq_time = $realtime - period / 2.0;
+    first_edge = last_edge_time + period;
     qreq_at_edge = 1'b1;
     if (fresh_request) begin
       fresh_requests++;
@@ -371,7 +368,7 @@ class cz_qchannel_model;
     qreq_at_edge = at_clock_edge();
     ctrl.qreq_n = level;
     qreq_level = level;
-    qreq_time = $realtime;
+    first_edge = last_edge_time + period;
     note_change();
   endtask
 
