@@ -49,11 +49,12 @@ task automatic test_qchannel_accept_late(cz_env env);
     env.qchannel.wait_answer(accepted, denied);
     env.check(accepted, $sformatf("round %0d: request %s", round, denied ? "denied" : "cut"));
     if (accepted) env.qchannel.run_accept_check();
-    env.check(env.shader_model.held_count() == 0, $sformatf(
-              "round %0d: accepted while the shader holds %0d quads",
-              round,
-              env.shader_model.held_count()
-              ));
+    if (accepted)
+      env.check(env.shader_model.held_count() == 0, $sformatf(
+                "round %0d: accepted while the shader holds %0d quads",
+                round,
+                env.shader_model.held_count()
+                ));
     env.wait_cycles($urandom_range(1, 20));
     env.qchannel.raise();
     env.qchannel.wait_run();
