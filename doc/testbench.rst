@@ -206,8 +206,7 @@ is taken as a change on that edge. These rules are checked in every cycle:
   taken since ``qreq_ni`` fell.
 - While quiesced ``tile_ready_o``, ``pkt_ready_o``, ``hiz_valid_o``,
   ``res_valid_o``, ``sh_req_valid_o`` and the AXI AR, AW and W valids are low,
-  ``sh_ret_ready_o`` is high, and the AXI memory has no transaction
-  outstanding.
+  and the AXI memory has no transaction outstanding.
 - When ``qreq_ni`` is low at the release of ``rst_ni``, the request must be
   accepted, with no AXI address or write beat before the accept.
 

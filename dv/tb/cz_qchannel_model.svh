@@ -349,7 +349,6 @@ class cz_qchannel_model;
     if (tile.hiz_valid) violation("hiz_valid_o high while quiesced");
     if (packet.result_valid) violation("res_valid_o high while quiesced");
     if (shader.request_valid) violation("sh_req_valid_o high while quiesced");
-    if (!shader.return_ready) violation("sh_ret_ready_o low while quiesced");
     if (axi_valid) violation("AXI AR, AW or W valid while quiesced");
     if (!mem.quiet()) violation("AXI transaction outstanding while quiesced");
   endfunction

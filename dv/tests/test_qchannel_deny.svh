@@ -62,9 +62,9 @@ task automatic test_qchannel_deny(cz_env env);
   flow.raster.end_draw(4);
   flow.send();
   env.wait_fence(32'hD0D0_0001);
-  flow.wait_model();
+  flow.flush_and_wait();
 
-  // Everything retired: now the request is accepted
+  // Everything retired and the CLEAR done: now the request is accepted
   qchannel_expect(env, 1, "after the draws retired");
   flow.decompress_and_check(0, 1);
   env.check(env.qchannel.denies >= 4, $sformatf("%0d denies", env.qchannel.denies));
