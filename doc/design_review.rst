@@ -132,8 +132,7 @@ the test plan describes each one. Rows whose part is not built yet say so.
      - A draw is open until its end-of-draw beat is taken. After a request the
        block stops only commands and new tiles, and keeps taking packets and
        shader returns until every context has retired.
-     - ``qchannel_tile_ahead``, in the known-issues list until the power
-       controller is built
+     - ``qchannel_tile_ahead``
    * - 15
      - The shader request carries only a scoreboard tag, so the shader cannot
        tell which draw, program or primitive a late-Z quad belongs to, and the

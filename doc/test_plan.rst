@@ -174,8 +174,9 @@ Tests
    * - ``qchannel_during_ops``
      - CLEAR (both planes and each alone), FLUSH and DECOMPRESS with 40 to
        160 cycles of memory latency, each followed by a request after 0 to
-       about 400 cycles and once after a FLUSH has completed. Each kind must
-       see at least one deny and one accept
+       about 800 cycles, the delay growing threefold per round, and once after
+       a FLUSH has completed. Each kind must see at least one deny and one
+       accept
      - Requests during CLEAR, FLUSH and DECOMPRESS
    * - ``qchannel_reset``
      - Reset while quiesced and while denied with ``qreq_ni`` kept low, reset

@@ -58,11 +58,13 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     int unsigned samples;
     int unsigned index;
     int unsigned mismatches_before;
+    longint unsigned compared;
     longint key;
     string where;
     model = flow.model;
     samples = msaa_samples(model.surface.msaa);
     mismatches_before = flow.image_mismatches;
+    compared = 0;
     for (int unsigned tile = 0; tile < model.layer_tiles(); tile++) begin
       index = layer * model.layer_tiles() + tile;
       where = $sformatf("quiesced: layer %0d tile (%0d,%0d)", layer, tile % model.surface.tiles_x,
@@ -85,6 +87,7 @@ class cz_quiesce_image_check extends cz_quiesce_check;
         for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
           key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
           if (!model.read_depth(key, wanted)) continue;
+          compared++;
           if (!any || model.order(wanted) < low) low = model.order(wanted);
           if (!any || model.order(wanted) > high) high = model.order(wanted);
           any = 1;
@@ -112,6 +115,7 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                              wanted
                              ));
           if (!model.read_stencil(key, wanted_stencil)) continue;
+          compared++;
           if (meta.stencil_cleared && wanted_stencil != model.surface.stencil_clear)
             flow.image_error($sformatf(
                              "%s stencil cleared, sample %0d pixel (%0d,%0d) expected %02h",
@@ -144,6 +148,9 @@ class cz_quiesce_image_check extends cz_quiesce_check;
         flow.image_error($sformatf("%s zmax %06h below the highest sample (order %08h)", where,
                                    meta.zmax, high));
     end
+    $display("%s: quiesced, layer %0d memory checked, %0d samples compared, %0d mismatches",
+             model.name, layer, compared, flow.image_mismatches - mismatches_before);
+    flow.env.check(compared != 0, $sformatf("quiesced: layer %0d has no defined sample", layer));
     flow.env.check(flow.image_mismatches == mismatches_before, $sformatf(
                    "quiesced: layer %0d memory has %0d mismatches",
                    layer,

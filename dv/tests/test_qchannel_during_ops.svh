@@ -49,7 +49,8 @@ task automatic test_qchannel_during_ops(cz_env env);
       if (round == 5) flow.flush_and_wait();
       else env.wait_cycles(delay);
       env.qchannel.request(accepted, denied, $urandom_range(1, 30));
-      $display("%s round %0d: request %0d cycles after the push, %s", names[op], round, delay,
+      $display("%s round %0d: request %s, %s", names[op], round,
+               round == 5 ? "after a completed FLUSH" : $sformatf("%0d cycles after the push", delay),
                accepted ? "accepted" : (denied ? "denied" : "cut"));
       env.check(accepted || denied, $sformatf("%s: request not answered", names[op]));
       delay = delay * 3 + 1 + $urandom_range(20);
