@@ -263,7 +263,8 @@ still applies.
    * - ``clock_enable_off_cycles_<unit>``
      - ``clock_enable_idle``, worst of twelve bursts for ``cmd``, ``meta``,
        ``hiz``, ``tile``, ``join``, ``ds``, ``clear`` and ``axi``, and
-       ``chip_enable_off_cycles_banks``
+       ``chip_enable_off_cycles_banks``. A figure above the target fails the
+       test, because the specification makes it a rule
      - at most 16
    * - ``bytes_per_sample``
      - ``scene_small``, with a read and write figure per stream
