@@ -39,7 +39,7 @@ class cz_qchannel_model;
   // OBSERVED STATE
   q_state_e state;
   bit reset_active;
-  longint unsigned sample;  // falling edges seen
+  longint unsigned sample_count;  // falling edges seen
   longint unsigned requests;
   longint unsigned accepts;
   longint unsigned denies;
@@ -136,7 +136,7 @@ class cz_qchannel_model;
     bit push;
     forever begin
       @(negedge ctrl.clk);
-      sample++;
+      sample_count++;
       if (ctrl.rst_n !== 1'b1) begin
         if (ctrl.qreq_n !== qreq_level) adopt_drive();
         on_reset();
@@ -147,8 +147,12 @@ class cz_qchannel_model;
       cycles_out_of_reset++;
 
       if ($isunknown({ctrl.qaccept_n, ctrl.qdeny, ctrl.qactive})) begin
-        violation($sformatf("qaccept_no %b qdeny_o %b qactive_o %b unknown", ctrl.qaccept_n,
-                            ctrl.qdeny, ctrl.qactive));
+        violation($sformatf(
+                  "qaccept_no %b qdeny_o %b qactive_o %b unknown",
+                  ctrl.qaccept_n,
+                  ctrl.qdeny,
+                  ctrl.qactive
+                  ));
         continue;
       end
       accepted = !ctrl.qaccept_n;
@@ -159,7 +163,7 @@ class cz_qchannel_model;
           && !apb.pslverr;
       if (push) begin
         cmd_pushes++;
-        push_sample = sample;
+        push_sample = sample_count;
       end
 
       check_handshake(accepted, denied);
@@ -173,16 +177,15 @@ class cz_qchannel_model;
 
   local function void on_reset();
     if (ctrl.qaccept_n !== 1'b1 || ctrl.qdeny !== 1'b0)
-      violation($sformatf(
-                "in reset qaccept_no is %b and qdeny_o %b, expected 1 and 0",
-                ctrl.qaccept_n,
-                ctrl.qdeny
-                ));
+      violation(
+          $sformatf(
+          "in reset qaccept_no is %b and qdeny_o %b, expected 1 and 0", ctrl.qaccept_n, ctrl.qdeny
+          ));
     if (!reset_active && in_request()) requests_cut_by_reset++;
     if (!qreq_level && !keep_request_in_reset) begin
-      ctrl.qreq_n = 1'b1;
-      qreq_level = 1'b1;
-      first_edge = last_edge_time + period;
+      ctrl.qreq_n  = 1'b1;
+      qreq_level   = 1'b1;
+      first_edge   = last_edge_time + period;
       qreq_at_edge = 1'b0;
       note_change();
     end
@@ -198,8 +201,8 @@ class cz_qchannel_model;
 
   // env.reset and env.q_request drive qreq_ni on a rising edge through the clocking block
   local function void adopt_drive();
-    qreq_level = ctrl.qreq_n;
-    first_edge = last_edge_time + period;
+    qreq_level   = ctrl.qreq_n;
+    first_edge   = last_edge_time + period;
     qreq_at_edge = 1'b1;
     note_change();
   endfunction
@@ -244,8 +247,8 @@ class cz_qchannel_model;
       if (qreq_level) violation("qaccept_no fell while qreq_ni is high");
       else if (denied_q) violation("qaccept_no fell while qdeny_o is high");
       else if (seen < 2)
-        violation($sformatf("qaccept_no fell %0d cycles after qreq_ni, before the synchronizer",
-                            seen));
+        violation($sformatf(
+                  "qaccept_no fell %0d cycles after qreq_ni, before the synchronizer", seen));
       else if (tile_after_decision)
         violation("a tile was taken after the drain decision of an accepted request");
       if (fresh_request && axi_since_release)
@@ -256,19 +259,20 @@ class cz_qchannel_model;
     if (!accepted && accepted_q) begin
       if (!qreq_level) violation("qaccept_no rose while qreq_ni is low");
       else if (seen < 2)
-        violation($sformatf("qaccept_no rose %0d cycles after qreq_ni, before the synchronizer",
-                            seen));
+        violation($sformatf(
+                  "qaccept_no rose %0d cycles after qreq_ni, before the synchronizer", seen));
       else if (cycles > answer_limit)
         violation($sformatf(
-                  "qaccept_no rose %0d cycles after qreq_ni rose, limit %0d", cycles, answer_limit));
+                  "qaccept_no rose %0d cycles after qreq_ni rose, limit %0d", cycles, answer_limit
+                  ));
       answered = 1'b1;
     end
     if (denied && !denied_q) begin
       if (qreq_level) violation("qdeny_o rose while qreq_ni is high");
       else if (accepted_q) violation("qdeny_o rose while qaccept_no is low");
       else if (seen < 2)
-        violation($sformatf("qdeny_o rose %0d cycles after qreq_ni, before the synchronizer",
-                            seen));
+        violation($sformatf("qdeny_o rose %0d cycles after qreq_ni, before the synchronizer", seen
+                  ));
       else if (cycles > answer_limit && !fresh_request)
         violation($sformatf(
                   "qdeny_o rose %0d cycles after qreq_ni fell, limit %0d", cycles, answer_limit));
@@ -279,8 +283,8 @@ class cz_qchannel_model;
     if (!denied && denied_q) begin
       if (!qreq_level) violation("qdeny_o fell while qreq_ni is low");
       else if (seen < 2)
-        violation($sformatf("qdeny_o fell %0d cycles after qreq_ni, before the synchronizer",
-                            seen));
+        violation($sformatf("qdeny_o fell %0d cycles after qreq_ni, before the synchronizer", seen
+                  ));
       else if (cycles > answer_limit)
         violation($sformatf(
                   "qdeny_o fell %0d cycles after qreq_ni rose, limit %0d", cycles, answer_limit));
@@ -323,7 +327,7 @@ class cz_qchannel_model;
     if (cycles_out_of_reset <= 2) return;
     if (offered && !active)
       violation("qactive_o low while a tile, packet or shader return valid is offered");
-    if (state != QStopped || !accepted_q || sample - push_sample <= 1) return;
+    if (state != QStopped || !accepted_q || sample_count - push_sample <= 1) return;
     expected = offered || cmd_pushes != pushes_at_request;
     if (active != expected)
       violation($sformatf(
@@ -340,8 +344,9 @@ class cz_qchannel_model;
     bit axi_valid;
     axi_valid = axi.ar_valid || axi.aw_valid || axi.w_valid;
     if (fresh_request && axi_valid) axi_since_release = 1'b1;
-    if (!qreq_level && !denied_q && tile.tile_valid && tile.tile_ready &&
-        cycles_since_change($realtime) > answer_limit)
+    if (!qreq_level && !denied_q && tile.tile_valid && tile.tile_ready && cycles_since_change(
+            $realtime
+        ) > answer_limit)
       tile_after_decision = 1'b1;
     if (!accepted_q) return;
     if (tile.tile_ready) violation("tile_ready_o high while quiesced");
@@ -365,16 +370,16 @@ class cz_qchannel_model;
       #(delay);
     end
     qreq_at_edge = at_clock_edge();
-    ctrl.qreq_n = level;
-    qreq_level = level;
-    first_edge = last_edge_time + period;
+    ctrl.qreq_n  = level;
+    qreq_level   = level;
+    first_edge   = last_edge_time + period;
     note_change();
   endtask
 
   local task wait_sample();
     longint unsigned now;
-    now = sample;
-    while (sample == now) @(negedge ctrl.clk);
+    now = sample_count;
+    while (sample_count == now) @(negedge ctrl.clk);
   endtask
 
   // Lowers qreq_ni once the channel is in Q_RUN, which includes reset

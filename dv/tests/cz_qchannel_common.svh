@@ -8,7 +8,7 @@ class cz_quiesce_image_check extends cz_quiesce_check;
   longint unsigned checked;
 
   function new(cz_model_flow flow, int unsigned layers);
-    this.flow = flow;
+    this.flow   = flow;
     this.layers = layers;
   endfunction
 
@@ -20,8 +20,7 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     env.wait_cycles(2);
     flow.model.run_commands();
     env.check(flow.model.outstanding() == 0, $sformatf(
-              "accepted with %0d tiles or results of the model still owed",
-              flow.model.outstanding()
+              "accepted with %0d tiles or results of the model still owed", flow.model.outstanding()
               ));
     env.check(env.mem.quiet(), $sformatf(
               "accepted with %0d reads and %0d writes outstanding on AXI",
@@ -40,7 +39,8 @@ class cz_quiesce_image_check extends cz_quiesce_check;
       env.wait_cycles(20);
       env.read_reg(RegPwrStatus, power);
       env.check(power[15:0] == 0, $sformatf(
-                "quiesced for 20 cycles, PWR_STATUS 0x%04h, expected every enable low", power[15:0]));
+                "quiesced for 20 cycles, PWR_STATUS 0x%04h, expected every enable low", power[15:0]
+                ));
     end
     checked++;
   endtask
@@ -67,23 +67,27 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     compared = 0;
     for (int unsigned tile = 0; tile < model.layer_tiles(); tile++) begin
       index = layer * model.layer_tiles() + tile;
-      where = $sformatf("quiesced: layer %0d tile (%0d,%0d)", layer, tile % model.surface.tiles_x,
-                        tile / model.surface.tiles_x);
+      where = $sformatf(
+          "quiesced: layer %0d tile (%0d,%0d)",
+          layer,
+          tile % model.surface.tiles_x,
+          tile / model.surface.tiles_x
+      );
       meta = flow.env.mem.read_word64(model.meta_address(index));
       if (meta.spare != 0) flow.image_error($sformatf("%s spare bits %02h", where, meta.spare));
       any = 0;
       for (int unsigned s = 0; s < MaxBlocks; s++) begin
         if (s >= samples) begin
           if (meta.state[s] != BLK_CLEARED)
-            flow.image_error($sformatf(
-                             "%s block %0d state %0d beyond the sample count", where, s, meta.state[s]
-                             ));
+            flow.image_error(
+                $sformatf("%s block %0d state %0d beyond the sample count", where, s, meta.state[s]
+                ));
           continue;
         end
         if (meta.state[s] != BLK_RAW && meta.state[s] != BLK_CLEARED)
-          flow.image_error($sformatf(
-                           "%s block %0d state %0d, compression is not built", where, s, meta.state[s]
-                           ));
+          flow.image_error(
+              $sformatf("%s block %0d state %0d, compression is not built", where, s, meta.state[s]
+              ));
         for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
           key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
           if (!model.read_depth(key, wanted)) continue;
@@ -101,8 +105,9 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                              wanted,
                              model.surface.depth_clear
                              ));
-          if (meta.state[s] == BLK_RAW &&
-              flow.env.mem.read_word32(model.depth_address(index, s, pixel % 8, pixel / 8)) != wanted)
+          if (meta.state[s] == BLK_RAW && flow.env.mem.read_word32(
+                  model.depth_address(index, s, pixel % 8, pixel / 8)
+              ) != wanted)
             flow.image_error($sformatf(
                              "%s block %0d pixel (%0d,%0d) depth %08h, expected %08h",
                              where,
@@ -125,9 +130,9 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                              pixel / 8,
                              wanted_stencil
                              ));
-          if (!meta.stencil_cleared &&
-              flow.env.mem.read_byte(model.stencil_address(index, s, pixel % 8, pixel / 8))
-              != wanted_stencil)
+          if (!meta.stencil_cleared && flow.env.mem.read_byte(
+                  model.stencil_address(index, s, pixel % 8, pixel / 8)
+              ) != wanted_stencil)
             flow.image_error($sformatf(
                              "%s sample %0d pixel (%0d,%0d) stencil %02h, expected %02h",
                              where,
@@ -142,11 +147,12 @@ class cz_quiesce_image_check extends cz_quiesce_check;
         end
       end
       if (any && hiz_lo(meta.zmin, model.surface.fmt) > low)
-        flow.image_error($sformatf("%s zmin %06h above the lowest sample (order %08h)", where,
-                                   meta.zmin, low));
+        flow.image_error(
+            $sformatf("%s zmin %06h above the lowest sample (order %08h)", where, meta.zmin, low));
       if (any && hiz_hi(meta.zmax, model.surface.fmt) < high)
-        flow.image_error($sformatf("%s zmax %06h below the highest sample (order %08h)", where,
-                                   meta.zmax, high));
+        flow.image_error(
+            $sformatf("%s zmax %06h below the highest sample (order %08h)", where, meta.zmax, high
+            ));
     end
     $display("%s: quiesced, layer %0d memory checked, %0d samples compared, %0d mismatches",
              model.name, layer, compared, flow.image_mismatches - mismatches_before);
@@ -161,9 +167,8 @@ endclass
 
 // Random triangles of one draw over a small surface
 function automatic void qchannel_random_draw(cz_model_flow flow, int unsigned width,
-                                             int unsigned height, int unsigned layers,
-                                             msaa_e msaa, fmt_e fmt, draw_id_t draw_id,
-                                             int unsigned triangles);
+                                             int unsigned height, int unsigned layers, msaa_e msaa,
+                                             fmt_e fmt, draw_id_t draw_id, int unsigned triangles);
   cz_scene shapes;
   cz_triangle_t triangle;
   shapes = new(width, height, layers, msaa, fmt);

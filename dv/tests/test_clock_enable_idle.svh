@@ -46,7 +46,9 @@ task automatic test_clock_enable_idle(cz_env env);
   for (int burst = 0; burst < 12; burst++) begin
     // Random work ending in a FLUSH, every draw closed
     if (burst % 4 == 0) flow.clear(1, 1, flow.raster.encode_depth(1.0), 8'h00);
-    repeat ($urandom_range(1, 4)) begin
+    repeat ($urandom_range(
+        1, 4
+    )) begin
       draw_id = (draw_id + 1) % 256;
       flow.set_state(qchannel_random_state(flow, FMT_D24));
       flow.draw_begin(draw_id);

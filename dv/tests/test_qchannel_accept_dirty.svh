@@ -38,8 +38,8 @@ task automatic test_qchannel_accept_dirty(cz_env env);
       // The drain writes back without posting a fence
       env.expect_reg(RegFence, fence, '1, "FENCE after the drain");
       env.read_reg(RegIrqStatus, irq_status);
-      env.check(!irq_status[0], $sformatf("IRQ_STATUS 0x%08h, the drain set the fence bit",
-                                          irq_status));
+      env.check(!irq_status[0], $sformatf(
+                "IRQ_STATUS 0x%08h, the drain set the fence bit", irq_status));
       env.read_reg(RegStatus, status);
       env.check(!status[3], $sformatf("STATUS 0x%08h after exit has bit 3 set", status));
     end

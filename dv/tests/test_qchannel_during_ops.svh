@@ -25,7 +25,7 @@ task automatic test_qchannel_during_ops(cz_env env);
   flow.clear(1, 1, flow.raster.encode_depth(1.0), 8'h00);
   for (int op = 0; op < 3; op++) begin
     accepts_before = env.qchannel.accepts;
-    denies_before  = env.qchannel.denies;
+    denies_before = env.qchannel.denies;
     delay = 0;
     for (int round = 0; round < 6; round++) begin
       repeat (2) begin
@@ -37,8 +37,9 @@ task automatic test_qchannel_during_ops(cz_env env);
       end
       flow.wait_model();
       case (op)
-        0: flow.clear(round % 3 != 1, round % 3 != 0, flow.raster.encode_depth(0.5 + 0.05 * round),
-                      8'(round));
+        0:
+        flow.clear(round % 3 != 1, round % 3 != 0, flow.raster.encode_depth(0.5 + 0.05 * round),
+                   8'(round));
         1: begin
           flow.fence_value++;
           cz_ref_model::encode_flush(words, flow.fence_value);
@@ -50,7 +51,8 @@ task automatic test_qchannel_during_ops(cz_env env);
       else env.wait_cycles(delay);
       env.qchannel.request(accepted, denied, $urandom_range(1, 30));
       $display("%s round %0d: request %s, %s", names[op], round,
-               round == 5 ? "after a completed FLUSH" : $sformatf("%0d cycles after the push", delay),
+               round == 5 ? "after a completed FLUSH" : $sformatf
+               ("%0d cycles after the push", delay),
                accepted ? "accepted" : (denied ? "denied" : "cut"));
       env.check(accepted || denied, $sformatf("%s: request not answered", names[op]));
       delay = delay * 3 + 1 + $urandom_range(20);

@@ -14,7 +14,7 @@ task automatic test_qchannel_exit_traffic(cz_env env);
   env.cfg.watchdog_cycles = 2_000_000;
   void'($urandom(env.cfg.seed + 815));
   flow.start_checker();
-  image = new(flow, 1);
+  image   = new(flow, 1);
   draw_id = 0;
 
   flow.set_surface(64, 64, 1, MSAA_4X, FMT_D24);
@@ -51,12 +51,11 @@ task automatic test_qchannel_exit_traffic(cz_env env);
       flow.command(words);
     end
     env.wait_cycles($urandom_range(5, 60));
-    env.check(env.qchannel.quiesced(), $sformatf("round %0d: left quiescence with work held",
-                                                 round));
+    env.check(env.qchannel.quiesced(), $sformatf("round %0d: left quiescence with work held", round
+              ));
     env.check(env.ctrl.qactive, $sformatf("round %0d: qactive_o low with work held", round));
     env.read_reg(RegFence, value);
-    env.check(value == fence_before, $sformatf("round %0d: FLUSH executed while quiesced",
-                                               round));
+    env.check(value == fence_before, $sformatf("round %0d: FLUSH executed while quiesced", round));
     env.check(flow.answers_taken() == answers_before, $sformatf(
               "round %0d: tile answered while quiesced", round));
 

@@ -50,7 +50,9 @@ task automatic test_qchannel_random(cz_env env);
       env.qchannel.traffic_end();
 
       // Gaps of every length, idle ones included
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: ;
         1: env.wait_cycles($urandom_range(1, 60));
         2: env.wait_cycles($urandom_range(100, 1500));
@@ -63,7 +65,8 @@ task automatic test_qchannel_random(cz_env env);
   end
   $display("qchannel_random: %0d accepts checked", image.checked);
   env.check(env.qchannel.accepts > 0 && env.qchannel.denies > 0, $sformatf(
-            "%0d accepts and %0d denies, expected both", env.qchannel.accepts, env.qchannel.denies));
+            "%0d accepts and %0d denies, expected both", env.qchannel.accepts, env.qchannel.denies
+            ));
   env.check(image.checked == env.qchannel.accepts, "an accept went unchecked");
   qchannel_finish(env);
   flow.finish();

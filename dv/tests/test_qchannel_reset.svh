@@ -38,8 +38,8 @@ task automatic qchannel_expect_fresh_accept(cz_env env, string what);
   bit denied;
   bit [31:0] status;
   env.qchannel.wait_answer(accepted, denied);
-  env.check(accepted, $sformatf("%s: request pending at reset release %s", what,
-                                denied ? "denied" : "not answered"));
+  env.check(accepted, $sformatf(
+            "%s: request pending at reset release %s", what, denied ? "denied" : "not answered"));
   env.read_reg(RegStatus, status);
   env.check(status[3], $sformatf("%s: quiesced after reset, STATUS 0x%08h", what, status));
   env.wait_cycles($urandom_range(1, 30));
@@ -59,7 +59,7 @@ task automatic test_qchannel_reset(cz_env env);
   env.cfg.watchdog_cycles = 2_000_000;
   void'($urandom(env.cfg.seed + 814));
   flow.start_checker();
-  image = new(flow, 1);
+  image   = new(flow, 1);
   draw_id = 0;
 
   // Reset while quiesced, qreq_ni kept low through the reset
@@ -102,8 +102,8 @@ task automatic test_qchannel_reset(cz_env env);
   env.qchannel.lower();
   env.wait_cycles(40);
   env.check(env.qchannel.state == cz_qchannel_model::QRequest, $sformatf(
-            "drain with slow memory answered within 40 cycles (state %s)",
-            env.qchannel.state.name()));
+            "drain with slow memory answered within 40 cycles (state %s)", env.qchannel.state.name()
+            ));
   env.reset(16);
   flow.model.reset();
   env.cfg.axi_min_latency = 2;

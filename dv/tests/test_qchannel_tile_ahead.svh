@@ -91,11 +91,9 @@ task automatic test_qchannel_tile_ahead(cz_env env);
     env.qchannel.raise();
     env.qchannel.wait_run();
     if (accepted)
-      env.check(flow.model.outstanding() == 0, $sformatf(
-                "round %0d: %0d tiles or results owed after the drain",
-                round,
-                flow.model.outstanding()
-                ));
+      env.check(
+          flow.model.outstanding() == 0, $sformatf(
+          "round %0d: %0d tiles or results owed after the drain", round, flow.model.outstanding()));
     else flow.wait_model();
   end
 
