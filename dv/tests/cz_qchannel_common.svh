@@ -45,8 +45,9 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     checked++;
   endtask
 
-  // Memory after a write-back: RAW blocks hold the model's samples, CLEARED
-  // blocks stand for the clear value, and the bounds bracket the tile.
+  // Memory after a write-back: RAW blocks hold the model's samples, QUARTER
+  // and HALF blocks decode to them, CLEARED blocks stand for the clear value,
+  // and the bounds bracket the tile.
   static function void check_written_back(cz_model_flow flow, int unsigned layer);
     cz_ref_model model;
     meta_entry_t meta;
@@ -61,9 +62,13 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     longint unsigned compared;
     longint key;
     string where;
+    cz_ddpcm_model codec;
+    cz_ddpcm_model::image_t image;
+    cz_ddpcm_model::value_t block[];
     model = flow.model;
     samples = msaa_samples(model.surface.msaa);
     mismatches_before = flow.image_mismatches;
+    codec = new();
     compared = 0;
     for (int unsigned tile = 0; tile < model.layer_tiles(); tile++) begin
       index = layer * model.layer_tiles() + tile;
@@ -84,10 +89,15 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                 ));
           continue;
         end
-        if (meta.state[s] != BLK_RAW && meta.state[s] != BLK_CLEARED)
-          flow.image_error(
-              $sformatf("%s block %0d state %0d, compression is not built", where, s, meta.state[s]
-              ));
+        if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF) begin
+          image = '0;
+          for (int unsigned k = 0; k < ((meta.state[s] == BLK_QUARTER) ? 1 : 2); k++)
+          for (int unsigned w = 0; w < 16; w++)
+          image[512*k+32*w+:32] = flow.env.mem.read_word32(
+              model.depth_address(index, s, 0, 2 * k) + w * 4
+          );
+          codec.decode(blk_state_e'(meta.state[s]), image, block);
+        end
         for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
           key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
           if (!model.read_depth(key, wanted)) continue;
@@ -104,6 +114,17 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                              pixel / 8,
                              wanted,
                              model.surface.depth_clear
+                             ));
+          if ((meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF) &&
+              block[pixel] != model.order(wanted))
+            flow.image_error($sformatf(
+                             "%s block %0d pixel (%0d,%0d) decodes to order %08h, expected %08h",
+                             where,
+                             s,
+                             pixel % 8,
+                             pixel / 8,
+                             block[pixel],
+                             model.order(wanted)
                              ));
           if (meta.state[s] == BLK_RAW && flow.env.mem.read_word32(
                   model.depth_address(index, s, pixel % 8, pixel / 8)

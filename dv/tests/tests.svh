@@ -34,6 +34,7 @@
 `include "test_backpressure.svh"
 `include "test_resets.svh"
 `include "cz_late_common.svh"
+`include "test_qchannel_accept_late.svh"
 `include "test_late_discard_then_early.svh"
 `include "test_converted_behind_late.svh"
 `include "test_depth_export.svh"
