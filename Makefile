@@ -61,37 +61,70 @@ clean:
 
 # SYNTHESIS
 # The stock flow runs from $(FLOW_HOME) on ASAP7. Timing is reported, not gated.
+# UNIT=<name> synthesizes one unit on its own, with its own SDC written from
+# syn/constraints.sdc. A unit of two modules (codec) runs them in turn.
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_CORES ?= 2
+SYN_TOP_cmd := cz_cmd
+SYN_TOP_meta := cz_meta_cache
+SYN_TOP_hiz := cz_hiz
+SYN_TOP_tile := cz_tile_cache
+SYN_TOP_ds := cz_ds
+SYN_TOP_axi := cz_axi_mst
+SYN_TOP_clear := cz_clear
+SYN_TOP_sb := cz_sb
+SYN_TOP_codec := cz_ddpcm_enc cz_ddpcm_dec
+SYN_TOPS := $(if $(UNIT),$(SYN_TOP_$(UNIT)),cz_top)
+SYN_TOP ?= $(firstword $(SYN_TOPS))
+SYN_SDC = $(if $(filter cz_top,$(SYN_TOP)),$(abspath syn/constraints.sdc),$(SYN_WORK)/$(SYN_TOP).sdc)
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
-SYN_RESULTS = $(SYN_WORK)/results/asap7/cz_top/base
-SYN_REPORTS = $(SYN_WORK)/reports/asap7/cz_top/base
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
+	CZ_SYN_TOP=$(SYN_TOP) CZ_SYN_UNIT_SDC=$(filter-out $(abspath syn/constraints.sdc),$(SYN_SDC))
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
+SYN_TIMING = $(SYN_WORK)/$(SYN_TOP)_timing.rpt
 SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_128x64.sv
 STA ?= sta
 
-.PHONY: synth synth-timing lint-macros
+.PHONY: synth synth-one synth-timing synth-sdc lint-macros
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
-	@mkdir -p $(SYN_WORK)
-	$(SYN_FLOW) synth
-	@$(MAKE) --no-print-directory synth-timing
+	@test -n "$(SYN_TOPS)" || { echo "unknown UNIT '$(UNIT)'"; exit 1; }
+	@for top in $(SYN_TOPS); do \
+	  $(MAKE) --no-print-directory synth-one SYN_TOP=$$top || exit 1; \
+	done
 
-synth-timing:
+synth-one: synth-sdc
+	@mkdir -p $(SYN_WORK)
+	@start=$$(date +%s); \
+	$(SYN_FLOW) synth || exit 1; \
+	echo "$(SYN_TOP) synthesis took $$(( ($$(date +%s) - start + 30) / 60 )) min" | tee $(SYN_WORK)/$(SYN_TOP)_time.txt
+	@$(MAKE) --no-print-directory synth-timing SYN_TOP=$(SYN_TOP)
+
+# A unit's ports get the same budgets as the chip's, and its exceptions are
+# the chip's exceptions for the ports it has.
+synth-sdc:
+	@mkdir -p $(SYN_WORK)
+	@if [ "$(SYN_TOP)" != cz_top ]; then \
+	  sed 's/^current_design .*/current_design $(SYN_TOP)/' syn/constraints.sdc > $(SYN_SDC).tmp; \
+	  cmp -s $(SYN_SDC).tmp $(SYN_SDC) && rm $(SYN_SDC).tmp || mv $(SYN_SDC).tmp $(SYN_SDC); \
+	fi
+
+synth-timing: synth-sdc
 	@test -s $(SYN_RESULTS)/1_2_yosys.v || { echo "no synthesized netlist"; exit 1; }
 	@test -s $(SYN_REPORTS)/synth_stat.txt || { echo "no synthesis statistics"; exit 1; }
 	CZ_SYN_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://')" \
-	CZ_SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v CZ_SYN_SDC=syn/constraints.sdc \
-	  $(STA) -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_WORK)/timing.rpt 2>&1
-	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== SUMMARY" "Startpoint:" "^tns " "^wns "; do \
-	  grep -q "$$section" $(SYN_WORK)/timing.rpt || { echo "timing report lacks '$$section'"; exit 1; }; \
+	CZ_SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v CZ_SYN_SDC=$(SYN_SDC) CZ_SYN_TOP=$(SYN_TOP) \
+	  $(STA) -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_TIMING) 2>&1
+	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== WORST REGISTER PATH" "== SUMMARY" "Startpoint:" "^tns " "^wns " "^worst slack "; do \
+	  grep -q "$$section" $(SYN_TIMING) || { echo "timing report lacks '$$section'"; exit 1; }; \
 	done
-	@! grep -E "^(Error|\[ERROR)" $(SYN_WORK)/timing.rpt
-	@grep -E "cells$$|Chip area" $(SYN_REPORTS)/synth_stat.txt | tail -2
-	@echo "macros $$(grep -cE '^ *(fakeram7|fakeregfile)_[0-9x]+ ' $(SYN_RESULTS)/1_2_yosys.v)"
-	@grep -E "^(tns|wns|violating)" $(SYN_WORK)/timing.rpt
-	@echo "timing report in $(SYN_WORK)/timing.rpt"
+	@! grep -E "^(Error|\[ERROR)|^Warning: .*(not found|unknown)" $(SYN_TIMING)
+	set -o pipefail; $(PYTHON) syn/synth_summary.py --top $(SYN_TOP) --stat $(SYN_REPORTS)/synth_stat.txt \
+	  --timing $(SYN_TIMING) --time $(SYN_WORK)/$(SYN_TOP)_time.txt \
+	  | tee $(SYN_WORK)/$(SYN_TOP)_summary.txt
+	@echo "timing report in $(SYN_TIMING)"
 
 lint-macros:
 	$(VERILATOR) --lint-only -Wall --top-module cz_top syn/lint.vlt -DCZ_ASAP7_MACROS $(SYN_MODELS) -f $(TOP_F)

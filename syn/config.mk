@@ -1,6 +1,11 @@
 export PLATFORM = asap7
-export DESIGN_NAME = cz_top
-export DESIGN_NICKNAME = cz_top
+
+# DESIGN
+# A unit run sets CZ_SYN_TOP to the unit's module and CZ_SYN_UNIT_SDC to the
+# constraints the Makefile derives for it from constraints.sdc.
+CZ_SYN_TOP ?= cz_top
+export DESIGN_NAME = $(CZ_SYN_TOP)
+export DESIGN_NICKNAME = $(CZ_SYN_TOP)
 
 # SOURCES
 # Files and include folders come from the same lists that lint and simulation
@@ -13,11 +18,16 @@ CZ_LISTS := $(addprefix $(CZ_REPO)/,$(shell sed -n 's/^-f[[:space:]]*//p' $(CZ_R
 export VERILOG_FILES = $(addprefix $(CZ_REPO)/,$(shell grep -hv '^[-+]' $(CZ_LISTS)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(CZ_REPO)/,$(shell sed -n 's/^+incdir+//p' $(CZ_LISTS)))
 export VERILOG_DEFINES = -D CZ_ASAP7_MACROS -D CZ_ASAP7_CELLS
-export SDC_FILE = $(CZ_SYN_DIR)/constraints.sdc
+export SDC_FILE = $(or $(CZ_SYN_UNIT_SDC),$(CZ_SYN_DIR)/constraints.sdc)
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# ABC maps every kept module on its own. Flat, the wide equality compares of
+# the tag and hazard tables put the whole chip into one choice computation,
+# which did not end. Modules below the platform's keep size are flattened
+# into their parents.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # MACROS

@@ -28,5 +28,7 @@ set_output_delay -min $port_min -clock clk_i [all_outputs]
 set_false_path -from [get_ports rst_ni]
 
 # qreq_ni is asynchronous by the Q-channel protocol and is sampled only by a
-# two-flop synchronizer.
-set_false_path -from [get_ports qreq_ni]
+# two-flop synchronizer. Only the chip has this port, so a unit run skips it.
+if {[llength [get_ports -quiet qreq_ni]] > 0} {
+  set_false_path -from [get_ports qreq_ni]
+}

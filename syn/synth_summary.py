@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Print the synthesis figures of one make synth run and fail on a missing one."""
+
+import argparse
+import re
+import sys
+
+MACRO_RE = re.compile(r"^(fakeram7_\w+|fakeregfile_\w+)$")
+FLOP_RE = re.compile(r"^(DFF\w*|ASYNC_DFF\w*|SDF\w*|DHL\w*|DLL\w*)_ASAP7")
+
+
+def fail(message):
+    print(f"synth_summary: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def hierarchy_section(text, top):
+    """Return the totals of the top module with its submodules."""
+    marker = "=== design hierarchy ==="
+    if marker in text:
+        return text[text.index(marker):]
+    marker = f"=== {top} ==="
+    if marker in text:
+        return text[text.index(marker):]
+    fail(f"no statistics for {top}")
+    return ""
+
+
+def parse_stat(path, top):
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    section = hierarchy_section(text, top)
+    cells = None
+    area = None
+    kinds = {}
+    for line in section.splitlines():
+        match = re.match(r"^\s*(\d+)\s+(?:\S+\s+)?cells$", line)
+        if match and cells is None:
+            cells = int(match.group(1))
+            continue
+        match = re.match(r"^\s*Number of cells:\s+(\d+)", line)
+        if match and cells is None:
+            cells = int(match.group(1))
+            continue
+        match = re.search(r"Chip area for (?:top )?module '\\?(\S+)':\s+([\d.]+)", line)
+        if match and match.group(1) == top:
+            area = float(match.group(2))
+            continue
+        match = re.match(r"^\s*(\d+)\s+(?:[\d.E+-]+\s+)?(\S+_ASAP7\w*|fake\w+)\s*$", line)
+        if match:
+            kinds[match.group(2)] = kinds.get(match.group(2), 0) + int(match.group(1))
+            continue
+        match = re.match(r"^\s*(\S+_ASAP7\w*|fake\w+)\s+(\d+)\s*$", line)
+        if match:
+            kinds[match.group(1)] = kinds.get(match.group(1), 0) + int(match.group(2))
+    if cells is None:
+        fail(f"no cell count in {path}")
+    if area is None:
+        fail(f"no chip area for {top} in {path}")
+    if not kinds:
+        fail(f"no cell types in {path}")
+    flops = sum(count for name, count in kinds.items() if FLOP_RE.match(name))
+    macros = {name: count for name, count in kinds.items() if MACRO_RE.match(name)}
+    return cells, area, flops, macros
+
+
+def parse_timing(path):
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    wns = re.search(r"^wns max\s+(-?[\d.]+)", text, re.M) or re.search(r"^wns\s+(-?[\d.]+)", text, re.M)
+    tns = re.search(r"^tns max\s+(-?[\d.]+)", text, re.M) or re.search(r"^tns\s+(-?[\d.]+)", text, re.M)
+    count = re.search(r"^violating endpoints\s+(\d+)", text, re.M)
+    worst = re.search(r"^worst slack max\s+(-?[\d.]+)", text, re.M)
+    if not (wns and tns and count and worst):
+        fail(f"no WNS, TNS, worst slack or violating endpoints in {path}")
+    return float(wns.group(1)), float(tns.group(1)), int(count.group(1)), float(worst.group(1))
+
+
+def parse_runtime(path):
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    match = re.search(r"synthesis took (\d+) min", text)
+    if not match:
+        fail(f"no run time in {path}")
+    return int(match.group(1))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--time", required=True)
+    args = parser.parse_args()
+
+    cells, area, flops, macros = parse_stat(args.stat, args.top)
+    wns, tns, violating, worst = parse_timing(args.timing)
+    minutes = parse_runtime(args.time)
+    macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
+    print(f"top              {args.top}")
+    print(f"run time         {minutes} min")
+    print(f"cells            {cells}")
+    print(f"area             {area:.1f} um2")
+    print(f"register bits    {flops}")
+    print(f"macros           {macro_text}")
+    print(f"worst slack      {worst:.1f} ps")
+    print(f"wns              {wns:.1f} ps")
+    print(f"tns              {tns:.1f} ps")
+    print(f"violating        {violating}")
+
+
+if __name__ == "__main__":
+    main()
