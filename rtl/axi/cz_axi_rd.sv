@@ -219,30 +219,49 @@ module cz_axi_rd
   // ===========================================================================
   // OUTSTANDING BURSTS AND THEIR ADDRESSES
   // ===========================================================================
-  // Each stream keeps its burst addresses in issue order in a small RAM. The
-  // address is read only for a failed burst, so the error pulse leaves one
-  // cycle after the last beat.
+  // Each stream keeps its burst addresses in issue order in a ring. Two
+  // streams share one 128 x 64 RAM, a row per burst, because at most one
+  // burst is issued and one is read back per cycle. Stream bit 1 picks the
+  // RAM and bit 0 the half. The address is read only for a failed burst, so
+  // the error pulse leaves one cycle after the last beat.
+  localparam int unsigned RingBanks = 2;
+  localparam int unsigned RingsPerBank = NumStreams / RingBanks;
+  localparam int unsigned RingDepth = RingsPerBank * AxiMaxReads;
+  localparam int unsigned RingWidth = 64;
+  localparam int unsigned RingAddrWidth = $clog2(RingDepth);
+
   logic [NumStreams-1:0][RdPtrWidth-1:0] wr_ptr_d, wr_ptr_q;
   logic [NumStreams-1:0][RdPtrWidth-1:0] rd_ptr_d, rd_ptr_q;
-  logic [NumStreams-1:0][BeatAddrWidth-1:0] ring_rdata;
+  logic ring_re, ring_we;
+  logic [RingAddrWidth-1:0] ring_raddr, ring_waddr;
+  logic [RingWidth-1:0] ring_wdata;
+  logic [RingBanks-1:0][RingWidth-1:0] ring_rdata;
   logic err_valid_d, err_valid_q;
   stream_idx_t err_stream_d, err_stream_q;
   logic [1:0] err_resp_d, err_resp_q;
 
-  for (genvar s = 0; s < NumStreams; s++) begin : g_ring
+  assign ring_re = r_last_pop && r_failed;
+  assign ring_raddr = {r_stream[0], rd_ptr_q[r_stream]};
+  assign ring_we = issue;
+  assign ring_waddr = {grant_idx[0], wr_ptr_q[grant_idx]};
+  assign ring_wdata = RingWidth'({head[grant_idx].range.page, head[grant_idx].range.first_beat});
+
+  for (genvar b = 0; b < RingBanks; b++) begin : g_ring
     cz_ram_1r1w #(
-        .Depth(AxiMaxReads),
-        .Width(BeatAddrWidth)
+        .Depth(RingDepth),
+        .Width(RingWidth)
     ) u_ring (
         .clk_i  (clk_i),
-        .re_i   (r_last_pop && r_failed && (r_stream == StreamIdxWidth'(s))),
-        .raddr_i(rd_ptr_q[s]),
-        .rdata_o(ring_rdata[s]),
-        .we_i   (issue && grant[s]),
-        .waddr_i(wr_ptr_q[s]),
-        .wdata_i({head[grant_idx].range.page, head[grant_idx].range.first_beat})
+        .re_i   (ring_re && (r_stream[1] == 1'(b))),
+        .raddr_i(ring_raddr),
+        .rdata_o(ring_rdata[b]),
+        .we_i   (ring_we && (grant_idx[1] == 1'(b))),
+        .waddr_i(ring_waddr),
+        .wdata_i(ring_wdata)
     );
+  end
 
+  for (genvar s = 0; s < NumStreams; s++) begin : g_ptr
     assign wr_ptr_d[s] = wr_ptr_q[s] + RdPtrWidth'(issue && grant[s]);
     assign rd_ptr_d[s] = rd_ptr_q[s] + RdPtrWidth'(r_last_pop && (r_stream == StreamIdxWidth'(s)));
   end
@@ -280,7 +299,13 @@ module cz_axi_rd
   assign err_o.stream = axi_stream_e'(AxiIdWidth'(err_stream_q));
   assign err_o.is_write = 1'b0;
   assign err_o.resp = err_resp_q;
-  assign err_o.addr = {ring_rdata[err_stream_q], BeatLsb'(0)};
+  // The upper bits of a ring row are padding
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RingWidth-1:0] err_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign err_row = ring_rdata[err_stream_q[1]];
+  assign err_o.addr = {err_row[BeatAddrWidth-1:0], BeatLsb'(0)};
 
   assign idle_o = (count_q == '0) && !(|head_valid) && !err_valid_q;
 
@@ -291,6 +316,7 @@ module cz_axi_rd
   `CZ_ASSERT(rd_r_known_stream, r_head_valid |-> 32'(r_head.id) < NumStreams)
   `CZ_ASSERT(rd_r_expected, r_pop |-> count_q != '0)
   `CZ_ASSERT(rd_grant_onehot, $onehot0(grant))
+  `CZ_ASSERT_INIT(rd_ring_fits, NumStreams == 4 && RingBanks == 2 && BeatAddrWidth <= RingWidth)
   `CZ_ASSERT_HANDSHAKE(rd_ar, ar_valid_o, ar_ready_i, ar_o)
   `CZ_ASSERT_KNOWN(rd_ar_valid_known, ar_valid_o)
   `CZ_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
