@@ -65,13 +65,14 @@ module cz_meta_tag
   // TAG ARRAYS
   // ===========================================================================
   // Two copies so that the lookup and the update of one slot read in the same
-  // cycle. Every allocation writes both.
+  // cycle. Every allocation writes both. A row holds the tags of all ways of a
+  // set, so an allocation writes the whole row from the check stage's copy.
   logic tag_re;
   set_t [NumOps-1:0] tag_raddr;
   tag_t [NumOps-1:0][MetaWays-1:0] tag_rdata;
-  logic [MetaWays-1:0] tag_we;
+  logic tag_we;
   set_t tag_waddr;
-  tag_t tag_wdata;
+  tag_t [MetaWays-1:0] tag_wdata;
   logic in_take;
 
   always_comb begin
@@ -83,20 +84,18 @@ module cz_meta_tag
   assign tag_read_o = tag_rdata[OpLk];
 
   for (genvar o = 0; o < NumOps; o++) begin : g_copy
-    for (genvar w = 0; w < MetaWays; w++) begin : g_way
-      cz_ram_1r1w #(
-          .Depth(MetaSets),
-          .Width(TagWidth)
-      ) u_tag_ram (
-          .clk_i  (clk_i),
-          .re_i   (tag_re),
-          .raddr_i(tag_raddr[o]),
-          .rdata_o(tag_rdata[o][w]),
-          .we_i   (tag_we[w]),
-          .waddr_i(tag_waddr),
-          .wdata_i(tag_wdata)
-      );
-    end
+    cz_ram_1r1w #(
+        .Depth(MetaSets),
+        .Width(MetaWays * TagWidth)
+    ) u_tag_ram (
+        .clk_i  (clk_i),
+        .re_i   (tag_re),
+        .raddr_i(tag_raddr[o]),
+        .rdata_o(tag_rdata[o]),
+        .we_i   (tag_we),
+        .waddr_i(tag_waddr),
+        .wdata_i(tag_wdata)
+    );
   end
 
   // ===========================================================================
@@ -363,11 +362,13 @@ module cz_meta_tag
     end
   end
 
+  // The check stage's tags of the allocating operation are those of the
+  // allocated set, with every earlier allocation applied.
   always_comb begin
-    tag_we = '0;
+    tag_we = alloc_fire;
     tag_waddr = alloc_set;
-    tag_wdata = alloc_tag;
-    if (alloc_fire) tag_we[alloc_way] = 1'b1;
+    tag_wdata = ck_tags_q[alloc_op];
+    tag_wdata[alloc_way] = alloc_tag;
   end
 
   // ===========================================================================
