@@ -191,8 +191,8 @@ module cz_meta_cache
   tag_t [MetaWays-1:0] tag_read_data;
   logic [MetaSets-1:0][MetaWays-1:0] line_valid, line_dirty;
   logic tag_idle, exec_idle, miss_idle;
-  logic [1:0] pend_valid;
-  meta_upd_t [1:0] pend;
+  logic [NumPend-1:0] pend_valid;
+  meta_upd_t [NumPend-1:0] pend;
 
   cz_meta_tag u_tag (
       .clk_i          (clk_i),

@@ -11,8 +11,8 @@ module cz_meta_exec
     output logic       in_ready_o,
     input  exec_slot_t in_i,
 
-    input logic      [1:0] pend_valid_i,  // updates still in the tag pipeline
-    input meta_upd_t [1:0] pend_i,
+    input logic      [NumPend-1:0] pend_valid_i,  // updates still in the tag pipeline
+    input meta_upd_t [NumPend-1:0] pend_i,
 
     output logic       lk_valid_o,
     input  logic       lk_ready_i,
@@ -386,7 +386,7 @@ module cz_meta_exec
   // Updates accepted but not yet executed, matched against the head tile
   always_comb begin
     pend_hit = 1'b0;
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < NumPend; k++) begin
       if (pend_valid_i[k] && pend_i[k].tile_index == res_head.tc.tile_index) pend_hit = 1'b1;
     end
     for (int e = 0; e < SlotDepth; e++) begin

@@ -12,6 +12,8 @@ package cz_meta_pkg;
   localparam int unsigned MissDepth = 8;
   localparam int unsigned MissIdWidth = $clog2(MissDepth);
   localparam int unsigned ResultDepth = 16;  // lookups between accept and result taken
+  localparam int unsigned TagBufDepth = 2;  // slots ahead of the tag read
+  localparam int unsigned NumPend = TagBufDepth + 2;  // updates held in the tag pipeline
 
   typedef logic [WayWidth-1:0] way_t;
   typedef logic [SetWidth-1:0] set_t;

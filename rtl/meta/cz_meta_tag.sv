@@ -39,8 +39,8 @@ module cz_meta_tag
     output logic [MetaSets-1:0][MetaWays-1:0] valid_o,
     output logic [MetaSets-1:0][MetaWays-1:0] dirty_o,
 
-    output logic      [1:0] pend_valid_o,  // updates held in the read and check stages
-    output meta_upd_t [1:0] pend_o,
+    output logic      [NumPend-1:0] pend_valid_o,  // updates held in the buffer and stages
+    output meta_upd_t [NumPend-1:0] pend_o,
 
     output logic idle_o
 );
@@ -62,6 +62,54 @@ module cz_meta_tag
   assign dirty_o = dirty_q;
 
   // ===========================================================================
+  // INPUT BUFFER
+  // ===========================================================================
+  // Slots wait in flops ahead of the read stage. The port is ready while an
+  // entry is free, so the ready comes from a register and not from the hit
+  // and allocation logic of the check stage.
+  meta_slot_t [TagBufDepth-1:0] buf_q, buf_d;
+  logic [TagBufDepth-1:0] buf_valid_q, buf_valid_d;  // entry 0 is the head
+  logic head_valid;
+  meta_slot_t head;
+  logic buf_push;
+  logic in_take;
+
+  assign in_ready_o = !buf_valid_q[TagBufDepth-1];
+  assign buf_push = in_valid_i && in_ready_o;
+  assign head_valid = buf_valid_q[0];
+  assign head = buf_q[0];
+
+  always_comb begin
+    logic placed;
+    buf_d = buf_q;
+    buf_valid_d = buf_valid_q;
+    if (in_take) begin
+      for (int e = 0; e < TagBufDepth - 1; e++) begin
+        buf_d[e] = buf_q[e+1];
+        buf_valid_d[e] = buf_valid_q[e+1];
+      end
+      buf_valid_d[TagBufDepth-1] = 1'b0;
+    end
+    placed = 1'b0;
+    for (int e = 0; e < TagBufDepth; e++) begin
+      if (buf_push && !placed && !buf_valid_d[e]) begin
+        buf_d[e] = in_i;
+        buf_valid_d[e] = 1'b1;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) buf_valid_q <= '0;
+    else buf_valid_q <= buf_valid_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    buf_q <= buf_d;
+  end
+
+  // ===========================================================================
   // TAG ARRAYS
   // ===========================================================================
   // Two copies so that the lookup and the update of one slot read in the same
@@ -73,11 +121,10 @@ module cz_meta_tag
   logic tag_we;
   set_t tag_waddr;
   tag_t [MetaWays-1:0] tag_wdata;
-  logic in_take;
 
   always_comb begin
-    tag_raddr[OpLk]  = set_of(in_i.lk.tile_index);
-    tag_raddr[OpUpd] = set_of(in_i.upd.tile_index);
+    tag_raddr[OpLk]  = set_of(head.lk.tile_index);
+    tag_raddr[OpUpd] = set_of(head.upd.tile_index);
     if (tag_read_i) tag_raddr[OpLk] = tag_read_set_i;
   end
   assign tag_re = in_take || tag_read_i;
@@ -136,7 +183,7 @@ module cz_meta_tag
     if (in_take) ovr_valid_d = '0;
     for (int o = 0; o < NumOps; o++) begin
       if (alloc_fire && ((in_take && op_set(
-              in_i, o
+              head, o
           ) == alloc_set) || (!in_take && op_set(
               rd_q, o
           ) == alloc_set))) begin
@@ -291,8 +338,7 @@ module cz_meta_tag
 
   assign ck_move = !ck_valid_q || (out_valid_o && out_ready_i);
   assign rd_move = !rd_valid_q || ck_move;
-  assign in_ready_o = rd_move && !tag_read_i;
-  assign in_take = in_valid_i && in_ready_o;
+  assign in_take = head_valid && rd_move && !tag_read_i;
 
   // Check stage tags follow allocations while the slot waits
   always_comb begin
@@ -397,7 +443,7 @@ module cz_meta_tag
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_take) rd_q <= in_i;
+    if (in_take) rd_q <= head;
     if (ck_move) ck_q <= rd_q;
     ovr_tag_q <= ovr_tag_d;
     ck_tags_q <= ck_tags_d;
@@ -405,12 +451,16 @@ module cz_meta_tag
     ck_id_q   <= ck_id_d;
   end
 
-  assign idle_o = !rd_valid_q && !ck_valid_q;
+  assign idle_o = !head_valid && !rd_valid_q && !ck_valid_q;
 
-  assign pend_valid_o[0] = rd_valid_q && rd_q.upd_valid;
-  assign pend_o[0] = rd_q.upd;
-  assign pend_valid_o[1] = ck_valid_q && ck_q.upd_valid;
-  assign pend_o[1] = ck_q.upd;
+  for (genvar e = 0; e < TagBufDepth; e++) begin : g_pend_buf
+    assign pend_valid_o[e] = buf_valid_q[e] && buf_q[e].upd_valid;
+    assign pend_o[e] = buf_q[e].upd;
+  end
+  assign pend_valid_o[TagBufDepth] = rd_valid_q && rd_q.upd_valid;
+  assign pend_o[TagBufDepth] = rd_q.upd;
+  assign pend_valid_o[TagBufDepth+1] = ck_valid_q && ck_q.upd_valid;
+  assign pend_o[TagBufDepth+1] = ck_q.upd;
 
   // ===========================================================================
   // CHECKS
@@ -423,7 +473,9 @@ module cz_meta_tag
   `CZ_ASSERT(hit_onehot_upd, ck_valid_q |-> $onehot0(op_hit[OpUpd]))
   `CZ_ASSERT(alloc_victim_not_pending, alloc_fire |-> !pending_q[alloc_set][alloc_way])
   `CZ_ASSERT(install_of_pending, install_valid_i |-> pending_q[install_set_i][install_way_i])
-  `CZ_ASSERT(walk_only_when_empty, tag_read_i |-> !rd_valid_q && !ck_valid_q && !in_valid_i)
+  `CZ_ASSERT(walk_only_when_empty,
+             tag_read_i |-> !head_valid && !rd_valid_q && !ck_valid_q && !in_valid_i)
+  `CZ_ASSERT(buffer_packed, !buf_valid_q[0] |-> buf_valid_q == '0)
   `CZ_COVER(alloc_two_in_slot, alloc_fire && alloc_op && ck_done_q[OpLk])
   `CZ_COVER(alloc_stall_no_victim, alloc_want && !victim_found)
 
