@@ -41,9 +41,11 @@ different IDs may interleave on AXI and are accepted in any mix. A stream that
 holds its ready low stalls the buffer for every stream, so units should take
 read data at full rate as their contract asks.
 
-Each stream keeps the start addresses of its outstanding bursts in a
-``cz_ram_1r1w`` of 64 entries, written at issue and read only when a burst
-fails. The error pulse for a read therefore leaves one clock after the last
+Each stream keeps the start addresses of its outstanding bursts in a ring of
+64 entries, written at issue and read only when a burst fails. The four rings
+share two ``cz_ram_1r1w`` of 128x64, two streams to a RAM, because at most one
+burst is issued and one read back per clock. The upper 29 bits of a row are
+unused, and the shape matches the register-file macro. The error pulse for a read therefore leaves one clock after the last
 beat of the failed burst.
 
 Write path

@@ -6,9 +6,11 @@ sets of four ways. A line is 64 bytes, the entries of eight consecutive tile
 indices. The data array is 32 ``cz_ram_1r1w`` macros of 128x64, one per way
 and entry position, so a lookup reads one macro and an update writes one macro
 in the same clock, and an install writes the eight macros of one way at once.
-Tags sit in ``cz_ram_1r1w`` macros of 128x16, one per way. We keep two copies
-of the tags, one read by lookups and one by updates, and every allocation
-writes both. Valid, pending and dirty bits and a three-bit pseudo-LRU tree per
+Tags sit in ``cz_ram_1r1w`` macros of 128x64, a row holding the four tags of
+a set. We keep two copies of the tags, one read by lookups and one by
+updates, and every allocation writes the whole row of both. The row is the
+check stage's copy of the set's tags with the new tag in the victim way,
+because that copy already follows every earlier allocation. Valid, pending and dirty bits and a three-bit pseudo-LRU tree per
 set are flops.
 
 .. list-table::
@@ -46,7 +48,9 @@ entry.
    * - Stage
      - Work
    * - Accept
-     - tag arrays read at the lookup set and the update set
+     - slot written to a two-entry buffer in flops
+   * - Buffer
+     - tag arrays read at the lookup set and the update set of the head slot
    * - Read
      - tag array output registered, allocations of this and later cycles kept as per-way overrides
    * - Check
@@ -57,6 +61,11 @@ entry.
      - array output registered, forward matches computed
    * - E2
      - forward, merge, entry write, result pushed to the result queue
+
+The input ports are ready while the buffer has a free entry, so their ready
+comes from a register. Without the buffer the ready depended on the check
+stage's hit and allocation logic and missed the 450 MHz clock at the ports.
+Updates in the buffer count as accepted for the result rule below.
 
 A slot whose lookup and update both miss on different lines stays in the check
 stage for a second clock. The slot queue holds eight slots and the result queue
@@ -78,7 +87,7 @@ still run at one per clock.
 The lookup and the update of one slot read different macros unless they use
 the same way and position in different sets. That slot then issues its lookup
 and its update in two clocks. It is the only case in which an update takes a
-lookup cycle on resident lines. We measured 0.980 lookups plus 0.980 widenings
+lookup cycle on resident lines. We measured 0.985 lookups plus 0.985 widenings
 per clock on a random stream over eight resident lines in two sets.
 
 Results
@@ -93,7 +102,7 @@ is then held until it is taken. The bounds a lookup shows therefore cover
 every update accepted before the clock in which it is first presented, which
 is more than the unit interface requires. HiZ needs it, because a widening
 taken after a lookup was read but before that lookup is tested would
-otherwise be in neither the entry nor the HiZ forwarding table. We measured 227 of 3,742
+otherwise be in neither the entry nor the HiZ forwarding table. We measured 369 of 3,774
 random-phase lookups shown with the whole range, on a tile set far smaller
 than a real scene's.
 

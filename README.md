@@ -81,7 +81,7 @@ Each figure is printed by the test named in brackets, run by `make test`
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256, 4x, D32F (`scene_small`) | at most 1.0 | 12.68 | `make test` |
 | Packets per clock on a stream of tile misses, 135-cycle memory latency (`dr8_miss_stream`) | none stated | 0.076 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
-| Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.980 | `make test` |
+| Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 
 The scene figure splits into 6.68 bytes of tile reads, 5.97 of tile writes
 and 0.03 of metadata and clear traffic per sample.
@@ -106,7 +106,7 @@ and 0.03 of metadata and clear traffic per sample.
 - Miss streaming reaches 0.076 packets per clock (2.4 samples per clock) at
   135 cycles of latency. RAW storage alone limits it to 8 samples per clock
   at 4x. The rest of the gap has not been analyzed.
-- The metadata cache sustains 0.980 lookups with widenings per clock instead
+- The metadata cache sustains 0.985 lookups with widenings per clock instead
   of 1, because an update's read shares the register-file read port with
   lookups when both address the same macro.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
