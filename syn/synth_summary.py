@@ -64,6 +64,45 @@ def parse_stat(path, top):
     return cells, area, flops, macros
 
 
+def parse_units(path, top):
+    """Sum the local figures of every module below each instance of the top."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    if "=== design hierarchy ===" in text:
+        text = text[:text.index("=== design hierarchy ===")]
+    units = {}
+    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
+        name = block.split(" ===", 1)[0].strip()
+        path_match = re.search(r"\$" + re.escape(top) + r"\.(\w+)", name)
+        unit = path_match.group(1) if path_match else "(top)"
+        figures = units.setdefault(unit, {"cells": 0, "area": 0.0, "flops": 0, "macros": 0})
+        for line in block.splitlines():
+            match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
+            if match:
+                figures["cells"] += int(match.group(1))
+            match = re.search(r"Chip area for module '\\?(\S+)':\s+([\d.]+)", line)
+            if match:
+                figures["area"] += float(match.group(2))
+            match = re.match(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$", line)
+            if match and FLOP_RE.match(match.group(2)):
+                figures["flops"] += int(match.group(1))
+            if match and MACRO_RE.match(match.group(2)):
+                figures["macros"] += int(match.group(1))
+    return units
+
+
+def parse_unit_timing(path):
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    result = {}
+    for match in re.finditer(r"^unit (\S+)\s+worst\s+(-?[\d.]+) tns\s+(-?[\d.]+) violating (\d+)",
+                             text, re.M):
+        result[match.group(1)] = (float(match.group(2)), float(match.group(3)), int(match.group(4)))
+    if not result:
+        fail(f"no per-unit timing in {path}")
+    return result
+
+
 def parse_timing(path):
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
@@ -107,6 +146,18 @@ def main():
     print(f"wns              {wns:.1f} ps")
     print(f"tns              {tns:.1f} ps")
     print(f"violating        {violating}")
+
+    units = parse_units(args.stat, args.top)
+    timing = parse_unit_timing(args.timing)
+    if len(units) > 1:
+        print()
+        print(f"{'instance':16} {'cells':>8} {'area um2':>10} {'reg bits':>9} {'macros':>6}"
+              f" {'worst ps':>9} {'tns ps':>10} {'violating':>9}")
+        for unit in sorted(units):
+            figures = units[unit]
+            worst, tns_unit, count = timing.get(unit, (float("nan"), 0.0, 0))
+            print(f"{unit:16} {figures['cells']:8d} {figures['area']:10.1f} {figures['flops']:9d}"
+                  f" {figures['macros']:6d} {worst:9.1f} {tns_unit:10.1f} {count:9d}")
 
 
 if __name__ == "__main__":

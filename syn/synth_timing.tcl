@@ -30,3 +30,34 @@ report_tns -digits 1
 report_wns -digits 1
 report_worst_slack -max -digits 1
 puts "violating endpoints [sta::endpoint_violation_count max]"
+
+# Setup slack of every register and output endpoint, summed per instance of
+# the top module. Ports count as the top's own endpoints.
+puts "== UNITS"
+set unit_worst [dict create]
+set unit_tns [dict create]
+set unit_count [dict create]
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set path [split [get_full_name $pin] /]
+  set unit [expr {[llength $path] > 2 ? [lindex $path 0] : "(top)"}]
+  set slack [get_property $pin slack_max]
+  if {$slack eq "" || $slack eq "INF"} {
+    continue
+  }
+  if {![dict exists $unit_worst $unit]} {
+    dict set unit_worst $unit $slack
+    dict set unit_tns $unit 0.0
+    dict set unit_count $unit 0
+  }
+  if {$slack < [dict get $unit_worst $unit]} {
+    dict set unit_worst $unit $slack
+  }
+  if {$slack < 0} {
+    dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack}]
+    dict incr unit_count $unit
+  }
+}
+foreach unit [lsort [dict keys $unit_worst]] {
+  puts [format "unit %-16s worst %8.1f tns %10.1f violating %d" $unit \
+    [dict get $unit_worst $unit] [dict get $unit_tns $unit] [dict get $unit_count $unit]]
+}
