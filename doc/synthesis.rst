@@ -19,25 +19,95 @@ keeps no file list of its own. The flow adds two defines:
 
 The generic synthesis script runs with ``-noabc`` and without the adder map
 file, so that technology mapping happens once, in the flow's own ABC step
-against the slow-corner libraries and at the 2,222 ps clock. The design is
-flattened before mapping. Synthesis uses the WC corner (SS, 0.63 V, 100 C),
-and the layout stages analyse WC and BC.
+against the slow-corner libraries and at the 2,222 ps clock. Synthesis uses
+the WC corner (SS, 0.63 V, 100 C), and the layout stages analyse WC and BC.
+
+Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``). Every module above the
+platform's keep size of 1,000 gate equivalents stays a module of its own, the
+smaller ones are flattened into their parents, and ABC maps each kept module
+on its own. The netlist is therefore hierarchical, and optimization does not
+cross the kept boundaries.
+
+Why the flat run did not finish
+-------------------------------
+
+The flat run spent its time in ABC's choice computation (``dch`` and the
+``&synch2``/``&dch`` steps of the flow's speed script). We measured the steps
+of the area script on the AXI manager alone, flattened to 69,309 gates with
+16,061 register outputs: ``dch`` took 342 s and ``map`` 119 s, while reading,
+structural hashing and sizing took a few seconds. The speed script runs
+choice computation six times (``&dch`` once and ``&synch2`` five times).
+
+Two structures are large in this design, and we take them to be what makes
+choice computation slow (we have not profiled ABC itself):
+
+- tables of wide entries searched by equality compares in one cycle (the 256
+  slot tags and the 64-entry history of the tile cache, the 32-entry write
+  table of the AXI manager checked by eight guards, the 16-entry result queue
+  of the metadata cache matched against every update). Random simulation
+  almost never sets a wide compare, so it leaves many candidate
+  equivalences for SAT to disprove.
+- small RAMs kept in flops with their read multiplexers and write decoders,
+  for example the four 64-entry address rings of the AXI manager, which were
+  47,000 of its 96,000 cells.
+
+The work grows faster than linearly with the size of the network, so the flat
+chip does not finish, while the same logic cut into modules maps module by
+module. In the hierarchical runs ``cz_tile_banks`` took 7 to 15 minutes,
+``cz_meta_exec`` and ``cz_tile_evict`` about 4 to 6 minutes each, and most
+other modules less than a minute. ``cz_tile_slots`` is the exception (see
+Results).
 
 Running make synth
 ------------------
 
-``make synth`` runs the flow's synthesis step into ``build/syn`` on two cores
-(``SYN_CORES``) and then times the netlist with ``syn/synth_timing.tcl``. The
-script reads the WC libraries and the two macro libraries, the netlist and the
-SDC, and writes ``build/syn/timing.rpt`` with these sections:
+``make synth`` runs the flow's synthesis step for ``cz_top`` into
+``build/syn`` on two cores (``SYN_CORES``) and then times the netlist with
+``syn/synth_timing.tcl``. ``make synth UNIT=<unit>`` does the same for one
+unit as the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Top module
+   * - ``cmd``
+     - ``cz_cmd``
+   * - ``meta``
+     - ``cz_meta_cache``
+   * - ``hiz``
+     - ``cz_hiz``
+   * - ``tile``
+     - ``cz_tile_cache``
+   * - ``ds``
+     - ``cz_ds``
+   * - ``axi``
+     - ``cz_axi_mst``
+   * - ``clear``
+     - ``cz_clear``
+   * - ``sb``
+     - ``cz_sb``
+   * - ``codec``
+     - ``cz_ddpcm_enc``, then ``cz_ddpcm_dec``
+
+A unit run reads the same file lists, so a unit whose module is not in them
+yet (``sb`` and ``codec`` at the time of writing) fails in the frontend. The
+timing script reads the WC libraries and the two macro libraries, the netlist
+and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
 
 - the worst setup path with fanout, capacitance and slew,
 - the 20 worst setup endpoints,
+- the worst setup path and the 20 worst setup endpoints that end at a
+  register,
 - the worst hold path,
-- TNS, WNS and the number of violating endpoints.
+- TNS, WNS, the worst slack and the number of violating endpoints,
+- per instance of the top module, the worst slack, TNS and number of
+  violating endpoints of its registers and ports.
 
-At the end the target prints the cell count and area from the synthesis
-statistics, the number of macros in the netlist, and the TNS and WNS.
+At the end ``syn/synth_summary.py`` prints the run time, cells, area,
+register bits, macros and slack, and the same figures per instance of the top
+module, into ``build/syn/<top>_summary.txt``. Register bits are the flip-flop
+cells of the netlist.
 
 The target fails if synthesis fails, if the netlist or the statistics are
 missing, or if the timing report lacks one of its sections. Note that the
@@ -50,14 +120,18 @@ reported but not gated at this stage.
 
    * - File
      - Content
-   * - ``build/syn/results/asap7/cz_top/base/1_2_yosys.v``
+   * - ``build/syn/results/asap7/<top>/base/1_2_yosys.v``
      - synthesized netlist
-   * - ``build/syn/reports/asap7/cz_top/base/synth_stat.txt``
-     - cell count and area by cell type
-   * - ``build/syn/logs/asap7/cz_top/base/1_2_yosys.log``
-     - synthesis log with run time
-   * - ``build/syn/timing.rpt``
+   * - ``build/syn/reports/asap7/<top>/base/synth_stat.txt``
+     - cell count and area by module and cell type
+   * - ``build/syn/logs/asap7/<top>/base/1_2_yosys.log``
+     - synthesis log
+   * - ``build/syn/<top>_timing.rpt``
      - OpenSTA report at the slow corner
+   * - ``build/syn/<top>_summary.txt``
+     - figures of the run
+   * - ``build/syn/<top>.sdc``
+     - SDC of a unit run
 
 ``make lint-macros`` runs Verilator ``-Wall`` and slang on the macro build,
 that is ``rtl/cz_top.f`` with ``CZ_ASAP7_MACROS`` and the two macro models.
@@ -90,6 +164,14 @@ There are two exceptions, both false paths from a port.
   No path from the pin itself needs timing.
 - ``qreq_ni`` is asynchronous under the Q-channel protocol and is sampled
   only by a two-flop synchronizer.
+
+A unit run uses ``constraints.sdc`` with the unit's module as the current
+design. Its ports get the same budgets as the chip's, so a path from a unit
+input to a unit output has 40 percent of the cycle (889 ps). A unit has no
+``qreq_ni``, and the SDC skips that exception when the port is absent. In a
+unit run ``rst_ni`` is the synchronized reset, which drives asynchronous reset
+pins only, and their recovery checks are off before placement. We add no
+exception of our own.
 
 The timing script turns off recovery and removal checks. Before placement
 the synchronized reset is one unbuffered net that reaches every flop, so
@@ -131,16 +213,16 @@ Arrays of 4,096 bits or fewer stay in flops in both builds.
      - 128 x 64
      - 8,192
      - ``fakeregfile_128x64``
-   * - ``u_meta_cache.u_tag.g_copy[0..1].g_way[0..3].u_tag_ram``
-     - 128 x 16
-     - 2,048
-     - flops
-   * - ``u_axi_mst.u_rd.g_ring[0..3].u_ring``
-     - 64 x 35
-     - 2,240
-     - flops
+   * - ``u_meta_cache.u_tag.g_copy[0..1].u_tag_ram``
+     - 128 x 64
+     - 8,192
+     - ``fakeregfile_128x64``
+   * - ``u_axi_mst.u_rd.g_ring[0..1].u_ring``
+     - 128 x 64
+     - 8,192
+     - ``fakeregfile_128x64``
 
-This gives 40 ``fakeram7_64x256`` and 32 ``fakeregfile_128x64``. The pins
+This gives 40 ``fakeram7_64x256`` and 36 ``fakeregfile_128x64``. The pins
 are connected as follows.
 
 .. list-table::
@@ -186,67 +268,225 @@ the black-box instances and stop Yosys.
 Results
 -------
 
-The table holds the results of one ``make synth`` run on the RTL of commit
-``f665ff1`` with the RAM mapping above, on two cores of a shared machine.
+Unit runs
+~~~~~~~~~
+
+Each row is one run of ``make synth UNIT=<unit>`` on two cores of a shared
+machine. The run time covers the whole flow step, from reading the RTL to the
+written netlist. Slack is the worst setup slack at the slow corner, TNS is
+given with the number of violating endpoints in brackets, and area includes
+the macros.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - Run time (``make synth``)
-     - stopped after 40 minutes, still in ABC mapping
-   * - Coarse synthesis (``make synth``)
-     - finished after 5 minutes
-   * - Macros (``make synth``, coarse netlist)
-     - 40 ``fakeram7_64x256`` and 32 ``fakeregfile_128x64``
-   * - Inferred memories (``make synth``, coarse netlist)
-     - 15, the largest 32 x 76 (2,432 bits)
-   * - Register bits (``make synth``, coarse netlist)
-     - 114,934
-   * - Cell count, area, WNS and TNS (``make synth``)
-     - not reached, no netlist was written
+   * - Run (``make synth UNIT=...``)
+     - Run time
+     - Cells
+     - Area (um2)
+     - Register bits
+     - Macros
+     - Worst slack (ps)
+     - TNS (ps)
+   * - ``axi``, rings in flops
+     - 12 min
+     - 95,743
+     - 13,227
+     - 14,311
+     - none
+     - +653.4
+     - 0.0 (0)
+   * - ``meta``, tag rows
+     - 12 min
+     - 127,777
+     - 25,261
+     - 15,907
+     - 34 ``fakeregfile_128x64``
+     - -2.9
+     - -5.3 (2)
+   * - ``meta``, tag rows and tag buffer
+     - 11 min
+     - 130,112
+     - 25,584
+     - 16,363
+     - 34 ``fakeregfile_128x64``
+     - +346.9
+     - 0.0 (0)
+   * - ``axi``, rings in register files
+     - 5 min
+     - 48,550
+     - 7,143
+     - 5,211
+     - 2 ``fakeregfile_128x64``
+     - +668.5
+     - 0.0 (0)
+   * - ``ds``
+     - 5 min
+     - 106,776
+     - 15,314
+     - 17,481
+     - none
+     - +565.2
+     - 0.0 (0)
+   * - ``hiz``
+     - 2 min
+     - 22,922
+     - 3,162
+     - 3,584
+     - none
+     - +495.9
+     - 0.0 (0)
+   * - ``cmd``
+     - 2 min
+     - 46,959
+     - 6,518
+     - 8,163
+     - none
+     - +398.9
+     - 0.0 (0)
+   * - ``clear``
+     - 3 min
+     - 61,075
+     - 8,408
+     - 11,056
+     - none
+     - +612.3
+     - 0.0 (0)
 
-The flow's memory check passed, so every RAM above 4,096 bits is mapped. The
-run was stopped at 40 minutes, when ABC had been mapping the flat netlist for
-24 minutes.
+The first AXI row is the RTL before its address rings moved to register files,
+the second the RTL after.
+The first metadata row has the tag rows but not yet the tag input buffer, and
+its two failing endpoints are ``evict_ready_o`` and ``widen_ready_o``.
 
-Findings
---------
-
-We have no timing paths yet, because no netlist was written. What the run
-shows is the size of the design. The coarse netlist holds 114,934 register
-bits, and the small memories add 28,480 bits that are mapped to flops later.
-The register bits per unit, counted in the elaborated RTL before
-optimization, are as follows.
+Every unit run meets the clock. The worst paths are listed below. Paths
+that start at a port and end at a port have 889 ps for logic under the port
+budgets, and most worst paths are of that kind.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Register bits
-   * - ``u_tile_cache.u_banks``
-     - 23,201
-   * - ``u_tile_cache.u_slots``
-     - 14,930
-   * - ``u_tile_cache.u_evict``
-     - 10,656
-   * - ``u_clear.u_walk``
-     - 8,922
-   * - ``u_ds.u_fwd``
-     - 7,747
-   * - ``u_ds``
-     - 7,609
-   * - ``u_meta_cache.u_miss``
-     - 7,141
-   * - ``u_axi_mst.u_wr``
-     - 4,172
-   * - ``u_meta_cache.u_exec``
-     - 3,733
-   * - ``u_hiz.u_test``
-     - 3,079
+     - Worst path
+     - Slack (ps)
+   * - ``axi``
+     - ``rd_ready_i`` to ``rd_beat_o``, port to port
+     - +669
+   * - ``axi``, registers
+     - head of a write queue through the write guard into a write table entry
+     - +900
+   * - ``meta``
+     - check stage (``u_tag.out_o``) to the pseudo-LRU bits
+     - +347
+   * - ``ds``
+     - ``surface_i`` to ``tc_wr_data_o``, port to port
+     - +565
+   * - ``ds``, lane loop
+     - forward select (``u_fwd.test_fwd_depth_o``) through a lane to its result register
+     - +916
+   * - ``hiz``
+     - ``rsv_ready_i`` to ``lk_ready_o``, port to port
+     - +496
+   * - ``cmd``
+     - ``tile_i`` to ``tile_ready_o``, port to port
+     - +399
+   * - ``clear``
+     - ``surface_i`` to the stencil address register of the walk
+     - +612
 
-The tile cache alone holds about 52,000 register bits outside its macros.
-Two ways forward are open. Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``)
-lets ABC map each kept module on its own, and the units above can move wide
-buffers and tables into the RAM wrappers.
+The tile cache has not been run on its own and has no figures, because its
+slot table does not finish mapping (see below). The ordering scoreboard and
+the codecs are not in the file lists yet. Note that passing unit runs do not
+show the paths that cross units at the top. Several ready signals pass
+through two or three units without a register (for example the tile cache's
+``rd_ready_o`` through ``cz_ds`` into ``cz_pkt_join``, and the tile cache's
+``rsv_ready_o`` through ``cz_hiz`` into the metadata cache), and each unit
+run only charges them the port budget.
+
+Full design
+~~~~~~~~~~~
+
+``make synth`` on the full design has not produced a netlist yet, so there is
+no chip cell count, area or timing. With hierarchical mapping every module
+except ``cz_tile_slots`` was mapped in two runs, one on the RTL of commit
+``aa086a8`` and one on the RTL with the changes below. In the second run
+coarse synthesis took 23 minutes and ABC mapped all other modules in 35
+minutes (63 minutes in the first run, on a busier machine). ABC then works on
+``cz_tile_slots`` alone. In the first run it stopped with an error after 40
+minutes on it, and the second run was stopped after five minutes on it to
+free the machine for the unit runs.
+
+``cz_tile_slots`` reaches ABC as 102,176 gates with 13,199 register outputs,
+which become 245,309 AND nodes in 347 levels. We read the depth as coming
+from the slot table's next-state logic, in which several ports update the
+same 256-entry arrays through dynamic indices one after another in one block
+(the fill count, the reference count and the dirty mask), so every later
+write reads the result of the earlier ones through a 256-way multiplexer.
+Together with the 256-way tag compare and the 257-entry replacement FIFO in
+flops, this is the structure that keeps the full run from finishing. A
+lighter mapping does not help. We ran the flow's area script (``ABC_AREA``, one choice computation
+and one mapping pass) by hand on the same netlist of ``cz_tile_slots``. Its
+choice computation alone took 12 minutes, and the mapping pass had not ended
+18 minutes later, when we stopped it. The slot table has to be restructured
+(per-entry next state from decoded port indices, the replacement FIFO in a
+register file), and until then the full design has no netlist.
+
+Findings
+--------
+
+The metadata cache missed the clock at its update and lookup ports. The
+ready of these ports went through the tag pipeline's check stage (hit check,
+victim choice, allocation), through the stage advance and back to the ports.
+A two-entry buffer in flops now sits ahead of the tag read, and the ports are
+ready while it has a free entry. This adds one clock of lookup latency and
+keeps one lookup and one update per clock. Updates in the buffer count as
+pending for the result queue, so the bounds a result shows still cover every
+update accepted before it.
+
+The last metadata row shows the unit after this change, with 347 ps of slack
+on its worst register path and 646 ps at its outputs.
+
+Register bits
+~~~~~~~~~~~~~
+
+Two tables moved from flops into register-file macros. Each was already a
+RAM with one read and one write per clock, but of a shape below the 4,096-bit
+macro limit, so it had stayed in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Before
+     - After
+   * - Metadata tags, two copies
+     - 8 RAMs of 128 x 16 in flops (16,384 bits)
+     - 2 ``fakeregfile_128x64``, a row per set with the four ways' tags
+   * - AXI read address rings
+     - 4 RAMs of 64 x 35 in flops (8,960 bits)
+     - 2 ``fakeregfile_128x64``, two streams to a macro
+
+The AXI manager went from 14,311 register bits (first ``axi`` row) to
+5,211 (second ``axi`` row), and its cells from 95,743 to 48,550. The metadata cache was not run on its own with
+the tags in flops. Its eight tag RAMs held 16,384 bits plus 128 bits of output
+registers, all of which are now in the two macros, and the unit ends at 16,363
+register bits with the 456 bits of the new tag buffer included.
+
+The metadata miss queue stays in flops. Its line data (8 lines of 512 bits,
+4,096 bits) is written one 256-bit beat per clock and read as a whole line in
+one clock, and its write-back queue holds four lines that are pushed whole
+and sent in beats. Neither fits a macro of the platform without leaving most
+of its rows unused.
+
+The other units have larger candidates, which we have not changed:
+
+- ``cz_tile_slots``: the 257-entry replacement FIFO (2,056 bits) is a FIFO and
+  fits a register file. The 256 slot tags (6,656 bits) are searched by a
+  256-way compare, and would fit a RAM only as a set-associative table.
+- ``cz_tile_evict``: the staging buffer of a gathered line (8 banks of 1,024
+  depth bits and 256 stencil bits) is written by bank and read by beat.
+- ``cz_clear_walk``: the 32-beat metadata buffer (``u_buffer``, a ``cz_fifo``
+  in flops) is a FIFO and fits a register file.
+- ``cz_tile_banks``: the write buffers in front of the banks are searched for
+  forwarding every clock and stay in flops.
+- ``cz_ds_fwd`` and the HiZ forwarding table are compared in full every
+  clock and stay in flops.

@@ -82,6 +82,9 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Packets per clock on a stream of tile misses, 135-cycle memory latency (`dr8_miss_stream`) | none stated | 0.076 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
+| Full design at 2,222 ps, slow corner: cells, area, WNS, TNS | WNS 0 | not reached, ABC does not finish `cz_tile_slots` | `make synth` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | 0 or more | +347, +669, +565, +496, +399, +612 ps | `make synth UNIT=...` |
+| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163, 11,056 | `make synth UNIT=...` |
 
 The scene figure splits into 6.68 bytes of tile reads, 5.97 of tile writes
 and 0.03 of metadata and clear traffic per sample.
@@ -119,8 +122,8 @@ and 0.03 of metadata and clear traffic per sample.
   survivors. Two more rows are waived and one is proved equivalent.
 - Coverage and formal checks are not in CI yet. The protocol models run with
   `make model` outside CI.
-- `make synth` maps every large RAM to the PDK macros but did not finish on the
-  full design within 40 minutes (technology mapping of the flattened netlist),
-  so there is no cell count, area or timing yet. The design holds about
-  115,000 register bits before optimization, about half of them in the tile
-  cache. `make pnr` is not set up.
+- `make synth` maps each module on its own, and every module except
+  `cz_tile_slots` finishes. ABC did not finish `cz_tile_slots` (40 minutes,
+  then an error), so there is no full-design netlist, cell count, area or
+  timing. The units synthesized alone meet 2,222 ps, except the tile cache,
+  which has not been synthesized. `make pnr` is not set up.
