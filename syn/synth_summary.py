@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Print the synthesis figures of one make synth run and fail on a missing one."""
 
 import argparse
 import re
@@ -125,7 +124,8 @@ def parse_runtime(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Print the figures of one make synth run and fail on a missing one.")
     parser.add_argument("--top", required=True)
     parser.add_argument("--stat", required=True)
     parser.add_argument("--timing", required=True)

@@ -66,7 +66,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` against its test |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
-| `make synth` | Synthesizes the full design on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
+| `make synth` | Synthesizes the full design, or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 
 ## Measured results
 
