@@ -78,7 +78,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` against its test |
 | `make formal` | SymbiYosys proofs of the DDPCM codec at reduced size |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
-| `make synth` | Synthesizes the full design on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
+| `make synth` | Synthesizes the full design, or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 
 ## Measured results
 
@@ -98,8 +98,12 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Scoreboard late quads and early packets per clock (unit test `sb`) | 1 | 1.000 and 1.000 | `make test` |
 | DDPCM encoder and decoder blocks per clock (unit tests) | 1 | 1.000 and 1.000 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
-| Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.980 | `make test` |
+| Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
+| Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 11 (command front end) | `make test` |
+| Full design at 2,222 ps, slow corner: cells, area, WNS, TNS | WNS 0 | not reached, ABC does not finish `cz_tile_slots` | `make synth` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | 0 or more | +347, +669, +565, +496, +399, +612 ps | `make synth UNIT=...` |
+| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163, 11,056 | `make synth UNIT=...` |
 
 The scene figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
 and 0.04 of metadata and clear traffic per sample. Of the blocks written
@@ -134,7 +138,7 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   and packets in pipeline registers.
 - The OpenSTA power figure has not been produced. The Q-channel rules are
   checked by assertions in simulation, not by a proof.
-- The metadata cache sustains 0.980 lookups with widenings per clock instead
+- The metadata cache sustains 0.985 lookups with widenings per clock instead
   of 1, because an update's read shares the register-file read port with
   lookups when both address the same macro.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
@@ -147,8 +151,9 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   survivors. Two more rows are waived and one is proved equivalent.
 - Coverage is not in CI yet. The protocol models run with `make model`
   outside CI.
-- `make synth` maps every large RAM to the PDK macros but did not finish on the
-  full design within 40 minutes (technology mapping of the flattened netlist),
-  so there is no cell count, area or timing yet. The design holds about
-  115,000 register bits before optimization, about half of them in the tile
-  cache. `make pnr` is not set up.
+- `make synth` maps each module on its own, and every module except
+  `cz_tile_slots` finishes. ABC did not finish `cz_tile_slots` (40 minutes,
+  then an error), so there is no full-design netlist, cell count, area or
+  timing. The units synthesized alone meet 2,222 ps, except the tile cache,
+  which has not been synthesized, and the scoreboard and codec, whose
+  per-unit runs have not been made. `make pnr` is not set up.
