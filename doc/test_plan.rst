@@ -602,19 +602,18 @@ directed top-level test exists yet, the table says so.
      - HiZ unit test (stencil guard), REJECT safety check in ``stencil_ops``
      - ``stencil_ops``
 
-Cases for parts not built yet
+Design review cases now built
 -----------------------------
 
-These cases come from the design review. The rules are in the interface
-specification, and each becomes a test when its part is built.
+Two cases of the design review waited for their parts and now have tests.
 
 - Quiescence drain: a draw's end-of-draw beat taken, its last tile answered
   FINE, its packets not yet sent, the command FIFO empty. A quiescence request
   must keep taking that tile's packets and the shader returns until every
-  context retires, and then accept. Planned test ``qchannel_drain``.
-- Edge block in HALF: a D24 block crossed by a diagonal edge between flat
-  surfaces at 0.3 and 0.6 must store as HALF and decode exactly. Planned test
-  ``codec_edge_half`` and a codec unit test.
+  context retires, and then accept. Test ``qchannel_tile_ahead``.
+- Edge block in HALF: a block crossed by an edge between two planes must store
+  as HALF and decode exactly. Edge and corner-edge blocks in ``unit/ddpcm_enc``
+  and the written blocks of ``compress_formats``.
 
 Mutants
 -------

@@ -70,8 +70,19 @@ task automatic test_qchannel_exit_traffic(cz_env env);
               "round %0d: no tile answered after exit", round));
   end
 
-  // A request decided afresh right after an exit
+  // A request decided afresh right after an exit. The state pushed after the
+  // last exit must have executed, or the request is rightly denied.
   flow.wait_model();
+  begin
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      env.read_reg(RegStatus, status);
+      polls++;
+    end while ((!status[1] || status[0]) && polls < 1000);
+    env.check(status[1] && !status[0], "block not idle 1000 status reads after the last exit");
+  end
   env.qchannel.accept_check = image;
   qchannel_expect(env, 1, "first request", 1);
   qchannel_expect(env, 1, "request right after an exit", 1);

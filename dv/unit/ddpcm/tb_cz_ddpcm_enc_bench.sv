@@ -215,6 +215,7 @@ module tb_cz_ddpcm_enc_bench #(
     out_ready = 0;
     repeat (4) @(negedge clk);
     if (out_valid) fail("output valid in reset");
+    if (in_ready) fail("input ready in reset");
     rst_n = 1;
 
     // RANDOM TRAFFIC WITH BACKPRESSURE
@@ -255,6 +256,7 @@ module tb_cz_ddpcm_enc_bench #(
       @(negedge clk);
       #1;
       if (out_valid) fail("output valid in reset");
+      if (in_ready) fail("input ready in reset");
     end
     expected.delete();
     @(negedge clk);
