@@ -645,6 +645,14 @@ the old value through. Note that a multiplier behind an unmatched register
 (for example the tile index products in ``cz_cmd_tile``) keeps the solver from
 finishing, because its two copies see different operands.
 
-Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) is proved with
-``it_fresh_q`` left unmatched and ``abc pdr`` on every piece in about 270 s,
-and the same config fails when the reset value of ``it_fresh_q`` is changed.
+Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
+``it_fresh_q`` left unmatched and ``abc pdr`` on every piece, and the same
+config failed when the reset value of ``it_fresh_q`` was changed. The fill
+engine now holds a DDPCM decoder, so the config reads the codec files too,
+and pdr no longer decides the decoder's wide delay-line pieces within the
+limit. The row is a known survivor until the proof is cut down.
+
+Row M10 left the table when compression changed its line in ``cz_clear``
+(the clear engine's write request now also takes the tile worker's writes).
+The scoreboard, codec and power controller rows (M31 to M42) were drawn in
+the landing where their own tests first passed.

@@ -144,18 +144,21 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
   array, replaces slots by second chance rather than exact LRU, and takes two
   clocks to reserve a tile that needs a slot.
-- Four planted faults (M04, M09, M34 and M40 in `dv/mutants.tsv`) survive
-  their tests. M40 drops all but the command front end from the drain's idle
-  condition and survives the drain and Q-channel accept tests, which may mean
-  the other terms are implied by it. Each of the other three changes the
-  reset value of a register that is written before it is first read (M04 and
-  M09 payload read only under a valid flag, M34 the scoreboard's returned
-  flags, cleared at allocation), so no test can see it. The eqy proofs of M04
-  and M09 did not finish within 10 minutes. SymbiYosys runs on a miter of M04
-  that also asserts the register invariant did not finish either (k-induction
-  stopped after about 5 minutes, abc pdr after 15), and that miter is not
-  kept. No proof has been run for M34 or M40. `make mutants` reports the four
-  as known survivors. Two more rows are waived and one is proved equivalent.
+- Five planted faults (M04, M09, M26, M34 and M40 in `dv/mutants.tsv`)
+  survive their tests. M40 drops all but the command front end from the
+  drain's idle condition and survives the drain and Q-channel accept tests,
+  which may mean the other terms are implied by it. Each of the other four
+  changes the reset value of a register that is written before it is first
+  read (M04, M09 and M26 payload or state read only under a flag, M34 the
+  scoreboard's returned flags, cleared at allocation), so no test can see it.
+  M26 was proved equivalent by eqy until the fill engine gained a DDPCM
+  decoder, and with the decoder in the design the proof no longer finishes
+  within 600 s. The eqy proofs of M04 and M09 did not finish within 10
+  minutes. SymbiYosys runs on a miter of M04 that also asserts the register
+  invariant did not finish either (k-induction stopped after about 5
+  minutes, abc pdr after 15), and that miter is not kept. No proof has been
+  run for M34 or M40. `make mutants` reports the five as known survivors. Two
+  more rows are waived. Row M10 left the table when its line changed.
 - Coverage is not in CI yet. The protocol models run with `make model`
   outside CI.
 - `make synth` maps each module on its own, and every module except
