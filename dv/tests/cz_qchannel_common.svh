@@ -1,3 +1,16 @@
+// A QUARTER or HALF block as stored in memory, decoded by the codec model
+function automatic void decode_stored_block(cz_env env, cz_ref_model model, cz_ddpcm_model codec,
+                                            int unsigned index, int unsigned sample,
+                                            blk_state_e state,
+                                            output cz_ddpcm_model::value_t block[]);
+  cz_ddpcm_model::image_t image;
+  image = '0;
+  for (int unsigned k = 0; k < state_chunks(state); k++)
+  for (int unsigned w = 0; w < 16; w++)
+  image[512*k+32*w+:32] = env.mem.read_word32(model.depth_address(index, sample, 0, 2 * k) + w * 4);
+  codec.decode(state, image, block);
+endfunction
+
 // At every accept: the model caught up with the drained work, nothing owed,
 // no AXI transaction outstanding, and memory equal to the model's surface as
 // the block leaves it after a write-back, without DECOMPRESS.
@@ -63,7 +76,6 @@ class cz_quiesce_image_check extends cz_quiesce_check;
     longint key;
     string where;
     cz_ddpcm_model codec;
-    cz_ddpcm_model::image_t image;
     cz_ddpcm_model::value_t block[];
     model = flow.model;
     samples = msaa_samples(model.surface.msaa);
@@ -89,15 +101,8 @@ class cz_quiesce_image_check extends cz_quiesce_check;
                 ));
           continue;
         end
-        if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF) begin
-          image = '0;
-          for (int unsigned k = 0; k < ((meta.state[s] == BLK_QUARTER) ? 1 : 2); k++)
-          for (int unsigned w = 0; w < 16; w++)
-          image[512*k+32*w+:32] = flow.env.mem.read_word32(
-              model.depth_address(index, s, 0, 2 * k) + w * 4
-          );
-          codec.decode(blk_state_e'(meta.state[s]), image, block);
-        end
+        if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF)
+          decode_stored_block(flow.env, model, codec, index, s, blk_state_e'(meta.state[s]), block);
         for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
           key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
           if (!model.read_depth(key, wanted)) continue;

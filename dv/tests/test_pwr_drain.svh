@@ -10,7 +10,6 @@ task automatic pwr_check_drained_image(cz_env env, cz_model_flow flow);
   int unsigned errors;
   int unsigned compared;
   cz_ddpcm_model codec;
-  cz_ddpcm_model::image_t image;
   cz_ddpcm_model::value_t block[];
   model = flow.model;
   codec = new();
@@ -20,13 +19,8 @@ task automatic pwr_check_drained_image(cz_env env, cz_model_flow flow);
   for (int unsigned index = 0; index < model.layer_tiles(); index++) begin
     meta = env.mem.read_word64(model.meta_address(index));
     for (int unsigned s = 0; s < msaa_samples(model.surface.msaa); s++) begin
-      if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF) begin
-        image = '0;
-        for (int unsigned k = 0; k < ((meta.state[s] == BLK_QUARTER) ? 1 : 2); k++)
-        for (int unsigned w = 0; w < 16; w++)
-        image[512*k+32*w+:32] = env.mem.read_word32(model.depth_address(index, s, 0, 2 * k) + w * 4);
-        codec.decode(blk_state_e'(meta.state[s]), image, block);
-      end
+      if (meta.state[s] == BLK_QUARTER || meta.state[s] == BLK_HALF)
+        decode_stored_block(env, model, codec, index, s, blk_state_e'(meta.state[s]), block);
       for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
         key = cz_ref_model::sample_key(index, s, pixel % 8, pixel / 8);
         if (model.read_depth(key, wanted)) begin
