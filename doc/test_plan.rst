@@ -326,6 +326,34 @@ Tests
        draw follows, and the image is checked after DECOMPRESS
      - Q-channel deny and drain, corner case: a request with dirty lines
        outstanding
+   * - ``tile_history_window``
+     - Streams of tiles at 1x D24 (10 layers of 4,096 x 8) and 4x D32F (four
+       layers of 1,024 x 8) in which every new tile evicts a dirty tile and
+       40 % of the draws revisit a tile, half of them between six tiles before
+       and 42 tiles after the point of its eviction, and half 45 to 60 tiles
+       after it, when 31 younger write-back jobs and the tiles ahead of the
+       lookup all evict dirty tiles. Contents are planes (QUARTER),
+       edges (HALF), noise (RAW) and, at 4x, single blocks (others keep their
+       state), under LESS with depth writes, stencil increments or both.
+       Write responses take 200 to 700 cycles, AXI ready is 60 %, and HiZ
+       answers alternate between free running and 10 % ready. At 1x the fresh
+       tiles go round 32 metadata sets with five lines each, so metadata lines
+       are filled again. Pass masks, the compressed image against the codec
+       model after FLUSH, and the image after DECOMPRESS are checked. The test
+       fails when no tile is read back within 64 cycles of the last write
+       response of its own write-back
+     - State history of the tile cache (refills whose lookup can predate the
+       eviction update), metadata conflict misses, stencil flag on refills
+   * - ``tile_random_ops``
+     - Random steps on 96 x 48 (4x D32F) and 128 x 64 (2x D24), two layers
+       each, more tiles than slots: draws of tiles in every block state and
+       random triangles under random depth and stencil state (55 %), CLEAR of
+       depth, stencil or both (10 %), DECOMPRESS (12 %), RESUMMARIZE (15 %,
+       three in four followed by FLUSH and the bounds of every tile of the
+       layer against the exact buffer) and FLUSH with the compressed image
+       (8 %). Pass masks throughout, the compressed image and the image after
+       DECOMPRESS at the end. Seeds 1, 2 and 3
+     - Commands between draws on cached, compressed tiles, RESUMMARIZE bounds
 
 Metrics
 -------

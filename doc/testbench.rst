@@ -72,6 +72,13 @@ Knobs
    * - ``axi_min_latency``, ``axi_max_latency``
      - 4, 40
      - Cycles from address to first read beat or from last write beat to response
+   * - ``axi_write_latency_own``
+     - 0
+     - Write responses take their latency from the two knobs below instead
+   * - ``axi_write_min_latency``, ``axi_write_max_latency``
+     - 4, 40
+     - Cycles from last write beat to response when ``axi_write_latency_own``
+       is set
    * - ``axi_ready_pct``
      - 80
      - Chance in percent that AR, AW and W ready are high in a cycle, and that
@@ -127,6 +134,10 @@ each ID keeps its order. Bytes moved are counted per ID and in total
 (``read_bytes[id]``, ``write_bytes[id]``, ``read_bytes_total``,
 ``write_bytes_total``), 32 per beat, which is also how the byte performance
 counters count.
+
+With ``mem.log_bursts`` set, every burst is appended to ``mem.burst_log``
+with its address, length, ID, the cycle its address was taken and the cycle of
+its last read beat or its response.
 
 Errors are injected in two ways. The per-mille knob fails random read bursts.
 ``fail_next_read(low, high, resp)`` and ``fail_next_write(low, high, resp)``

@@ -1,9 +1,21 @@
+// One burst as seen by the memory, with the cycles of its address and of its last beat or B
+class cz_axi_log_entry;
+  bit write;
+  cz_addr_t addr;
+  int unsigned beats;
+  int unsigned id;
+  longint unsigned start_cycle;
+  longint unsigned end_cycle;
+  bit done;
+endclass
+
 class cz_axi_burst;
   axi_ax_t ax;
   bit [1:0] resp = AxiRespOkay;
   longint unsigned due;  // first cycle a beat or response may go out
   int unsigned beat;
   bit [AxiDataWidth-1:0] data[$];  // read data taken when the address is accepted
+  cz_axi_log_entry log;
 endclass
 
 class cz_axi_fault;
@@ -36,6 +48,8 @@ class cz_axi_mem;
   // CHECK KNOBS
   int unsigned max_burst_beats = 16;
   bit hazard_check = 1'b1;  // read or other-ID write meets an unanswered write
+  bit log_bursts = 1'b0;  // keep every burst in burst_log
+  cz_axi_log_entry burst_log[$];
 
   // PROTOCOL STATE
   local cz_axi_burst read_queue[NumAxiIds][$];
@@ -164,6 +178,27 @@ class cz_axi_mem;
     return reads_outstanding == 0 && writes_outstanding == 0 && w_beats.size() == 0;
   endfunction
 
+  function longint unsigned cycles();
+    return cycle;
+  endfunction
+
+  local function void log_start(cz_axi_burst burst, bit write);
+    if (!log_bursts) return;
+    burst.log = new();
+    burst.log.write = write;
+    burst.log.addr = burst.ax.addr;
+    burst.log.beats = burst.ax.len + 1;
+    burst.log.id = burst.ax.id;
+    burst.log.start_cycle = cycle;
+    burst_log.push_back(burst.log);
+  endfunction
+
+  local function void log_end(cz_axi_burst burst);
+    if (burst.log == null) return;
+    burst.log.end_cycle = cycle;
+    burst.log.done = 1'b1;
+  endfunction
+
   // ===========================================================================
   // CYCLE LOOP
   // ===========================================================================
@@ -182,6 +217,7 @@ class cz_axi_mem;
       check_stable();
       if (r_valid_q && vif.cb.r_ready) read_beat_done();
       if (b_valid_q && vif.cb.b_ready) begin
+        log_end(b_burst_q);
         b_valid_q = 1'b0;
         writes_outstanding--;
       end
@@ -331,6 +367,7 @@ class cz_axi_mem;
       data[8*i+:8] = burst.resp == AxiRespOkay ? read_byte(addr + i) : 8'(rng.next());
       burst.data.push_back(data);
     end
+    log_start(burst, 1'b0);
     read_queue[ax.id].push_back(burst);
     reads_outstanding++;
     read_bursts++;
@@ -360,6 +397,7 @@ class cz_axi_mem;
     read_bytes[r_id_q] += AxiBeatBytes;
     read_bytes_total += AxiBeatBytes;
     if (burst.beat == burst.ax.len) begin
+      log_end(burst);
       void'(read_queue[r_id_q].pop_front());
       reads_outstanding--;
     end else begin
@@ -380,6 +418,7 @@ class cz_axi_mem;
     burst.ax   = ax;
     burst.resp = take_fault(write_faults, ax.addr);
     if (burst.resp != AxiRespOkay) write_errors_injected++;
+    log_start(burst, 1'b1);
     write_queue.push_back(burst);
     writes_outstanding++;
     write_bursts++;
@@ -407,7 +446,9 @@ class cz_axi_mem;
                  ));
       if (beat.last || burst.beat == burst.ax.len) begin
         void'(write_queue.pop_front());
-        burst.due = cycle + rng.range(cfg.axi_min_latency, cfg.axi_max_latency);
+        if (cfg.axi_write_latency_own)
+          burst.due = cycle + rng.range(cfg.axi_write_min_latency, cfg.axi_write_max_latency);
+        else burst.due = cycle + rng.range(cfg.axi_min_latency, cfg.axi_max_latency);
         response_queue[burst.ax.id].push_back(burst);
       end else begin
         burst.beat++;

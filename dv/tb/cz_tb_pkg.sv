@@ -82,6 +82,9 @@ package cz_tb_pkg;
     int unsigned input_valid_pct = 80;  // tile and packet valid after a gap
     longint unsigned watchdog_cycles = 200_000;
     int unsigned slverr_per_mille = 0;  // read bursts answered with SLVERR
+    bit axi_write_latency_own = 1'b0;  // write responses use the two knobs below
+    int unsigned axi_write_min_latency = 4;
+    int unsigned axi_write_max_latency = 40;
 
     // Shader
     int unsigned shader_ready_pct = 80;  // sh_req_ready_i high in a cycle

@@ -51,3 +51,6 @@
 `include "test_compress_resummarize.svh"
 `include "test_compress_errors.svh"
 `include "test_pwr_drain.svh"
+`include "cz_tile_stress_common.svh"
+`include "test_tile_history_window.svh"
+`include "test_tile_random_ops.svh"
