@@ -330,9 +330,9 @@ Tests
      - Streams of tiles at 1x D24 (10 layers of 4,096 x 8) and 4x D32F (four
        layers of 1,024 x 8) in which every new tile evicts a dirty tile and
        40 % of the draws revisit a tile, half of them between six tiles before
-       and 42 tiles after the point of its eviction, and half 45 to 60 tiles
-       after it, when 31 younger write-back jobs and the tiles ahead of the
-       lookup all evict dirty tiles. Contents are planes (QUARTER),
+       and 42 tiles after the point of its eviction, and half 28 to 56 tiles
+       after it, where 31 younger write-back jobs and the tiles ahead of the
+       revisit's lookup all evict dirty tiles. Contents are planes (QUARTER),
        edges (HALF), noise (RAW) and, at 4x, single blocks (others keep their
        state), under LESS with depth writes, stencil increments or both.
        Write responses take 200 to 700 cycles, AXI ready is 60 %, and HiZ

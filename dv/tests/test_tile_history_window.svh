@@ -82,12 +82,12 @@ task automatic test_tile_history_window(cz_env env);
         draw_id = (draw_id + 1) % 256;
         flow.draw_begin(draw_id);
       end
-      // Half of the revisits come 45 to 60 tiles after the eviction point. The first 31 of those
+      // Half of the revisits come 28 to 56 tiles after the eviction point. The first 31 of those
       // tiles fill the write-back table behind the evicted tile, and the rest can sit between
       // the revisit's lookup and its reservation, each evicting one more dirty tile.
       back = 0;
       if (recent.size() > slots + 60 && ($urandom_range(99) < 40 || fresh.size() == 0))
-        back = slots + (($urandom_range(1) == 0) ? $urandom_range(48) - 6 : $urandom_range(45, 60));
+        back = slots + (($urandom_range(1) == 0) ? $urandom_range(48) - 6 : $urandom_range(28, 56));
       if (back != 0) begin
         tile  = recent[recent.size()-back];
         found = recent.find_first_index(x) with (x == tile);
