@@ -584,6 +584,39 @@ nine more seeds of them. The rest of the list was not run at either commit.
    * - ``shader_req_fields``
      - 1
      - Pass
+   * - ``tile_history_window``
+     - 1
+     - Pass
+   * - ``tile_history_window``
+     - 2
+     - Pass
+   * - ``tile_random_ops``
+     - 1
+     - Pass
+   * - ``tile_random_ops``
+     - 2
+     - Pass
+   * - ``tile_random_ops``
+     - 3
+     - Pass
+
+At commit 7fbe809 ``tile_history_window`` (seeds 1 and 2) passed with
+``scripts/regress.py``. On the same build ``tile_random_ops`` (seeds 1, 2 and
+3), ``compress_formats``, ``compress_resummarize`` and ``random_draws`` (seed
+1) were run with the arguments that ``scripts/regress.py`` gives, and all
+passed. No other entry was run at that commit.
+
+``tile_history_window`` of ``make test`` prints figures taken from the AXI
+log. A write-back job is a run of depth write bursts of one tile, and a
+refill is the next depth read of that tile. In each seed and pass at most 24
+to 29 younger jobs issued their addresses before a job's last response, so
+the write-back table was close to full, and 25 to 53 refills followed the
+last response of their own write-back within 64 cycles. For those close refills at most 17 to 24
+younger jobs had issued an address before the refill read. That count is a
+lower bound of the history records pushed between the eviction and the
+refill, because jobs still being encoded have no address yet, and the exact
+count cannot be seen at the ports. At 1x about 80 % of the metadata fill reads
+were of lines filled before.
 
 Protocol model counterexamples
 ------------------------------
