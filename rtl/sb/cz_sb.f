@@ -1,5 +1,6 @@
 rtl/sb/cz_sb_pkg.sv
 rtl/sb/cz_sb_ram.sv
+rtl/sb/cz_sb_queue.sv
 rtl/sb/cz_sb_pick.sv
 rtl/sb/cz_sb_table.sv
 rtl/sb/cz_sb_visit.sv

@@ -83,13 +83,11 @@ module cz_sb_table
     else if (alloc_i && fresh_left) fresh_q <= fresh_q + 1'b1;
   end
 
-  cz_fifo #(
-      .Width(TagWidth),
-      .Depth(NumEntries)
+  cz_sb_queue #(
+      .Width(TagWidth)
   ) u_freed (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(rel_fire_o),
       .push_ready_o(freed_push_ready),
       .push_data_i (rel_tag_o),
@@ -163,13 +161,11 @@ module cz_sb_table
   assign head_pop   = rel_fire_o && !chain_valid_q;
   assign queue_pop  = queue_valid && (!head_valid_q || head_pop);
 
-  cz_fifo #(
-      .Width($bits(ready_t)),
-      .Depth(NumEntries)
+  cz_sb_queue #(
+      .Width($bits(ready_t))
   ) u_ready (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
       .push_valid_i(ready_push),
       .push_ready_o(ready_push_ready),
       .push_data_i (ret_entry),
