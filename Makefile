@@ -92,6 +92,7 @@ SYN_TOP_meta := cz_meta_cache
 SYN_TOP_hiz := cz_hiz
 SYN_TOP_tile := cz_tile_cache
 SYN_TOP_ds := cz_ds
+SYN_TOP_export := cz_ds_export
 SYN_TOP_axi := cz_axi_mst
 SYN_TOP_clear := cz_clear
 SYN_TOP_sb := cz_sb
