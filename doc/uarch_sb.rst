@@ -184,11 +184,11 @@ Entry table
      - Size
      - Contents
    * - Free list
-     - counter of 9 bits and a 256 x 8 queue in flops
+     - counter of 9 bits and a 256 x 8 tag queue
      - Tags never used since reset are handed out by the counter, freed tags
        by the queue. Only the pointers and the counter are reset
    * - Ready queue
-     - 256 x 16 queue in flops and a head register
+     - 256 x 16 tag queue and a head register
      - Returned entries that were not waiting at their return, each tag with
        its visit record. P takes the registered head
    * - Chain register
@@ -210,6 +210,31 @@ Entry table
 Both RAMs are read once at release and written once per use of a tag. The
 banks are selected by tag bit 7 and each bank is a ``cz_ram_1r1w``, so a write
 and a read can happen in every cycle.
+
+Tag queues
+~~~~~~~~~~
+
+The free list and the ready queue are tag queues (``cz_sb_queue``). Each one
+keeps its words in a 256-entry RAM of the same banked build as the payload
+RAM and puts a four-entry queue in flops at its head. The head queue is what
+the pop side sees, so the pop data always comes from flops.
+
+- A pushed word goes straight into the head queue when the RAM holds nothing
+  and the head queue has room for it next to the word landing from a RAM read
+  in this cycle. Otherwise it is written to the RAM. The head queue takes two
+  words in one cycle in that case, the landing word first.
+- A RAM read is issued whenever the RAM holds a word and the head queue has
+  room for it, counting the read in flight. The word lands in the head queue
+  one cycle later.
+
+A push is therefore visible at the pop side in the next cycle whenever the
+queue holds fewer than four words. A word written to the RAM takes two more
+cycles to reach the head queue, but a word is written to the RAM only behind
+at least four older words, and the head queue refills at one word per clock.
+The head queue is thus never empty while the RAM holds a word (assertion
+``queue_ram_behind_head``). The order of the words and the cycle of every pop
+are those of a plain queue, and neither the stalls nor the bypasses of the
+pipeline change.
 
 Returns and release
 -------------------
@@ -327,6 +352,67 @@ only when it is valid, returned and not waiting, that a release never overtakes
 its predecessor (with a shadow predecessor pointer and a generation count per
 tag), that a return hits a valid entry that has not returned, and valid and
 ready stability on all four streaming ports.
+
+Synthesis
+---------
+
+We synthesize the scoreboard on its own with ``make synth UNIT=sb`` (ASAP7,
+slow corner, 2,222 ps). The table compares the RTL with the free list and the
+ready queue as 256-entry queues in flops with the RTL that keeps them in tag
+queues. Area includes the macros.
+
+.. list-table:: Figures measured by ``make synth UNIT=sb``
+   :header-rows: 1
+
+   * - Figure
+     - Tag queues in flops
+     - Tag queues in register files
+   * - Cells
+     - 176,887
+     - 145,285
+   * - Area (um2)
+     - 30,317.9
+     - 27,041.9
+   * - Register bits
+     - 31,219
+     - 25,189
+   * - ``fakeregfile_128x64``
+     - 20
+     - 24
+   * - Worst setup slack (ps)
+     - +376.2
+     - +320.1
+   * - TNS (ps)
+     - 0.0
+     - 0.0
+
+No path fails in either run, so the RTL needed no timing fix. The worst path
+in the second run starts at ``chain_valid_q``, selects the release candidate
+and goes through the successor and visit reads into the chain register. About
+770 ps of it is one unbuffered select net with 37 loads, which is left for
+placement to buffer. The worst port path is ``surface_i`` to ``in_ready_o``
+with +376.2 ps.
+
+The two tag queues took 33,504 cells and 6,194 register bits as queues in
+flops. As tag queues they take 1,213 cells, 164 register bits and four
+``fakeregfile_128x64``. The other state stays in flops because of how it is
+read.
+
+- The entry keys, quad indices, tail and valid bits are compared with a key
+  in every clock.
+- P reads the successor pointer of the released entry and, in the same
+  cycle, the visit number and the returned bit of that successor. A RAM with
+  a cycle of read latency does not fit two reads in a row within one clock.
+- The visit records are searched for the lowest free record in every clock.
+- The early queue, the output queue, the release queue and the shader request
+  queue hold two to four words of 581 to 1,108 bits. In macros of 64 bits and
+  128 rows each of them would need up to 18 macros with almost every row
+  unused.
+
+The scoreboard is budgeted at about 100,000 cells. The mapped netlist of
+``make synth UNIT=sb`` has 145,285, so the block is still above its budget.
+Most of the cells are in the entry table (47,013 with the tag queues) and the
+lookup pipeline (41,603).
 
 Decisions where the contract is silent
 --------------------------------------
