@@ -81,6 +81,8 @@ unit as the top.
      - ``cz_tile_cache``
    * - ``ds``
      - ``cz_ds``
+   * - ``export``
+     - ``cz_ds_export``
    * - ``axi``
      - ``cz_axi_mst``
    * - ``clear``
@@ -91,7 +93,7 @@ unit as the top.
      - ``cz_ddpcm_enc``, then ``cz_ddpcm_dec``
 
 A unit run reads the same file lists, so a unit whose module is not in them
-yet (``sb`` and ``codec`` at the time of writing) fails in the frontend. The
+fails in the frontend. The
 timing script reads the WC libraries and the two macro libraries, the netlist
 and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
 
@@ -395,12 +397,86 @@ budgets, and most worst paths are of that kind.
 
 The tile cache has not been run on its own and has no figures, because its
 slot table does not finish mapping (see below). The ordering scoreboard and
-the codecs are not in the file lists yet. Note that passing unit runs do not
-show the paths that cross units at the top. Several ready signals pass
+the export stage are given in the next section. Note that passing unit runs do
+not show the paths that cross units at the top. Several ready signals pass
 through two or three units without a register (for example the tile cache's
 ``rd_ready_o`` through ``cz_ds`` into ``cz_pkt_join``, and the tile cache's
 ``rsv_ready_o`` through ``cz_hiz`` into the metadata cache), and each unit
 run only charges them the port budget.
+
+Ordering scoreboard and export stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs used one core (``SYN_CORES=1``). The first ``sb`` row is the RTL
+with the scoreboard's free list and ready queue as 256-entry queues in flops,
+and the second the RTL with both in register files behind a short queue in
+flops (see the scoreboard's microarchitecture note). The export stage
+``cz_ds_export`` sits between the scoreboard and ``cz_ds`` at the top level
+and is in no other unit run, so it has a unit of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make synth UNIT=...``)
+     - Run time
+     - Cells
+     - Area (um2)
+     - Register bits
+     - Macros
+     - Worst slack (ps)
+     - TNS (ps)
+   * - ``sb``, tag queues in flops
+     - 20 min
+     - 176,887
+     - 30,318
+     - 31,219
+     - 20 ``fakeregfile_128x64``
+     - +376.2
+     - 0.0 (0)
+   * - ``sb``, tag queues in register files
+     - 17 min
+     - 145,285
+     - 27,042
+     - 25,189
+     - 24 ``fakeregfile_128x64``
+     - +320.1
+     - 0.0 (0)
+   * - ``export``
+     - 4 min
+     - 24,036
+     - 3,241
+     - 3,290
+     - none
+     - +694.1
+     - 0.0 (0)
+
+Both units meet the clock, and neither needed a timing fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst path
+     - Slack (ps)
+   * - ``sb``
+     - ``chain_valid_q`` through the release pick, the successor read and the
+       successor's visit read into the chain register
+     - +320
+   * - ``sb``, ports
+     - ``surface_i`` to ``in_ready_o``, port to port
+     - +376
+   * - ``export``
+     - ``out_ready_i`` to ``in_ready_o``, port to port
+     - +694
+   * - ``export``, registers
+     - ``in_i`` to the split stage
+     - +1,072
+
+The worst ``sb`` path spends about 770 ps on one unbuffered select net with
+37 loads, which synthesis leaves to placement. The register bits of the
+scoreboard fell by 6,030 and its cells by 31,602. The rest of its register
+bits are the entry table, the visit records and the pipeline and queue
+registers of packets and quads, whose access needs flops.
 
 Full design
 ~~~~~~~~~~~
