@@ -12,6 +12,7 @@
 `include "test_qchannel_exit_traffic.svh"
 `include "test_qchannel_random.svh"
 `include "test_qchannel_tile_ahead.svh"
+`include "test_qchannel_lookup_miss.svh"
 `include "test_clock_enable_idle.svh"
 `include "test_bounds_clamp.svh"
 `include "test_random_draws.svh"
