@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import importlib.util
 import os
 import random
 import re
@@ -12,9 +13,10 @@ import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-PROOF_LIMIT = 600  # seconds of wall clock for one eqy run
+PROOF_LIMIT = 600  # seconds of wall clock for one proof
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 
 # Fixed operator list: name, pattern, replacement. The first operator that
@@ -168,12 +170,45 @@ def apply_mutant(row, dest):
     return True
 
 
+def load_regress():
+    spec = importlib.util.spec_from_file_location("regress", os.path.join(ROOT, "scripts", "regress.py"))
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def test_groups(row, work):
+    """Regression lines the row's test selects, one group per build, the named test first."""
+    regress = load_regress()
+    groups = {}
+    with open(os.path.join(work, "dv", "regress.list")) as handle:
+        lines = [line for line in handle if line.split("#", 1)[0].strip()]
+    for number, line in enumerate(lines):
+        single = os.path.join(work, "mutant_entry.list")
+        with open(single, "w") as handle:
+            handle.write(line)
+        entry = regress.read_list(single)[0]
+        os.unlink(single)
+        if row["test"] not in entry["id"]:
+            continue
+        key = regress.unit_key(entry) if entry["kind"] == "unit" else "top"
+        named = entry["id"] == row["test"] or entry["id"].startswith(row["test"] + "/")
+        group = groups.setdefault(key, {"first": number, "named": False, "lines": []})
+        group["named"] = group["named"] or named
+        group["lines"].append(line)
+    return sorted(groups.values(), key=lambda g: (not g["named"], g["first"]))
+
+
 def run_one(row, build):
+    start = time.time()
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     tracked = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
                              capture_output=True, text=True, check=True).stdout.split("\n")
     for name in filter(None, tracked):
+        # Build trees left untracked in the worktree are not sources.
+        if name.split("/", 1)[0].startswith("build"):
+            continue
         source = os.path.join(ROOT, name)
         if not os.path.isfile(source):
             continue
@@ -181,29 +216,76 @@ def run_one(row, build):
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(source, target)
     if not apply_mutant(row, work):
-        return row, "line-gone", ""
+        return row, "line-gone", "", time.time() - start
     log = os.path.join(work, "mutant.log")
-    cmd = [sys.executable, "scripts/regress.py", "--jobs", "1", "--build", "build",
-           "--only", row["test"], "--known", "/dev/null", "dv/regress.list"]
-    with open(log, "w") as handle:
-        proc = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
-    text = open(log).read()
-    if re.search(r"^build \S+: FAILED", text, re.M):
-        return row, "no-build", log
-    if "wall-clock limit" in text:
-        return row, "timeout", log
-    if re.search(r"^0 passed, 0 failed", text, re.M) or "no test ran" in text:
-        return row, "no-test", log
-    if proc.returncode != 0:
-        return row, "killed", log
+    groups = test_groups(row, work)
+    if not groups:
+        with open(log, "w") as handle:
+            handle.write(f"no regression entry matches {row['test']}\n")
+        return row, "no-test", log, time.time() - start
+
+    # One build at a time, and the first failing test ends the row.
+    open(log, "w").close()
+    for index, group in enumerate(groups):
+        listing = os.path.join(work, f"mutant_{index}.list")
+        with open(listing, "w") as handle:
+            handle.writelines(group["lines"])
+        cmd = [sys.executable, "scripts/regress.py", "--jobs", "1", "--build", "build",
+               "--only", row["test"], "--known", "/dev/null", listing]
+        with open(log, "a") as handle:
+            proc = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+        text = open(log).read()
+        if re.search(r"^build \S+: FAILED", text, re.M):
+            return row, "no-build", log, time.time() - start
+        if "wall-clock limit" in text:
+            return row, "timeout", log, time.time() - start
+        if re.search(r"^0 passed, 0 failed", text, re.M) or "no test ran" in text:
+            return row, "no-test", log, time.time() - start
+        if proc.returncode != 0:
+            return row, "killed", log, time.time() - start
     if proof_config(row):
-        return prove(row, work)
-    return row, "survived", log
+        row, status, log = prove(row, work)
+        return row, status, log, time.time() - start
+    return row, "survived", log, time.time() - start
+
+
+PROOF_KINDS = ("eqy:", "sby:")
 
 
 def proof_config(row):
+    """The proof file a row names in its waiver column, eqy or sby."""
     waiver = row["waiver"].strip()
-    return waiver[len("eqy:"):] if waiver.startswith("eqy:") else ""
+    for kind in PROOF_KINDS:
+        if waiver.startswith(kind):
+            return waiver[len(kind):].strip()
+    return ""
+
+
+def descendants(pid):
+    found = []
+    out = subprocess.run(["ps", "-e", "-o", "pid=,ppid="], capture_output=True, text=True).stdout
+    children = {}
+    for line in out.split("\n"):
+        fields = line.split()
+        if len(fields) == 2:
+            children.setdefault(int(fields[1]), []).append(int(fields[0]))
+    stack = [pid]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+def stop_tree(proc):
+    # eqy and sby start their solvers in sessions of their own, so every
+    # descendant is stopped by its id, not only the process group.
+    for pid in [proc.pid] + descendants(proc.pid):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    proc.wait()
 
 
 def prove(row, work):
@@ -213,20 +295,40 @@ def prove(row, work):
         if os.path.lexists(link):
             os.unlink(link)
         os.symlink(target, link)
-    log = os.path.join(work, "eqy.log")
-    cmd = ["eqy", "-f", os.path.join(ROOT, proof_config(row)), "-d", "eqy_out"]
+    config = os.path.join(ROOT, proof_config(row))
+    if row["waiver"].strip().startswith("sby:"):
+        # A miter instantiates both copies, so the mutated module gets a name of its own.
+        stem = os.path.splitext(os.path.basename(row["file"]))[0]
+        text = open(os.path.join(work, row["file"])).read()
+        renamed, count = re.subn(rf"^module {stem}\b", f"module {stem}_gate", text, flags=re.M)
+        with open(os.path.join(work, f"{stem}_gate.sv"), "w") as handle:
+            handle.write(renamed)
+        shutil.copy2(config, os.path.join(work, os.path.basename(config)))
+        log = os.path.join(work, "sby.log")
+        cmd = ["sby", "-f", os.path.basename(config), "-d", "sby_out"]
+        result = os.path.join(work, "sby_out", "PASS")
+        if count != 1:
+            with open(log, "w") as handle:
+                handle.write(f"module {stem} not found in {row['file']}\n")
+            return row, "proof-failed", log
+    else:
+        log = os.path.join(work, "eqy.log")
+        cmd = ["eqy", "-f", config, "-d", "eqy_out"]
+        result = os.path.join(work, "eqy_out", "PASS")
     with open(log, "w") as handle:
-        proc = subprocess.Popen(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+        try:
+            proc = subprocess.Popen(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    start_new_session=True)
+        except OSError as error:
+            handle.write(f"{cmd[0]} cannot run: {error}\n")
+            return row, "proof-failed", log
         try:
             proc.wait(timeout=PROOF_LIMIT)
         except subprocess.TimeoutExpired:
-            # eqy leaves make and sby children behind, so the whole group is stopped.
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
+            stop_tree(proc)
             handle.write(f"proof stopped at the {PROOF_LIMIT} s wall-clock limit\n")
             return row, "proof-failed", log
-    passed = proc.returncode == 0 and os.path.exists(os.path.join(work, "eqy_out", "PASS"))
+    passed = proc.returncode == 0 and os.path.exists(result)
     return row, ("equivalent" if passed else "proof-failed"), log
 
 
@@ -237,14 +339,17 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     build = os.path.abspath(args.build)
     outcome = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, log in pool.map(lambda r: run_one(r, build), rows):
+    started = time.time()
+    # Each row builds with two compile jobs, so rows run in parallel within --jobs.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        for row, status, log, seconds in pool.map(lambda r: run_one(r, build), rows):
             waiver = row["waiver"].strip()
             known = waiver.startswith("known:")
             waived = bool(waiver) and not proof_config(row) and not known
             mark = "(waived) " if waived else ("(known) " if known else "")
             print(f"{row['id']} {row['unit']:6} {status:12} {mark}"
-                  f"{row['file']}:{row['line']}  {row['operator']}  test {row['test']}", flush=True)
+                  f"{row['file']}:{row['line']}  {row['operator']}  test {row['test']}"
+                  f"  {seconds:.0f} s", flush=True)
             outcome.append((row, status, waived))
     passed = sum(1 for _, s, _ in outcome if s in ("killed", "equivalent"))
     waived = [r for r, s, w in outcome if s == "survived" and w]
@@ -261,7 +366,7 @@ def run(args):
     if len(waived) > 2:
         print("more than two waived survivors")
         bad.append((None, "waivers"))
-    print(f"{passed} passed, {len(bad)} failed")
+    print(f"{passed} passed, {len(bad)} failed, {time.time() - started:.0f} s")
     return 1 if bad or not outcome else 0
 
 
