@@ -77,6 +77,12 @@ task automatic test_qchannel_lookup_miss(cz_env env);
     // Request in the clock after the end-of-draw beat is taken
     while (env.driver.tiles_sent < beats_wanted) env.wait_cycles(1);
     env.qchannel.lower();
+    env.wait_cycles(20);
+    env.check(env.hiz_answers.num() == 0, $sformatf(
+              "round %0d: %0d tiles answered before the metadata fills, the lookups did not miss",
+              round,
+              env.hiz_answers.num()
+              ));
 
     // Packets of rejected tiles are never sent
     tiles_answered = 0;
