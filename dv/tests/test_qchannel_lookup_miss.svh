@@ -1,7 +1,7 @@
 // Quiesce requested once the end-of-draw beat is taken, while the tiles of the
 // draw still wait for their metadata fills and the rasterizer holds every packet.
 task automatic test_qchannel_lookup_miss(cz_env env);
-  int unsigned Rounds = 4;
+  int unsigned rounds = 4;
   cz_model_flow flow;
   cz_quiesce_image_check image;
   cz_scene shapes;
@@ -37,7 +37,7 @@ task automatic test_qchannel_lookup_miss(cz_env env);
   shapes.max_side = 12.0;
   shapes.min_depth = 0.0;
   shapes.max_depth = 0.9;
-  for (int round = 0; round < Rounds; round++) begin
+  for (int round = 0; round < rounds; round++) begin
     // CLEAR of both planes empties the metadata cache, so every lookup of the
     // draw misses. Slow memory keeps the tiles ahead of the HiZ tester.
     env.cfg.axi_min_latency = 2;
@@ -123,8 +123,8 @@ task automatic test_qchannel_lookup_miss(cz_env env);
   env.auto_packets = 1;
   flow.start_checker();
   flow.decompress_and_check(0, 1);
-  env.check(image.checked == Rounds, $sformatf(
-            "%0d accept checks ran, expected %0d", image.checked, Rounds));
+  env.check(image.checked == rounds, $sformatf(
+            "%0d accept checks ran, expected %0d", image.checked, rounds));
   qchannel_finish(env);
   flow.finish();
 endtask
