@@ -54,11 +54,12 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants dv/mutants.tsv
 
 # FORMAL
-# DDPCM codec at Side 4, Width 16 (see the codec microarchitecture note). Anything but PASS fails.
+# DDPCM codec at Side 4, Width 16 and Width 36 (see the codec microarchitecture note). Anything
+# but PASS fails.
 SBY ?= sby
 FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
-FORMAL_TASKS := flow bounds order identity_raw cover
+FORMAL_TASKS := flow bounds order identity_raw cover format_quarter format_closed format_raw
 
 # The tasks run side by side and each one's status is checked after all have ended.
 formal:

@@ -15,3 +15,6 @@ cz_ddpcm_formal.sv
 cz_ddpcm_order_formal.sv
 cz_ddpcm_minmax_formal.sv
 cz_ddpcm_flow_formal.sv
+cz_ddpcm_format_formal.sv
+cz_ddpcm_encode_formal.sv
+cz_ddpcm_decode_formal.sv
