@@ -25,6 +25,7 @@ module cz_ddpcm_check
     input logic       [     Width-1:0] out_max_i
 );
   `include "cz_assert.svh"
+  `include "dv/formal/ddpcm/cz_ddpcm_spec.svh"
 
   typedef logic [Count-1:0][Width-1:0] block_t;
 
@@ -32,6 +33,8 @@ module cz_ddpcm_check
     block_t block;
     logic [Width-1:0] min;
     logic [Width-1:0] max;
+    blk_state_e state;
+    logic [BlockWidth-1:0] image;
   } carry_t;
 
 `ifndef SYNTHESIS
@@ -44,6 +47,7 @@ module cz_ddpcm_check
   block_t dec_block;
   logic [Width-1:0] dec_min, dec_max;
   logic bounds_exact;
+  spec_code_t expected;
 
   // ===========================================================================
   // BLOCKS IN FLIGHT
@@ -63,7 +67,16 @@ module cz_ddpcm_check
   end
 
   always_comb original = (taken.size() != 0) ? taken[0] : '0;
-  assign carry = '{block: original, min: out_min_i, max: out_max_i};
+  assign carry = '{
+          block: original,
+          min: out_min_i,
+          max: out_max_i,
+          state: out_state_i,
+          image: out_data_i
+      };
+
+  // State and image the format rules give for the original block
+  always_comb expected = spec_encode(original);
 
   // ===========================================================================
   // DECODER
@@ -110,6 +123,10 @@ module cz_ddpcm_check
   `CZ_ASSERT(check_decode_identity, dec_valid |-> dec_block == back.block)
   `CZ_ASSERT(check_bounds_exact, dec_valid |-> bounds_exact)
   `CZ_ASSERT(check_never_cleared, out_valid_i |-> out_state_i != BLK_CLEARED)
+  `CZ_ASSERT(check_encoding_specified,
+             sent |-> out_state_i == expected.state && out_data_i == expected.image)
+  `CZ_ASSERT(check_decoding_specified, dec_valid |-> dec_block == spec_decode(
+                                       back.state, back.image))
 `endif
 
 endmodule
