@@ -59,7 +59,9 @@ mutants:
 SBY ?= sby
 FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
-FORMAL_TASKS := flow bounds order identity_raw cover format_quarter format_closed format_raw
+FORMAL_TASKS := flow bounds order identity_raw cover format_quarter format_closed format_raw \
+  format_half_0 format_half_1 format_half_2 format_half_3 format_half_4 format_half_5 \
+  encode_quarter decode_quarter decode_half
 
 # The tasks run side by side and each one's status is checked after all have ended.
 formal:

@@ -18,7 +18,7 @@ module cz_ddpcm_decode_formal
 );
   `include "cz_ddpcm_spec.svh"
 
-  localparam int unsigned Parts = Side * Side + 1;  // samples checked one per cycle
+  localparam int unsigned Parts = Side * Side;  // samples checked one per cycle
   localparam int unsigned AgeWidth = $clog2(Bound + Parts + 3);
 
   logic rst_ni;
@@ -127,7 +127,7 @@ module cz_ddpcm_decode_formal
   end
 
   always_comb begin
-    part_ok = held_block_q == expected;
+    part_ok = 1'b0;
     for (int p = 0; p < SpecCount; p++) begin
       if (part_q == p) part_ok = held_block_q[p] == expected[p];
     end

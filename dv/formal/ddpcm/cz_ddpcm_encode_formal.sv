@@ -106,6 +106,9 @@ module cz_ddpcm_encode_formal
 
   // The encoded block is held and checked one field per cycle, so every
   // check is small and the fields already proved are facts for the next.
+  // The parts cover every image bit of every state.
+  localparam int unsigned QuarterEnd = 3 * Width + SpecCount * SpecQuarterWidth;
+  localparam int unsigned HalfEnd = SpecHalfBase + SpecCount * SpecHalfWidth;
 
   blk_state_e held_state_q;
   spec_image_t held_image_q;
@@ -131,8 +134,11 @@ module cz_ddpcm_encode_formal
     end else if (part_q == 1) begin
       part_ok = held_image_q[3*Width-1:0] == expected.image[3*Width-1:0];
     end else if (part_q == 2) begin
-      part_ok = expected.state != BLK_HALF ||
-          held_image_q[6*Width-1:3*Width] == expected.image[6*Width-1:3*Width];
+      if (expected.state == BLK_HALF) begin
+        part_ok = held_image_q[6*Width-1:3*Width] == expected.image[6*Width-1:3*Width];
+      end else begin
+        part_ok = held_image_q[6*Width-1:QuarterEnd] == expected.image[6*Width-1:QuarterEnd];
+      end
     end else if (part_q < SpecCount + 3) begin
       for (int p = 0; p < SpecCount; p++) begin
         if (part_q == p + 3) begin
@@ -144,7 +150,7 @@ module cz_ddpcm_encode_formal
         end
       end
     end else begin
-      part_ok = held_image_q == expected.image;
+      part_ok = held_image_q[SpecBlockWidth-1:HalfEnd] == expected.image[SpecBlockWidth-1:HalfEnd];
     end
   end
 

@@ -83,11 +83,12 @@ module cz_ddpcm_format_formal
   assign code = spec_encode(Lemma == 0 ? shaped : block_i);
 
   // One HALF sample per cycle, so each check is small and the solver keeps
-  // the samples already proved as facts
-  logic [$clog2(SpecCount)-1:0] sample_q = '0;
+  // the samples already proved as facts. A sample's decoded value depends on
+  // its own side and residual only, so the sample needs only its own cover.
+  logic [$clog2(SpecCount)-1:0] checked_q = '0;
   spec_block_t half_decoded;
 
-  always_ff @(posedge clk_i) sample_q <= sample_q + 1'b1;
+  always_ff @(posedge clk_i) checked_q <= checked_q + 1'b1;
 
   assign half_decoded = spec_decode(BLK_HALF, spec_half_image(block_i, Pair));
 
@@ -103,8 +104,12 @@ module cz_ddpcm_format_formal
       end
       1: assert (spec_closed_form(spec_quarter_plane(block_i), wide) == block_i);
       2: begin
-        assume (spec_pair_covers(block_i, Pair));
-        assert (half_decoded[sample_q] == block_i[sample_q]);
+        for (int p = 0; p < SpecCount; p++) begin
+          if (checked_q == p) begin
+            assume (spec_pair_covers_sample(block_i, Pair, p));
+            assert (half_decoded[p] == block_i[p]);
+          end
+        end
       end
       default: begin
         assume (code.state == BLK_RAW);

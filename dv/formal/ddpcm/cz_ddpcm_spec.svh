@@ -133,18 +133,16 @@ function automatic int spec_pair_second(int pair);
   endcase
 endfunction
 
-// Every sample fits one of the two corners of the pair
-function automatic bit spec_pair_covers(spec_block_t z, int pair);
+// Sample p fits one of the two corners of the pair
+function automatic bit spec_pair_covers_sample(spec_block_t z, int pair, int p);
   spec_plane_t side0, side1;
-  bit covers;
-  side0  = spec_corner_plane(z, spec_pair_first(pair));
-  side1  = spec_corner_plane(z, spec_pair_second(pair));
-  covers = 1'b1;
-  for (int p = 0; p < SpecCount; p++) begin
-    covers &= spec_fits_half(z[p] - spec_plane_at(side0, p % Side, p / Side)) ||
-        spec_fits_half(z[p] - spec_plane_at(side1, p % Side, p / Side));
-  end
-  return covers;
+  side0 = spec_corner_plane(z, spec_pair_first(pair));
+  side1 = spec_corner_plane(z, spec_pair_second(pair));
+  return spec_fits_half(
+      z[p] - spec_plane_at(side0, p % Side, p / Side)
+  ) || spec_fits_half(
+      z[p] - spec_plane_at(side1, p % Side, p / Side)
+  );
 endfunction
 
 // First covering pair, or 6 when none covers the block
@@ -219,24 +217,6 @@ function automatic spec_image_t spec_quarter_image(spec_block_t z);
     end
   end
   return image;
-endfunction
-
-// The block has the plane and the residuals that a QUARTER image holds
-function automatic bit spec_quarter_matches(spec_block_t z, spec_image_t image);
-  spec_plane_t plane;
-  bit agrees;
-  plane = spec_quarter_plane(z);
-  agrees = plane.a == image[0+:Width] && plane.dx == image[Width+:Width] &&
-      plane.dy == image[2*Width+:Width];
-  for (int y = 0; y < Side; y++) begin
-    for (int x = 0; x < Side; x++) begin
-      if (spec_quarter_slot(y * Side + x)) begin
-        agrees &= spec_quarter_residual(z, x, y) ==
-            spec_widen_quarter(image[3*Width+(y*Side+x)*SpecQuarterWidth+:SpecQuarterWidth]);
-      end
-    end
-  end
-  return agrees;
 endfunction
 
 function automatic spec_code_t spec_encode(spec_block_t z);
