@@ -615,6 +615,54 @@ Two cases of the design review waited for their parts and now have tests.
   as HALF and decode exactly. Edge and corner-edge blocks in ``unit/ddpcm_enc``
   and the written blocks of ``compress_formats``.
 
+Formal proofs
+-------------
+
+``make formal`` runs the codec proofs listed below. The DDPCM codec
+microarchitecture note, section "Formal proofs", gives each property, engine
+and run time, and how the parts combine into decode of encode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Size
+     - Kind
+   * - ``flow``
+     - flow module, latency 3
+     - full proof
+   * - ``bounds``
+     - 16 values of 16 bits
+     - full proof (k-induction, depth 8)
+   * - ``order``
+     - ``N = 4``, ``W = 16``
+     - bounded, depth 40
+   * - ``identity_raw``
+     - ``N = 4``, ``W = 16``, RAW blocks
+     - bounded, depth 26
+   * - ``cover``
+     - ``N = 4``, ``W = 16``
+     - cover, depth 30
+   * - ``format_quarter``, ``format_closed``, ``format_raw``
+     - ``N = 4``, ``W = 36``
+     - combinational
+   * - ``format_half_0`` to ``format_half_5``
+     - ``N = 4``, ``W = 36``
+     - combinational, depth 16 (one sample per step)
+   * - ``encode_quarter``
+     - ``N = 4``, ``W = 36``, one block
+     - bounded, depth 36
+   * - ``decode_quarter``, ``decode_half``
+     - ``N = 4``, ``W = 36``, one image
+     - bounded, depth 36
+
+``encode_half`` (one HALF block through the encoder at ``N = 4``,
+``W = 36``) is in the sby file but not decided and not in ``make formal``. It
+is in the known-issues list. ``identity`` (end to end at ``N = 4``, ``W = 16``)
+is not decided either and stays outside ``make formal``. The simulation
+checker ``cz_ddpcm_check`` compares every encoder image and every decoded
+block of the encoder unit test with the same format rules at both sizes.
+
 Mutants
 -------
 

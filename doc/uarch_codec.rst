@@ -6,9 +6,9 @@ decoder ``cz_ddpcm_dec``. Each takes one ``N x N`` block of ``W``-bit orders
 per clock and implements the formats of the interface specification, section
 "Compressed block formats". Both are parameterized in ``Side`` (``N``),
 ``Width`` (``W``) and ``UserWidth``. The product size is ``N = 8``,
-``W = 32``, and the proofs run at ``N = 4``, ``W = 16``. Every field width and
-position comes from functions of ``N`` and ``W`` in ``cz_ddpcm_pkg``, so the
-two sizes are the same RTL.
+``W = 32``, and the proofs run at ``N = 4`` with ``W = 16`` and ``W = 36``.
+Every field width and position comes from functions of ``N`` and ``W`` in
+``cz_ddpcm_pkg``, so all sizes are the same RTL.
 
 The encoder evaluates QUARTER and HALF side by side on every block and writes
 the first that fits in the order QUARTER, HALF, RAW. It also returns the exact
@@ -220,69 +220,169 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal/ddpcm/cz_ddpcm.sby``
-one after the other and fails unless every one reports PASS. The harnesses
-hold reset in the first cycle and state every property as a one-expression
-immediate assert.
+side by side and fails unless every one reports PASS. The harnesses hold reset
+in the first cycle and state every property as a one-expression immediate
+assert.
 
-================ ========================================== ============== ============ =============== ========
-Task             Property                                   Size           Engine       Kind            Time
-================ ========================================== ============== ============ =============== ========
-``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof      12 s
-                 duplicated, none without input, at most
-                 ``Latency + 2`` held, bounded gap between
-                 outputs while ready, not ready in reset
-``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof      118 s
-                 are attained at their index, and that      16 bits        bitwuzla     (k-induction,
-                 index is the lowest                                                    depth 8)
-``order``        encoder into decoder with free valid and   N=4, W=16      smtbmc       bounded,        427 s
-                 ready: in order, none lost or duplicated,                 bitwuzla     depth 40
-                 none without input, bounded gap between
-                 outputs while ready
-``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        34 s
-                 the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
-                 blocks that encode as RAW
-``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          26 s
-                 reach the decoder's output                                bitwuzla     reached at
-                                                                                        step 24
-``identity``     decoded block equals the original for      N=4, W=16      smtbmc       not decided,
-                 every block                                               bitwuzla     not in
-                                                                                        ``make formal``
-================ ========================================== ============== ============ =============== ========
+The decode-of-encode identity is proved in three parts, because no solver here
+decides it end to end at a size where the residuals carry. The encoder's image
+is checked against the format rules, the decoder's samples are checked against
+the decode formulas, and the format rules are shown to decode every image they
+produce back to its block. The rules are written once, from the interface
+specification, in ``cz_ddpcm_spec.svh``, and every harness and the simulation
+checker use that file.
 
-The times are wall-clock times of one ``make formal`` run on a shared, loaded
-machine, except ``cover``, which was run alone with the same command.
+Proof size
+~~~~~~~~~~
 
-``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
-``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
-original block rides through both pipelines in the user bits, so no reference
-queue is needed. A block takes 21 cycles from the encoder's input to the
-decoder's output (9 and 12), and the first block is taken in the second cycle
-after reset, so step 24 is the first at which a decoded block is checked and
-depth 26 checks three blocks. The identity tasks hold the input
-valid and the output ready, so a new block enters every cycle. Stalls are
-covered by ``flow`` and ``order``, which carry sequence numbers instead of
-samples.
+The identity tasks run at ``N = 4``, ``W = 36``. The width formulas give
+``kQ = 2`` and ``kH = 3`` there, the QUARTER image has 4 unused bits and the
+HALF image 8, and every plane field is 36 bits. ``N = 4`` needs ``W >= 32``
+for ``kQ >= 2`` (``kQ = floor(W/16)``), and ``W = 32`` leaves no unused bits
+in either format. At ``N = 4``, ``W = 16`` both residuals are 1 bit, so a
+residual is its sign bit alone, and the older tasks at that size cannot tell a
+wrong bit order or sign bit from a correct one. ``N = 8``, ``W = 10`` would
+give ``kQ = 2`` and ``kH = 3`` as well, but has four times as many samples,
+and the decoder check did not finish there in 11 minutes.
+
+Tasks
+~~~~~
+
+========================= ============================================ ============ ============== ================ ========
+Task                      Property                                     Size         Engine         Kind             Time
+========================= ============================================ ============ ============== ================ ========
+``flow``                  blocks leave in order, none lost or          Latency 3    abc pdr        full proof       12 s
+                          duplicated, none without input, at most
+                          ``Latency + 2`` held, bounded gap between
+                          outputs while ready, not ready in reset
+``bounds``                minimum and maximum bracket the values,      16 values of smtbmc         full proof       118 s
+                          are attained at their index, and that        16 bits      bitwuzla       (k-induction,
+                          index is the lowest                                                      depth 8)
+``order``                 encoder into decoder with free valid and     N=4, W=16    smtbmc         bounded,         427 s
+                          ready: in order, none lost or duplicated,                 bitwuzla       depth 40
+                          none without input, bounded gap between
+                          outputs while ready
+``identity_raw``          encoder into decoder: decoded block equals   N=4, W=16,   smtbmc         bounded,         34 s
+                          the original, state never CLEARED, for       RAW blocks   bitwuzla       depth 26
+                          blocks that encode as RAW
+``cover``                 a QUARTER, a HALF and a RAW block each       N=4, W=16    smtbmc         cover,           26 s
+                          reach the decoder's output                                bitwuzla       reached at
+                                                                                                   step 24
+``format_quarter``        every block built from a plane and 2-bit     N=4, W=36    smtbmc yices   combinational    4 s
+                          residuals by the closed form encodes as                                  (depth 1)
+                          QUARTER, with exactly those fields, and
+                          decodes back to itself
+``format_closed``         the closed form of any block's own plane     N=4, W=36    smtbmc yices   combinational    4 s
+                          and full-width second differences is the
+                          block
+``format_half_0`` to      a block that corner pair 0 to 5 covers       N=4, W=36    smtbmc         combinational,   245 to
+``format_half_5``         decodes back to itself from the pair's                    bitwuzla       one sample per   260 s
+                          HALF image                                                               step (depth 16)  each
+``format_raw``            a RAW image decodes to its block             N=4, W=36    smtbmc         combinational    10 s
+                                                                                    bitwuzla
+``encode_quarter``        one QUARTER block through the encoder:       N=4, W=36    smtbmc yices   bounded,         286 s
+                          state and every image bit as the format                                  depth 36
+                          rules give, output within 10 cycles
+``encode_half``           the same for one HALF block                  N=4, W=36    smtbmc         not decided,
+                                                                                    bitwuzla       not in
+                                                                                                   ``make formal``
+``decode_quarter``        one QUARTER image with any bits through the  N=4, W=36    smtbmc         bounded,         495 s
+                          decoder: every sample as the decode                       bitwuzla       depth 36
+                          formulas give, output within 13 cycles
+``decode_half``           the same for one HALF image                  N=4, W=36    smtbmc         bounded,         329 s
+                                                                                    bitwuzla       depth 36
+``identity``              decoded block equals the original for        N=4, W=16    smtbmc         not decided,
+                          every block, end to end                                   bitwuzla       not in
+                                                                                                   ``make formal``
+========================= ============================================ ============ ============== ================ ========
+
+The times of the first five tasks are from one ``make formal`` run on a
+shared, loaded machine (``cover`` alone). The times of the other tasks are
+wall-clock times of each task run with the command of ``make formal``, with up
+to three other tasks beside it on the same machine. We have not timed a whole
+``make formal`` run with the new tasks. All task times add up to about 55
+minutes, which is about 14 minutes on four cores, more than the 10 minutes the
+target aims at.
+
+Every task in the table except ``identity`` and ``encode_half`` is part of
+``make formal``. ``encode_half`` is not decided: with the stall logic pinned and
+the image checked field by field, bitwuzla did not decide the first part (the
+state, which needs the QUARTER and HALF decisions of the encoder to match the
+rules) in 5 minutes, and yices did not decide it in 15 minutes. It stays in the
+known-issues list. Until it is proved, the encoder's HALF images are checked
+against the format rules in simulation only (below). The decode-of-encode
+identity is therefore proved, in the parts described below, for QUARTER
+blocks at ``W = 36`` and for RAW
+blocks at ``W = 16`` (``identity_raw``). For HALF blocks it rests on
+``decode_half`` and ``format_half_*``, with the encoder side checked in
+simulation.
+
+How the parts combine
+~~~~~~~~~~~~~~~~~~~~~
+
+For a block ``z`` that the rules encode as QUARTER, every second difference
+``e`` fits ``kQ`` bits, so sign-extending its stored low bits gives ``e``
+back. The decode formula applied to the stored fields is therefore the closed
+form of the block's own plane and full-width differences, which is ``z`` by
+``format_closed``. ``format_quarter`` checks the same chain directly on every
+block of that shape. For a HALF block the rules take the first covering pair,
+and ``format_half_<pair>`` shows that the pair's image decodes to the block.
+``encode_*`` shows that the encoder writes the rules' state and image, and
+``decode_*`` that the decoder returns the rules' decoded block for any image,
+unused bits included. Together they give decode of encode for one block in
+each format. Every block passes through the same registers, so the identity
+for a stream of blocks with stalls rests on ``flow`` and ``order``, which
+show that blocks move through the pipelines intact and in order. That step is
+an argument, not a proof.
+
+The one-block harnesses offer a single block from the first cycle after
+reset, feed free samples to the input while no block is offered, and always
+take the output. A misaligned stage would therefore read those free samples
+and fail the check. The output is held in the harness and checked one field
+(encoder) or one sample (decoder) per cycle, and each harness asserts that the
+output appears and that every part has been checked before the last step, so
+a run that never reaches its checks fails. The harnesses assume that
+``in_ready_o`` has its value for an always-ready output (low in the first
+cycle after reset, high after), which lets the solvers fold the stall logic
+away. smtbmc checks at every step that the assumptions can be met, so a wrong
+assumption would stop the task instead of passing it.
+
+The samples of ``cz_ddpcm_format_formal`` are registers without reset that
+hold their value, so each sample is a separate solver variable. The format
+rules build small products as repeated sums. yices then keeps the arithmetic as
+linear terms and proves ``format_quarter`` and ``format_closed`` in seconds,
+where the same properties over one wide input word, or with products written
+as shifts, were not decided within 1 to 2 minutes. The same effect decides
+``encode_quarter``, whose RTL forms QUARTER residuals by subtraction only. It
+is decided by yices even with the whole image checked at once (150 s). The
+other one-block checks at ``W = 36`` were not decided without the pinned ready
+(yices and bitwuzla 5 to 6 minutes, z3 3 minutes), and the decoder checks were not
+decided with the whole block checked at once (bitwuzla, 10 minutes). At
+``W = 16`` the QUARTER decoder check with the whole block at once is decided
+in 199 s.
+
+We checked that the proofs can fail. With the two bits of every QUARTER
+residual field swapped in the rules, the encoder check with the whole image at
+once fails in 62 s, and with ``y T(x)`` replaced by ``x T(x)`` in the closed
+form, ``format_quarter`` and ``format_closed`` fail.
+
+Earlier attempts
+~~~~~~~~~~~~~~~~
+
+The end-to-end identity for QUARTER and HALF blocks (``identity``, encoder
+into decoder at ``N = 4``, ``W = 16``) is not decided. At depth 24 the first
+check was not decided by bitwuzla on QUARTER blocks alone in 30 minutes, by
+yices on HALF blocks alone in 16 minutes, or by bitwuzla and ABC ``bmc3`` on
+every block in 6 and 4 minutes. At ``W = 36`` one QUARTER block built from its
+fields through both pipelines was not decided by yices in 10 minutes. ABC
+``iprove`` on the encoder check unrolled over 14 frames (110,000 AND nodes)
+had not converged after 5 minutes. The bounds are proved on the tree module
+instead of through the pipelines for the same reason.
 
 ``flow`` proves the flow module with an enable-driven payload at three stages.
 At the encoder's eight stages the same PDR run did not converge within 500 s,
 so the pipelines at their real depths are covered by the bounded ``order``
 task only.
-
-The identity for QUARTER and HALF blocks is not proved. At depth 24 the first
-check was not decided by bitwuzla on QUARTER blocks alone in 30 minutes, by
-yices on HALF blocks alone in 16 minutes, or by bitwuzla and ABC ``bmc3`` on
-every block in 6 and 4 minutes. To find the cause we tried the arithmetic
-alone, outside the RTL. The HALF round trip (residual against a plane, then
-plane plus sign-extended residual) on 16 free samples is proved in seconds,
-so for HALF the hard part is matching the planes in the image fields of the
-chosen corner pair with the encoder's per-corner planes. Checking the
-encoder's HALF image against the decode formula at the encoder's output,
-without the decoder, was not decided in 10 minutes either. The QUARTER round trip (second differences, then the
-closed form of the specification) was not decided in 4 minutes even alone, so
-for QUARTER the bit-level arithmetic is the limit at ``W = 16``. The bounds
-are proved on the tree module instead of through the pipelines for the same
-reason. The identity of every format is checked at full size in simulation
-(below).
 
 Simulation checker
 ------------------
@@ -295,3 +395,11 @@ the queued one and that the bounds are exact and attained. It is simulation
 only. We ran it bound into every encoder of the encoder unit testbench at both
 sizes, where it passed, and it fails when a residual bit of the decoder is
 flipped. The encoder unit testbench binds it into every encoder it builds.
+
+The checker also asserts that every image the encoder sends has the state and
+bits the format rules of ``cz_ddpcm_spec.svh`` give for the queued block, and
+that every block its decoder returns is the rules' decode of that image. These
+are the simulation forms of ``encode_*`` and ``decode_*`` at full size. The
+encoder unit test passed with them (2,997 blocks at ``N = 8``, ``W = 32`` and
+3,001 at ``N = 4``, ``W = 16``, of which 1,148 and 1,428 HALF). We have not
+planted a fault to see these two assertions fire in simulation.
