@@ -401,5 +401,7 @@ bits the format rules of ``cz_ddpcm_spec.svh`` give for the queued block, and
 that every block its decoder returns is the rules' decode of that image. These
 are the simulation forms of ``encode_*`` and ``decode_*`` at full size. The
 encoder unit test passed with them (2,997 blocks at ``N = 8``, ``W = 32`` and
-3,001 at ``N = 4``, ``W = 16``, of which 1,148 and 1,428 HALF). We have not
-planted a fault to see these two assertions fire in simulation.
+3,001 at ``N = 4``, ``W = 16``, of which 1,148 and 1,428 HALF). With every
+QUARTER residual field of the rules inverted, in a copy built outside the
+repository, ``check_encoding_specified`` fires and stops the test. We
+have not planted a fault for ``check_decoding_specified``.
