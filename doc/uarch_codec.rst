@@ -308,8 +308,9 @@ Every task in the table except ``identity`` and ``encode_half`` is part of
 ``make formal``. ``encode_half`` is not decided: with the stall logic pinned and
 the image checked field by field, bitwuzla did not decide the first part (the
 state, which needs the QUARTER and HALF decisions of the encoder to match the
-rules) in 5 minutes, and yices did not decide it in 15 minutes. It stays in the
-known-issues list. Until it is proved, the encoder's HALF images are checked
+rules) in 5 minutes, and yices did not decide it in 15 minutes. With the
+corner pair also fixed to (0, 1) by an assumption, bitwuzla did not decide it
+in 7 minutes. It stays in the known-issues list. Until it is proved, the encoder's HALF images are checked
 against the format rules in simulation only (below). The decode-of-encode
 identity is therefore proved, in the parts described below, for QUARTER
 blocks at ``W = 36`` and for RAW
