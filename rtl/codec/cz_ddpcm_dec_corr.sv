@@ -20,13 +20,13 @@ module cz_ddpcm_dec_corr
   localparam int unsigned CoordWidth = index_width(Side);
 
   typedef logic [CorrWidth-1:0] corr_t;
-  typedef logic [CoordWidth-1:0] coord_t;
 
-  function automatic corr_t times(corr_t value, coord_t factor);
+  function automatic corr_t scaled(corr_t value, logic [31:0] plus, logic [31:0] minus);
     corr_t sum;
     sum = '0;
-    for (int b = 0; b < CoordWidth; b++) begin
-      sum = sum + ({CorrWidth{factor[b]}} & (value << b));
+    for (int b = CorrWidth - 1; b >= 0; b--) begin
+      if (plus[b]) sum = sum + (value << b);
+      if (minus[b]) sum = sum - (value << b);
     end
     return sum;
   endfunction
@@ -116,7 +116,8 @@ module cz_ddpcm_dec_corr
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       for (int x = 0; x < Side; x++) begin
-        for (int y = 0; y < Side; y++) row1_scaled_q[x][y] <= times(row1_sum[x], coord_t'(y));
+        for (int y = 0; y < Side; y++)
+        row1_scaled_q[x][y] <= scaled(row1_sum[x], plus_digits(y), minus_digits(y));
       end
     end
   end

@@ -31,9 +31,10 @@ module cz_ddpcm_enc
   localparam int unsigned QuarterWidth = quarter_bits(Side, Width);
   localparam int unsigned HalfWidth = half_bits(Side, Width);
 
-  // Register stages: take, then the longer of the bounds trees and HALF
-  localparam int unsigned TreeStage = 1 + tree_levels(Count);
-  localparam int unsigned HalfStage = 1 + half_latency();
+  // Register stages: the longer of the bounds trees and HALF. Both start at
+  // the input port.
+  localparam int unsigned TreeStage = tree_levels(Count);
+  localparam int unsigned HalfStage = half_latency();
   localparam int unsigned Latency = (TreeStage > HalfStage) ? TreeStage : HalfStage;
   localparam int unsigned QuarterStage = Latency - quarter_latency();
   localparam int unsigned CornerStage = Latency - half_latency();
@@ -79,14 +80,24 @@ module cz_ddpcm_enc
   // ===========================================================================
   // SAMPLES
   // ===========================================================================
-  // The samples travel with the block until the RAW image is formed
-  block_t [Latency:1] sample_q;
+  // The samples travel with the block until the RAW image is formed. The pair
+  // stage of the bounds trees holds them in the first stage.
+  block_t [Latency:0] sample;
+  block_t [Latency:2] sample_q;
+  block_t pair_sample;
+
+  assign sample[0] = in_block_i;
+  assign sample[1] = pair_sample;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      sample_q[1] <= in_block_i;
-      for (int s = 2; s <= Latency; s++) sample_q[s] <= sample_q[s-1];
+      sample_q[2] <= sample[1];
+      for (int s = 3; s <= Latency; s++) sample_q[s] <= sample_q[s-1];
     end
+  end
+
+  for (genvar s = 2; s <= Latency; s++) begin : g_sample
+    assign sample[s] = sample_q[s];
   end
 
   logic [UserWidth-1:0] user;
@@ -114,7 +125,8 @@ module cz_ddpcm_enc
   ) u_minmax (
       .clk_i      (clk_i),
       .enable_i   (advance),
-      .value_i    (sample_q[1]),
+      .value_i    (in_block_i),
+      .value_o    (pair_sample),
       .min_o      (tree_min),
       .max_o      (tree_max),
       .min_index_o(unused_min_index),
@@ -143,7 +155,7 @@ module cz_ddpcm_enc
   ) u_quarter (
       .clk_i   (clk_i),
       .enable_i(advance),
-      .sample_i(sample_q[QuarterStage]),
+      .sample_i(sample[QuarterStage]),
       .fit_o   (quarter_fit),
       .image_o (quarter_image)
   );
@@ -160,8 +172,8 @@ module cz_ddpcm_enc
   ) u_half (
       .clk_i       (clk_i),
       .enable_i    (advance),
-      .sample_i    (sample_q[CornerStage]),
-      .row_sample_i(sample_q[CornerStage+4]),
+      .sample_i    (sample[CornerStage]),
+      .row_sample_i(sample[CornerStage+3]),
       .fit_o       (half_fit),
       .image_o     (half_image)
   );
@@ -181,7 +193,7 @@ module cz_ddpcm_enc
       result.data  = BlockWidth'(half_image);
     end else begin
       result.state = BLK_RAW;
-      result.data  = sample_q[Latency];
+      result.data  = sample[Latency];
     end
   end
 

@@ -74,14 +74,54 @@ package cz_ddpcm_pkg;
   // ===========================================================================
   // PIPELINE DEPTHS
   // ===========================================================================
-  // Encoder QUARTER: steps, residuals, fit
+  // Encoder QUARTER: first differences, second differences with their fit
   function automatic int unsigned quarter_latency();
-    return 3;
+    return 2;
   endfunction
 
-  // Encoder HALF: steps, products, origin, rows, residuals, fit, pair choice
+  // Encoder HALF: steps, products, row bases, residuals with their fit, pair choice
   function automatic int unsigned half_latency();
-    return 7;
+    return 5;
+  endfunction
+
+  // ===========================================================================
+  // CONSTANT FACTORS
+  // ===========================================================================
+  // Digits of a factor in non-adjacent form, so a multiple by up to 7 takes
+  // one add or subtract. Adding the digits from the top keeps the first term
+  // free of a negation.
+  function automatic logic [31:0] plus_digits(int unsigned factor);
+    logic [31:0] digits;
+    int unsigned rest;
+    digits = '0;
+    rest   = factor;
+    for (int b = 0; b < 32; b++) begin
+      if (rest % 4 == 1) begin
+        digits[b] = 1'b1;
+        rest = rest - 1;
+      end else if (rest % 4 == 3) begin
+        rest = rest + 1;
+      end
+      rest = rest / 2;
+    end
+    return digits;
+  endfunction
+
+  function automatic logic [31:0] minus_digits(int unsigned factor);
+    logic [31:0] digits;
+    int unsigned rest;
+    digits = '0;
+    rest   = factor;
+    for (int b = 0; b < 32; b++) begin
+      if (rest % 4 == 3) begin
+        digits[b] = 1'b1;
+        rest = rest + 1;
+      end else if (rest % 4 == 1) begin
+        rest = rest - 1;
+      end
+      rest = rest / 2;
+    end
+    return digits;
   endfunction
 
   // ===========================================================================
