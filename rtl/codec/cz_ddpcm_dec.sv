@@ -34,6 +34,8 @@ module cz_ddpcm_dec
   localparam int unsigned HalfResidualBase = half_residual_base(Side, Width);
   localparam int unsigned HalfMaskBase = half_mask_base(Width);
   localparam int unsigned CorrWidth = correction_width(Side, Width);
+  localparam logic [15:0][31:0] PlusTable = plus_table();
+  localparam logic [15:0][31:0] MinusTable = minus_table();
 
   // Register stages: QUARTER correction from the input port, sum, tree
   // levels. The planes are built in the last two correction stages.
@@ -171,8 +173,8 @@ module cz_ddpcm_dec
       product_a_q <= plane_a;
       for (int s = 0; s < 2; s++) begin
         for (int i = 0; i < Side; i++) begin
-          product_column_q[s][i] <= scaled(plane_dx[s], plus_digits(i), minus_digits(i));
-          product_row_q[s][i]    <= scaled(plane_dy[s], plus_digits(i), minus_digits(i));
+          product_column_q[s][i] <= scaled(plane_dx[s], PlusTable[i], MinusTable[i]);
+          product_row_q[s][i]    <= scaled(plane_dy[s], PlusTable[i], MinusTable[i]);
         end
       end
     end
@@ -285,5 +287,6 @@ module cz_ddpcm_dec
   `CZ_ASSERT(dec_never_cleared, in_valid_i |-> in_state_i != BLK_CLEARED)
   `CZ_ASSERT(dec_bounds_ordered, out_valid_o |-> out_min_o <= out_max_o)
   `CZ_ASSERT_INIT(dec_plane_stages, CorrStage >= 2)
+  `CZ_ASSERT_INIT(dec_side_table, Side <= 16)
 
 endmodule

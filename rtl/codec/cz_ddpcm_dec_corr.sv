@@ -18,6 +18,8 @@ module cz_ddpcm_dec_corr
   `include "cz_assert.svh"
 
   localparam int unsigned CoordWidth = index_width(Side);
+  localparam logic [15:0][31:0] PlusTable = plus_table();
+  localparam logic [15:0][31:0] MinusTable = minus_table();
 
   typedef logic [CorrWidth-1:0] corr_t;
 
@@ -117,7 +119,7 @@ module cz_ddpcm_dec_corr
     if (enable_i) begin
       for (int x = 0; x < Side; x++) begin
         for (int y = 0; y < Side; y++)
-        row1_scaled_q[x][y] <= scaled(row1_sum[x], plus_digits(y), minus_digits(y));
+        row1_scaled_q[x][y] <= scaled(row1_sum[x], PlusTable[y], MinusTable[y]);
       end
     end
   end
@@ -147,5 +149,6 @@ module cz_ddpcm_dec_corr
 
   `CZ_ASSERT_INIT(corr_latency, Latency == 2 * tree_levels(Side) + 1)
   `CZ_ASSERT_INIT(corr_side_power_of_two, (1 << CoordWidth) == Side)
+  `CZ_ASSERT_INIT(corr_side_table, Side <= 16)
 
 endmodule

@@ -124,6 +124,20 @@ package cz_ddpcm_pkg;
     return digits;
   endfunction
 
+  // Digits of the factors 0 to 15 as tables, so a loop over the factors of a
+  // side of up to 16 does not unroll the digit functions again
+  function automatic logic [15:0][31:0] plus_table();
+    logic [15:0][31:0] table_digits;
+    for (int f = 0; f < 16; f++) table_digits[f] = plus_digits(f);
+    return table_digits;
+  endfunction
+
+  function automatic logic [15:0][31:0] minus_table();
+    logic [15:0][31:0] table_digits;
+    for (int f = 0; f < 16; f++) table_digits[f] = minus_digits(f);
+    return table_digits;
+  endfunction
+
   // ===========================================================================
   // TREES
   // ===========================================================================
