@@ -91,7 +91,7 @@ unit as the top.
      - ``cz_ddpcm_enc``, then ``cz_ddpcm_dec``
 
 A unit run reads the same file lists, so a unit whose module is not in them
-yet (``sb`` and ``codec`` at the time of writing) fails in the frontend. The
+yet (``sb`` at the time of writing) fails in the frontend. The
 timing script reads the WC libraries and the two macro libraries, the netlist
 and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
 
@@ -352,11 +352,32 @@ the macros.
      - none
      - +612.3
      - 0.0 (0)
+   * - ``codec``, encoder
+     - 73 min
+     - 292,739
+     - 38,155
+     - 29,483
+     - none
+     - +782.7
+     - 0.0 (0)
+   * - ``codec``, decoder
+     - 32 min
+     - 262,099
+     - 38,308
+     - 46,055
+     - none
+     - +927.5
+     - 0.0 (0)
 
 The first AXI row is the RTL before its address rings moved to register files,
 the second the RTL after.
 The first metadata row has the tag rows but not yet the tag input buffer, and
 its two failing endpoints are ``evict_ready_o`` and ``widen_ready_o``.
+The codec rows are the encoder and the decoder of ``make synth UNIT=codec``,
+which runs them in turn, with ``SYN_CORES=1`` on a loaded machine. This is
+why their run times are long.
+The figures before the codec's size changes are given in the DDPCM codec
+microarchitecture notes, section "Cost".
 
 Every unit run meets the clock. The worst paths are listed below. Paths
 that start at a port and end at a port have 889 ps for logic under the port
@@ -392,10 +413,18 @@ budgets, and most worst paths are of that kind.
    * - ``clear``
      - ``surface_i`` to the stencil address register of the walk
      - +612
+   * - ``codec``, encoder
+     - swap bit of a bounds pair (``u_minmax.pair_swap_q``) through the sample
+       order select into a corner step register
+     - +783
+   * - ``codec``, decoder
+     - state bits of the delayed image (``u_image_back``) through the addend select and
+       the three-operand sum into a sample register
+     - +928
 
 The tile cache has not been run on its own and has no figures, because its
-slot table does not finish mapping (see below). The ordering scoreboard and
-the codecs are not in the file lists yet. Note that passing unit runs do not
+slot table does not finish mapping (see below). The ordering scoreboard is
+not in the file lists yet. Note that passing unit runs do not
 show the paths that cross units at the top. Several ready signals pass
 through two or three units without a register (for example the tile cache's
 ``rd_ready_o`` through ``cz_ds`` into ``cz_pkt_join``, and the tile cache's

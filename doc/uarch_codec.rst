@@ -33,17 +33,22 @@ the port is in reset. The data registers have no reset.
 
 ``cz_ddpcm_flow`` holds the valid bits, the skid buffer and the flow
 assertions. The encoder and the decoder each instantiate it. The enable
-drives every data flip-flop of its pipeline, about 46,000 in the encoder. It
-comes straight from the count register, so its buffer tree has the whole
-cycle.
+drives every data flip-flop of its pipeline. It comes straight from the count
+register, so its buffer tree has the whole cycle.
+
+Neither pipeline registers its input. The first stage of every branch works
+on the input port, which the port budgets of the interface allow (see the
+synthesis notes, section "Constraints").
 
 Encoder pipeline
 ----------------
 
-Three branches start from the registered input block and end in the same
-stage. The HALF branch is the longest at ``N = 8`` and sets the depth. The
-samples travel beside the branches, because the RAW image is formed in the
-last stage.
+Three branches start from the input port and end in the same stage. The
+bounds trees are the longest at ``N = 8`` and HALF is the longest at
+``N = 4``. The samples travel beside the branches, because the RAW image is
+formed in the last stage. In the first stage they are held by the pair
+registers of the bounds trees, which keep both values of every pair and one
+swap bit (``value_o`` of ``cz_ddpcm_minmax``).
 
 .. list-table::
    :header-rows: 1
@@ -53,55 +58,58 @@ last stage.
      - HALF (per corner, four corners)
      - QUARTER
    * - 1
-     - block and user registered
+     - pair compare, one compare per pair for both trees
      -
      -
    * - 2
-     - pair compare, one compare per pair for both trees
-     - ``DX`` and ``DY`` of the corner
+     - tree level
+     - corner value, steps into the block ``DXin``, ``DYin`` and the image
+       steps ``DX``, ``DY``
      -
    * - 3
      - tree level
-     - ``xc DX``, ``yc DY``, ``x DX`` and ``y DY`` for every row and column
+     - ``|x - xc| DXin`` and ``|y - yc| DYin`` for every column and row
      -
    * - 4
      - tree level
-     - ``A = z(xc, yc) - xc DX - yc DY``
+     - row bases ``z(xc, yc) + |y - yc| DYin``
      -
    * - 5
      - tree level
-     - row bases ``A + y DY``
-     -
-   * - 6
-     - tree level
-     - residual of every sample, ``z - (A + y DY) - x DX``
+     - residual of every sample with its ``kH``-bit fit, only the fit bit and
+       the low ``kH`` bits kept, ``A`` from row base 0 and column 0
      - first differences
-   * - 7
+   * - 6
      - tree level, bounds final
-     - ``kH``-bit fit of every residual, low ``kH`` bits kept
-     - second differences
-   * - 8
-     - bounds delayed
      - six pair covers, first covering pair, side mask, residual select, HALF image
-     - ``kQ``-bit fit, QUARTER image
+     - second differences with their ``kQ``-bit fit, QUARTER image
    * - out
      - format choice QUARTER, HALF, RAW into the skid buffer
      -
      -
 
-A block leaves 9 cycles after it is taken, and the encoder unit test
-(``unit/ddpcm_enc`` in ``make test``) measures one block per clock at both
-sizes. The register stages are
-``max(1 + log2(N^2), 8)``, so 8 at both sizes. The trees keep the lowest index
-of the minimum and maximum. The encoder does not use them, but the decoder's
-tree is the same module.
+At ``N = 4`` the corners start at the input port and the HALF image is ready
+in stage 5, together with the bounds, which are delayed by one stage. A block
+leaves ``Latency + 1`` cycles after it is taken, 7 cycles at ``N = 8`` and 6
+at ``N = 4``. The register stages are ``max(log2(N^2), 5)``. The encoder unit
+test (``unit/ddpcm_enc`` in ``make test``) measures one block per clock at
+both sizes. The trees keep the lowest index of the minimum and maximum. The
+encoder does not use them, and synthesis removes them.
 
-Each stage holds one 32-bit add, subtract or compare in depth, with two
-exceptions that are a carry-save step in front of the adder: the products
-``x DX`` sum up to three shifted copies of a step, and the anchor, origin and
-residual subtracts have three operands. The fit tests are an all-equal test
-of the top ``W - kH + 1`` bits followed by a 64-input AND. The pair stage is an
-AND over ``N^2`` ORs, a six-way priority pick and a two-way select per sample.
+The corner planes are built from the corner with steps that point into the
+block, so every multiple has a factor from 0 to ``N - 1`` and no negative
+factor. The plane ``z(xc, yc) + |x - xc| DXin + |y - yc| DYin`` equals
+``A + x DX + y DY`` modulo ``2^W``, so the residuals and the stored ``A``,
+``DX`` and ``DY`` are those of the specification.
+
+Each stage holds one ``W``-bit add, subtract or compare in depth. A multiple
+by a constant factor is written in non-adjacent form (``plus_digits`` and
+``minus_digits`` in ``cz_ddpcm_pkg``), so factors up to 7 take one add or
+subtract. The residual subtracts have three operands, which is a carry-save
+step in front of the adder. The fit tests are an all-equal test of the top
+``W - k + 1`` bits behind the subtract of the same stage, followed by a
+64-input AND. The pair stage is an AND over ``N^2`` ORs, a six-way priority
+pick and a two-way select per sample.
 
 Decoder pipeline
 ----------------
@@ -113,6 +121,11 @@ word (with a zero plane), or the QUARTER correction
 ``correction_width`` bits, which is ``kQ + ceil(log2((N-1)(2N-3))) + 1``
 (14 bits at ``N = 8``).
 
+The correction starts at the input port. The compressed image (state and
+``N^2 W`` bits) waits beside it, and the planes and addends are unpacked from
+the delayed image at the end. This carries ``N^2 W + 2`` bits per stage
+instead of the ``N^2 (W + 1)`` bits of unpacked addends and the plane bases.
+
 .. list-table::
    :header-rows: 1
 
@@ -120,37 +133,37 @@ word (with a zero plane), or the QUARTER correction
      - Plane and addend
      - QUARTER correction
    * - 1
-     - state and image registered
-     -
-   * - 2
-     - ``x DXs`` and ``y DYs`` for both sides
+     - image registered
      - prefix level 1 of row 0, row 1 and every column
-   * - 3
-     - row bases ``As + y DYs``
-     - prefix level 2
+   * - 2, 3
+     - image delayed
+     - prefix levels 2 and 3, giving ``P(x)``, ``T(x)`` and column sums
    * - 4
-     - delayed
-     - prefix level 3, giving ``P(x)``, ``T(x)`` and column sums
-   * - 5
-     - delayed
+     - image delayed
      - second prefix level 1 of row 0 and columns, ``y T(x)``
-   * - 6, 7
-     - delayed
-     - second prefix levels 2 and 3, giving ``S(x)`` and ``C(x, y)``
-   * - 8
-     - delayed
+   * - 5
+     - image delayed
+     - second prefix level 2
+   * - 6
+     - ``x DXs`` and ``y DYs`` for both sides, image delayed
+     - second prefix level 3, giving ``S(x)`` and ``C(x, y)``
+   * - 7
+     - row bases ``As + y DYs``, image delayed
      - ``S(x) + y T(x) + C(x, y)``
-   * - 9
-     - sample ``= (As + y DYs) + x DXs + addend``
+   * - 8
+     - sample ``= (As + y DYs) + x DXs + addend``, addend unpacked from the image
      -
-   * - 10 to 15
-     - bounds trees over the samples, samples delayed
+   * - 9
+     - pair compare, the pair registers hold the samples
+     -
+   * - 10 to 14
+     - tree levels, samples delayed
      -
    * - out
      - skid buffer
      -
 
-A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``,
+A block leaves 15 cycles after it is taken at ``N = 8`` and 11 at ``N = 4``,
 and the decoder unit test (``unit/ddpcm_dec`` in ``make test``) measures one
 block per clock at both sizes.
 The prefix sums are Kogge-Stone trees with one add level per stage
@@ -166,7 +179,7 @@ Module                   Contents
 ======================== ================================================================
 ``cz_ddpcm_pkg``         widths, field positions and branch depths as functions of N and W
 ``cz_ddpcm_flow``        valid bits, stall, skid buffer, flow assertions
-``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices
+``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices, values after the pair stage
 ``cz_ddpcm_prefix``      pipelined prefix sum
 ``cz_ddpcm_delay``       enable-gated delay line
 ``cz_ddpcm_enc``         encoder top, sample delay, format choice
@@ -180,30 +193,123 @@ Module                   Contents
 Cost
 ----
 
-We synthesized each pipeline alone at ``N = 8``, ``W = 32``, ``UserWidth = 8``
-with Yosys into its generic gate library. This is not yet a make target; the
-command is
+``make synth UNIT=codec`` synthesizes the encoder and then the decoder alone at
+``N = 8``, ``W = 32``, ``UserWidth = 8`` with the flow of the synthesis notes
+and times them at 2,222 ps at the slow corner. The first row of each pipeline
+is the RTL before the changes below, the second the RTL as it is now. Both
+were run with ``SYN_CORES=1`` on a shared, loaded machine.
 
-``yosys -p "read_slang -DSYNTHESIS -I rtl/common -G Side=8 -G Width=32
--G UserWidth=8 rtl/pkg/cz_pkg.sv rtl/common/cz_fifo.sv <files of
-rtl/codec/cz_ddpcm.f> --top cz_ddpcm_enc; synth -flatten -top cz_ddpcm_enc; stat"``
+.. list-table::
+   :header-rows: 1
 
-and the same with ``cz_ddpcm_dec``.
+   * - Pipeline (``make synth UNIT=codec``)
+     - Cells
+     - Area (um2)
+     - Register bits
+     - Worst slack (ps)
+     - WNS, TNS (ps)
+   * - Encoder, before
+     - 329,064
+     - 46,097
+     - 47,125
+     - +964.3
+     - 0.0, 0.0
+   * - Encoder
+     - 292,739
+     - 38,155
+     - 29,483
+     - +782.7
+     - 0.0, 0.0
+   * - Decoder, before
+     - 289,622
+     - 43,509
+     - 55,723
+     - +910.0
+     - 0.0, 0.0
+   * - Decoder
+     - 262,099
+     - 38,308
+     - 46,055
+     - +927.5
+     - 0.0, 0.0
 
-=========== ============ ============ ======================================
-Pipeline    Cells        Flip-flops   Largest parts
-=========== ============ ============ ======================================
-Encoder     202,678      46,361       sample delay (8 x 2,048), four corners
-Decoder     118,943      49,608       addend and sample delays, skid buffer
-=========== ============ ============ ======================================
+Register bits by instance, from the same runs:
 
-The flip-flops dominate both. In the encoder the samples wait 8 stages for the
-RAW image and the corner residuals are registered at full width before the
-fit. In the decoder the per-sample addend (``W + 1`` bits) waits 7 stages for
-the QUARTER correction and the samples wait 6 stages for the bounds trees.
-Holding the RAW words in a small RAM instead of flip-flops, or registering only
-the fit bits and the low residual bits of each corner, would cut this if area
-becomes a concern. ORFS timing on ASAP7 has not been run for the codec.
+.. list-table::
+   :header-rows: 1
+
+   * - Part (``make synth UNIT=codec``)
+     - Before
+     - After
+   * - Encoder top (samples, bounds and user delays)
+     - 16,521
+     - 10,295
+   * - Encoder HALF (``u_half``, four corners and the pair choice)
+     - 17,525
+     - 8,157
+   * - Encoder QUARTER (``u_quarter``)
+     - 4,559
+     - 2,511
+   * - Encoder bounds trees (``u_minmax``)
+     - 4,272
+     - 4,272
+   * - Encoder flow and skid buffer (``u_flow``)
+     - 4,248
+     - 4,248
+   * - Decoder top
+     - 5,528
+     - 3,469
+   * - Decoder addend and plane delays (``u_lane_delay``, ``u_plane_delay``)
+     - 19,911
+     - none
+   * - Decoder image delays (``u_image_front``, ``u_image_back``)
+     - none
+     - 14,350
+   * - Decoder QUARTER correction (``u_corr``)
+     - 9,480
+     - 9,480
+   * - Decoder bounds trees (``u_minmax``)
+     - 4,272
+     - 4,272
+   * - Decoder sample delay (``u_block_delay``)
+     - 12,288
+     - 10,240
+   * - Decoder flow and skid buffer (``u_flow``)
+     - 4,244
+     - 4,244
+
+The encoder's worst path runs from a swap bit of the bounds pairs through the
+sample order select into a corner step register (1,431 ps). The decoder's
+runs from the state bits of the delayed image through the addend select and
+the three-operand sum into a sample register (1,275 ps). Both pipelines meet
+the clock with more than 780 ps to spare. The cells fall far less
+than the register bits, because most encoder cells are the 256 three-operand
+residual subtracts of the four corners and their fit tests, which HALF needs
+whatever the registers. Together the two pipelines are still far above the
+budget of about 100,000 cells for the codec.
+
+The flip-flops came mostly from payloads carried in pipeline registers. These
+changes removed them:
+
+- Neither pipeline registers its input, and the encoder's samples sit in the
+  pair registers of the bounds trees in their first stage.
+- The corner planes and the QUARTER second differences test their fit in the
+  stage of their subtract, so the full-width residuals (``4 x 64`` and ``64``
+  words) are no longer registered, and HALF takes 5 stages instead of 7.
+- The decoder carries the compressed image to the end of the correction
+  instead of the ``W + 1``-bit addends and the plane bases, and the bounds
+  trees' pair registers hold the decoded samples in their first stage. The
+  image is as wide as a RAW block (2,050 bits with the state), so this saves
+  less than the encoder's changes.
+
+The remaining delay lines (the encoder's samples in stages 2 to 6, the
+decoder's image in stages 1 to 7 and its samples in stages 10 to 14) stay in
+flip-flops. The only register-file macro that ``cz_ram_1r1w`` maps on ASAP7 is
+``fakeregfile_128x64`` at 275 um2, and a 2,048-bit delay needs 32 of them
+(8,806 um2) whatever its depth. The five stages of encoder samples that they
+would replace are 10,240 flip-flops at 0.36 um2 each, about 3,700 um2 before
+the enable multiplexers. At these depths a RAM would cut cells and register
+bits but add area, so we keep the flip-flops.
 
 Assertions
 ----------
@@ -227,38 +333,52 @@ immediate assert.
 ================ ========================================== ============== ============ =============== ========
 Task             Property                                   Size           Engine       Kind            Time
 ================ ========================================== ============== ============ =============== ========
-``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof      12 s
+``flow``         blocks leave in order, none lost or        ``Latency=3``  abc pdr      full proof      20 s
                  duplicated, none without input, at most
                  ``Latency + 2`` held, bounded gap between
                  outputs while ready, not ready in reset
-``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof      118 s
+``bounds``       minimum and maximum bracket the values,    16 values of   smtbmc       full proof      128 s
                  are attained at their index, and that      16 bits        bitwuzla     (k-induction,
                  index is the lowest                                                    depth 8)
-``order``        encoder into decoder with free valid and   N=4, W=16      smtbmc       bounded,        427 s
-                 ready: in order, none lost or duplicated,                 bitwuzla     depth 40
+``order``        encoder into decoder with free valid and   N=4, W=16      smtbmc       bounded,        not decided
+                 ready: in order, none lost or duplicated,                 bitwuzla     depth 40        (see below)
                  none without input, bounded gap between
                  outputs while ready
-``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        34 s
+``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        264 s
                  the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
                  blocks that encode as RAW
-``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          26 s
+``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          100 s
                  reach the decoder's output                                bitwuzla     reached at
-                                                                                        step 24
+                                                                                        step 20
 ``identity``     decoded block equals the original for      N=4, W=16      smtbmc       not decided,
                  every block                                               bitwuzla     not in
                                                                                         ``make formal``
 ================ ========================================== ============== ============ =============== ========
 
-The times are wall-clock times of one ``make formal`` run on a shared, loaded
-machine, except ``cover``, which was run alone with the same command.
+The times are wall-clock times of the tasks of ``make formal`` run one after
+the other with the same ``sby`` commands on a shared machine with a load of
+about 24 on 8 cores.
+
+``order`` does not finish at depth 40 since the pipelines became shorter.
+Steps 32 to 36 took 21 s, 35 s, 90 s, 167 s and 515 s, and step 37 was still
+open when the run was stopped after 1,673 s in all. A block now
+takes 17 cycles from the encoder's input to the decoder's output instead of
+21, so depth 40 covers four more cycles of output traffic than it did, and
+the solver time grows about threefold per step at the end of the window.
+The same task with only the depth changed to 36, which covers the same output
+cycles as depth 40 did before, passes in 412 s on the present RTL. The depth
+in ``cz_ddpcm.sby`` is still 40, so ``make formal`` fails on ``order`` until
+it is changed.
+
+
 
 ``cz_ddpcm_formal`` connects the encoder's output to the decoder's input at
 ``N = 4``, ``W = 16``, the smallest size the width formulas allow. The
 original block rides through both pipelines in the user bits, so no reference
-queue is needed. A block takes 21 cycles from the encoder's input to the
-decoder's output (9 and 12), and the first block is taken in the second cycle
-after reset, so step 24 is the first at which a decoded block is checked and
-depth 26 checks three blocks. The identity tasks hold the input
+queue is needed. A block takes 17 cycles from the encoder's input to the
+decoder's output (6 and 11), and the first block is taken in the second cycle
+after reset, so step 20 is the first at which a decoded block is checked and
+depth 26 checks seven blocks. The identity tasks hold the input
 valid and the output ready, so a new block enters every cycle. Stalls are
 covered by ``flow`` and ``order``, which carry sequence numbers instead of
 samples.
