@@ -344,10 +344,10 @@ Task             Property                                   Size           Engin
                  ready: in order, none lost or duplicated,                 bitwuzla     depth 40        (see below)
                  none without input, bounded gap between
                  outputs while ready
-``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        264 s
+``identity_raw`` encoder into decoder: decoded block equals N=4, W=16,     smtbmc       bounded,        76 s
                  the original, state never CLEARED, for     RAW blocks     bitwuzla     depth 26
                  blocks that encode as RAW
-``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          100 s
+``cover``        a QUARTER, a HALF and a RAW block each     N=4, W=16      smtbmc       cover,          15 s
                  reach the decoder's output                                bitwuzla     reached at
                                                                                         step 20
 ``identity``     decoded block equals the original for      N=4, W=16      smtbmc       not decided,
@@ -356,8 +356,9 @@ Task             Property                                   Size           Engin
 ================ ========================================== ============== ============ =============== ========
 
 The times are wall-clock times of the tasks of ``make formal`` run one after
-the other with the same ``sby`` commands on a shared machine with a load of
-about 24 on 8 cores.
+the other with the same ``sby`` commands on a shared machine. ``flow``,
+``bounds`` and ``order`` ran at a load of about 24 on 8 cores, and
+``identity_raw`` and ``cover`` at a load of about 6.
 
 ``order`` does not finish at depth 40 since the pipelines became shorter.
 Steps 32 to 36 took 21 s, 35 s, 90 s, 167 s and 515 s, and step 37 was still
