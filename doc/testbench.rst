@@ -115,10 +115,12 @@ require.
 AXI memory
 ----------
 
-The memory is an associative array of bytes keyed by address. A byte never
-written reads as ``mem.fill_byte`` (zero), and such reads are counted in
+The memory is an associative array of 64-byte lines keyed by address, with a
+written flag per byte, so that a full-size surface fits in host memory. A byte
+never written reads as ``mem.fill_byte`` (zero), and such reads are counted in
 ``mem.unwritten_reads``. The backdoor is ``read_byte``, ``write_byte``,
-``read_word32``, ``write_word32``, ``read_word64`` and ``write_word64``.
+``read_word32``, ``write_word32``, ``read_word64`` and ``write_word64``, and
+``stored_byte`` reads a byte without counting it.
 Read data is taken from memory when the read address is accepted. Write data
 is stored as it is matched to its address, under its strobes.
 

@@ -18,7 +18,14 @@ class cz_axi_mem;
   cz_random rng;
 
   // CONTENTS
-  bit [7:0] bytes[cz_addr_t];
+  // Bytes are kept in 64-byte lines with a written flag each, because one
+  // entry per byte takes about 70 bytes of host memory
+  localparam int unsigned LineBytes = 64;
+  typedef struct packed {
+    bit [LineBytes-1:0] stored;
+    bit [8*LineBytes-1:0] data;
+  } mem_line_t;
+  mem_line_t lines[cz_addr_t];  // by address divided by LineBytes
   bit [7:0] fill_byte = 8'h00;  // value of a byte never written
   longint unsigned unwritten_reads;  // bytes returned from fill_byte
 
@@ -76,13 +83,31 @@ class cz_axi_mem;
   // BACKDOOR
   // ===========================================================================
   function bit [7:0] read_byte(cz_addr_t addr);
-    if (bytes.exists(addr)) return bytes[addr];
+    bit [7:0] value;
+    if (stored_byte(addr, value)) return value;
     unwritten_reads++;
     return fill_byte;
   endfunction
 
+  // Returns 1 with the byte when it was ever written, without counting a read
+  function bit stored_byte(cz_addr_t addr, output bit [7:0] value);
+    mem_line_t line;
+    int unsigned offset = int'(addr % LineBytes);
+    value = fill_byte;
+    if (!lines.exists(addr / LineBytes)) return 0;
+    line = lines[addr/LineBytes];
+    if (!line.stored[offset]) return 0;
+    value = line.data[8*offset+:8];
+    return 1;
+  endfunction
+
   function void write_byte(cz_addr_t addr, bit [7:0] value);
-    bytes[addr] = value;
+    mem_line_t line;
+    int unsigned offset = int'(addr % LineBytes);
+    line = lines.exists(addr / LineBytes) ? lines[addr/LineBytes] : '0;
+    line.data[8*offset+:8] = value;
+    line.stored[offset] = 1'b1;
+    lines[addr/LineBytes] = line;
   endfunction
 
   function bit [31:0] read_word32(cz_addr_t addr);
@@ -105,7 +130,7 @@ class cz_axi_mem;
   endfunction
 
   function void clear_contents();
-    bytes.delete();
+    lines.delete();
   endfunction
 
   function void clear_counters();
