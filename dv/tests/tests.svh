@@ -29,6 +29,8 @@
 `include "test_unusable_range.svh"
 `include "test_fill_error.svh"
 `include "test_scene_small.svh"
+`include "test_scene_full.svh"
+`include "test_scene_1024.svh"
 `include "test_queries.svh"
 `include "test_axi_errors.svh"
 `include "test_backpressure.svh"
