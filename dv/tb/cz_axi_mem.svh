@@ -22,7 +22,7 @@ class cz_axi_mem;
   // entry per byte takes about 70 bytes of host memory
   localparam int unsigned LineBytes = 64;
   typedef struct packed {
-    bit [LineBytes-1:0] stored;
+    bit [LineBytes-1:0]   stored;
     bit [8*LineBytes-1:0] data;
   } mem_line_t;
   mem_line_t lines[cz_addr_t];  // by address divided by LineBytes
@@ -91,7 +91,7 @@ class cz_axi_mem;
 
   // Returns 1 with the byte when it was ever written, without counting a read
   function bit stored_byte(cz_addr_t addr, output bit [7:0] value);
-    mem_line_t line;
+    mem_line_t   line;
     int unsigned offset = int'(addr % LineBytes);
     value = fill_byte;
     if (!lines.exists(addr / LineBytes)) return 0;
@@ -102,7 +102,7 @@ class cz_axi_mem;
   endfunction
 
   function void write_byte(cz_addr_t addr, bit [7:0] value);
-    mem_line_t line;
+    mem_line_t   line;
     int unsigned offset = int'(addr % LineBytes);
     line = lines.exists(addr / LineBytes) ? lines[addr/LineBytes] : '0;
     line.data[8*offset+:8] = value;

@@ -51,11 +51,11 @@ class cz_scene_trace;
   function void match_beats();
     while (write_bursts.size() != 0 && early_beats.size() != 0) begin
       axi_ax_t burst = write_bursts[0];
-      axi_w_t beat = early_beats.pop_front();
+      axi_w_t  beat = early_beats.pop_front();
       if (beat_unchanged(burst.addr + write_beat * AxiBeatBytes, beat)) same_beats++;
       if (write_beat == burst.len) begin
-        $fdisplay(file, "W %0d %0d %0h %0d %0d", env.irq.cycles(), burst.id, burst.addr,
-                  burst.len, same_beats);
+        $fdisplay(file, "W %0d %0d %0h %0d %0d", env.irq.cycles(), burst.id, burst.addr, burst.len,
+                  same_beats);
         void'(write_bursts.pop_front());
         write_beat = 0;
         same_beats = 0;
@@ -73,17 +73,32 @@ class cz_scene_trace;
         @(negedge axi.clk);
         if (axi.rst_n !== 1'b1) continue;
         if (axi.ar_valid && axi.ar_ready)
-          $fdisplay(file, "R %0d %0d %0h %0d", env.irq.cycles(), axi.ar.id, axi.ar.addr,
-                    axi.ar.len);
+          $fdisplay(
+              file, "R %0d %0d %0h %0d", env.irq.cycles(), axi.ar.id, axi.ar.addr, axi.ar.len
+          );
         if (axi.aw_valid && axi.aw_ready) write_bursts.push_back(axi.aw);
         if (axi.w_valid && axi.w_ready) early_beats.push_back(axi.w);
         match_beats();
         if (tile_port.tile_valid && tile_port.tile_ready && !tile_port.tile.end_of_draw)
-          $fdisplay(file, "T %0d %0d %0d %0d %0h", env.irq.cycles(), tile_port.tile.layer,
-                    tile_port.tile.tile_x, tile_port.tile.tile_y, tile_port.tile.full_cover);
+          $fdisplay(
+              file,
+              "T %0d %0d %0d %0d %0h",
+              env.irq.cycles(),
+              tile_port.tile.layer,
+              tile_port.tile.tile_x,
+              tile_port.tile.tile_y,
+              tile_port.tile.full_cover
+          );
         if (tile_port.hiz_valid && tile_port.hiz_ready)
-          $fdisplay(file, "A %0d %0d %0d %0d %0d", env.irq.cycles(), tile_port.hiz.layer,
-                    tile_port.hiz.tile_x, tile_port.hiz.tile_y, tile_port.hiz.answer);
+          $fdisplay(
+              file,
+              "A %0d %0d %0d %0d %0d",
+              env.irq.cycles(),
+              tile_port.hiz.layer,
+              tile_port.hiz.tile_x,
+              tile_port.hiz.tile_y,
+              tile_port.hiz.answer
+          );
       end
     join_none
   endtask
@@ -114,12 +129,12 @@ function automatic void scene_check_tiles(cz_model_flow flow, int unsigned layer
   compared = 0;
   for (int unsigned tile = 0; tile < flow.model.layer_tiles(); tile += stride) begin
     index = layer * flow.model.layer_tiles() + tile;
-    for (int unsigned sample = 0; sample < msaa_samples(flow.model.surface.msaa); sample++) begin
+    for (int unsigned sample = 0; sample < msaa_samples(flow.model.surface.msaa); sample ++) begin
       for (int unsigned pixel = 0; pixel < BlockSamples; pixel++) begin
         key = cz_ref_model::sample_key(index, sample, pixel % 8, pixel / 8);
         if (!flow.model.read_depth(key, wanted)) continue;
-        seen = flow.env.mem.read_word32(
-            flow.model.depth_address(index, sample, pixel % 8, pixel / 8));
+        seen =
+            flow.env.mem.read_word32(flow.model.depth_address(index, sample, pixel % 8, pixel / 8));
         compared++;
         if (seen != wanted)
           flow.image_error($sformatf(
@@ -134,7 +149,8 @@ function automatic void scene_check_tiles(cz_model_flow flow, int unsigned layer
                            ));
       end
     end
-    problem = flow.model.check_meta(index, flow.env.mem.read_word64(flow.model.meta_address(index)));
+    problem =
+        flow.model.check_meta(index, flow.env.mem.read_word64(flow.model.meta_address(index)));
     compared++;
     if (problem != "")
       flow.image_error($sformatf("layer %0d tile %0d metadata: %s", layer, tile, problem));
@@ -220,7 +236,7 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
     flow.raster.end_draw(draw_id);
     flow.send();
     while (run.max_outstanding != 0 && flow.model.outstanding() > run.max_outstanding)
-      env.wait_cycles(256);
+    env.wait_cycles(256);
   end
   flow.flush_and_wait(run.flush_cycles);
   cycle_end = env.irq.cycles();
@@ -269,8 +285,11 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
            env.mem.read_bursts, env.mem.write_bursts, cycle_end - cycle_start);
   if (answers != 0)
     for (int a = 0; a < 3; a++)
-    $display("METRIC hiz_%s_share %0.4f", answer_names[a],
-             real'(flow.model.tiles_answered[a] - answers_before[a]) / real'(answers));
+      $display(
+          "METRIC hiz_%s_share %0.4f",
+          answer_names[a],
+          real'(flow.model.tiles_answered[a] - answers_before[a]) / real'(answers)
+      );
   $display("METRIC frame_cycles %0d", cycle_end - cycle_start);
   $display("METRIC frame_samples_per_clock %0.4f", real'(samples) / real'(cycle_end - cycle_start));
   $display("METRIC fine_tested_samples %0d", samples);
