@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Split the AXI traffic of a scene frame by cause, from the trace of a scene test.
+
+The trace (+SCENE_TRACE) holds one line per read burst (R), write burst (W,
+with the number of beats that left memory unchanged), tile beat (T) and HiZ
+answer (A), in cycle order, between the marks "clear" and "flushed".
+"""
+
+import argparse
+import collections
+import re
+import sys
+
+LINE = 64
+BEAT = 32
+ANSWERS = {0: "reject", 1: "accept", 2: "fine"}
+EPISODE_GAP = 256
+
+
+def parse_args():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("trace")
+    parser.add_argument("--log", required=True, help="simulation log with the METRIC lines")
+    parser.add_argument("--width", type=int, required=True)
+    parser.add_argument("--height", type=int, required=True)
+    parser.add_argument("--samples", type=int, default=4, help="MSAA samples per pixel")
+    parser.add_argument("--depth-base", type=lambda v: int(v, 0), default=0x01_0000_0000)
+    parser.add_argument("--stencil-base", type=lambda v: int(v, 0), default=0x02_0000_0000)
+    parser.add_argument("--meta-base", type=lambda v: int(v, 0), default=0x03_0000_0000)
+    return parser.parse_args()
+
+
+def read_metric(log, name):
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"^METRIC\s+(\S+)\s+(\S+)", line)
+            if match and match.group(1) == name:
+                return float(match.group(2))
+    sys.exit(f"perf_traffic: {log} has no METRIC {name}")
+
+
+def main():
+    args = parse_args()
+    samples = read_metric(args.log, "fine_tested_samples")
+    if samples <= 0:
+        sys.exit("perf_traffic: no fine-tested sample")
+    tiles_x = (args.width + 7) // 8
+    tiles_y = (args.height + 7) // 8
+    tiles = 2 * tiles_x * tiles_y
+    m = args.samples
+    depth_end = args.depth_base + tiles * m * 256
+    stencil_end = args.stencil_base + tiles * m * 64
+    meta_end = args.meta_base + tiles * 8
+
+    # EVENTS OF THE FRAME
+    events = []
+    beats_in = []
+    answers_in = []
+    marks = set()
+    inside = False
+    with open(args.trace) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            try:
+                if kind == "M":
+                    marks.add(fields[2])
+                    inside = fields[2] == "clear"
+                    continue
+                if not inside:
+                    continue
+                cycle = int(fields[1])
+                if kind == "R":
+                    events.append(("R", cycle, int(fields[2]), int(fields[3], 16), int(fields[4])))
+                elif kind == "W":
+                    events.append(("W", cycle, int(fields[2]), int(fields[3], 16), int(fields[4]),
+                                   int(fields[5])))
+                elif kind == "T":
+                    beat = (cycle, int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16))
+                    beats_in.append(beat)
+                elif kind == "A":
+                    answers_in.append((int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5])))
+                else:
+                    raise ValueError(kind)
+            except (ValueError, IndexError):
+                sys.exit(f"perf_traffic: {args.trace}:{number}: cannot parse '{line.strip()}'")
+    if "clear" not in marks or "flushed" not in marks:
+        sys.exit(f"perf_traffic: {args.trace} lacks the clear or flushed mark")
+    if len(beats_in) != len(answers_in):
+        sys.exit(f"perf_traffic: {len(beats_in)} tile beats but {len(answers_in)} answers")
+
+    # Latest tile beat of each tile, with its answer, at each point in time
+    for beat, answer in zip(beats_in, answers_in):
+        if beat[1:4] != answer[0:3]:
+            sys.exit(f"perf_traffic: answer {answer} does not match tile beat {beat}")
+        cycle, layer, tile_x, tile_y, full_cover = beat
+        index = (layer * tiles_y + tile_y) * tiles_x + tile_x
+        events.append(("T", cycle, index, full_cover, answer[3]))
+    order = {"W": 0, "T": 1, "R": 2}
+    events.sort(key=lambda e: (e[1], order[e[0]]))
+
+    # CLASSIFICATION
+    bytes_by = collections.Counter()
+    bursts_by = collections.Counter()
+    beats_by = collections.Counter()
+    last_write = {}  # depth line -> order number of its last write
+    latest_beat = {}  # tile -> (full_cover, answer)
+    tile_beats = collections.Counter()
+    fills = set()  # (tile, beat number) pairs that read depth
+    write_number = 0
+    beat_number = collections.Counter()
+
+    # Bursts to one tile less than EPISODE_GAP cycles apart form one fill or write-back
+    episodes = {"R": {}, "W": {}}  # tile -> [last cycle, bursts, beats, unchanged beats]
+    finished = {"R": [], "W": []}
+
+    def episode(kind, cycle, addr, beats, unchanged=0):
+        index = (addr - args.depth_base) // (m * 256)
+        open_episodes = episodes[kind]
+        current = open_episodes.get(index)
+        if current is not None and cycle - current[0] > EPISODE_GAP:
+            finished[kind].append(current)
+            current = None
+        started = current is None
+        if started:
+            current = [cycle, 0, 0, 0]
+            open_episodes[index] = current
+        current[0] = cycle
+        current[1] += 1
+        current[2] += beats
+        current[3] += unchanged
+        return started
+
+    # Tile beats since the tile's last fill or write-back, and those a fill follows
+    since = collections.defaultdict(list)
+    fill_beats = {}
+    for event in events:
+        kind = event[0]
+        if kind == "T":
+            _, cycle, index, full_cover, answer = event
+            latest_beat[index] = (full_cover, answer)
+            since[index].append((full_cover, answer))
+            beat_number[index] += 1
+            tile_beats[ANSWERS.get(answer, "bad")] += 1
+            continue
+        if kind == "W":
+            _, cycle, stream, addr, length, unchanged = event
+            size = (length + 1) * BEAT
+            write_number += 1
+            if args.depth_base <= addr < depth_end:
+                region = "depth"
+                if episode("W", cycle, addr, length + 1, unchanged):
+                    since.pop((addr - args.depth_base) // (m * 256), None)
+                for offset in range(0, size, LINE):
+                    last_write[(addr + offset) // LINE] = write_number
+            elif args.stencil_base <= addr < stencil_end:
+                region = "stencil"
+            elif args.meta_base <= addr < meta_end:
+                region = "meta"
+            else:
+                region = "other"
+            bytes_by[f"write_{region}"] += size
+            bursts_by[f"write_{region}"] += 1
+            beats_by[f"write_{region}"] += length + 1
+            bytes_by[f"write_{region}_unchanged"] += unchanged * BEAT
+            if unchanged == length + 1:
+                bytes_by[f"write_{region}_unchanged_burst"] += size
+            continue
+
+        _, cycle, stream, addr, length = event
+        size = (length + 1) * BEAT
+        if args.stencil_base <= addr < stencil_end:
+            region = "stencil"
+        elif args.meta_base <= addr < meta_end:
+            region = "meta"
+        elif args.depth_base <= addr < depth_end:
+            region = "depth"
+        else:
+            region = "other"
+        bytes_by[f"read_{region}"] += size
+        bursts_by[f"read_{region}"] += 1
+        beats_by[f"read_{region}"] += length + 1
+        if region != "depth":
+            continue
+        if stream == 0 and episode("R", cycle, addr, length + 1):
+            index = (addr - args.depth_base) // (m * 256)
+            fill_beats[index] = since.pop(index, [])
+
+        # Each 64-byte line of a depth read: chunk k of block s of a tile
+        for offset in range(0, size, LINE):
+            line = (addr + offset) // LINE
+            tile_offset = (addr + offset - args.depth_base) % (m * 256)
+            index = (addr + offset - args.depth_base) // (m * 256)
+            chunk = tile_offset // (m * LINE)
+            block = (tile_offset // LINE) % m
+            first_line = (args.depth_base + index * m * 256 + block * LINE) // LINE
+            if first_line not in last_write:
+                cause = "cleared_block"
+            elif line not in last_write:
+                cause = "unwritten_chunk"
+            elif last_write[line] < last_write[first_line]:
+                cause = "stale_chunk"
+            else:
+                cause = "stored_chunk"
+            bytes_by[f"read_depth_{cause}"] += LINE
+            full_cover, answer = latest_beat.get(index, (0, -1))
+            if stream == 0:
+                fills.add((index, beat_number[index]))
+                bytes_by[f"read_depth_after_{ANSWERS.get(answer, 'none')}"] += LINE
+                # Every beat that can have caused the fill overwrites the whole block
+                beats = fill_beats.get(index, [])
+                if beats and all(a == 1 and (f >> block) & 1 for f, a in beats):
+                    bytes_by["read_depth_overwritten_block"] += LINE
+
+    for kind in ("R", "W"):
+        finished[kind].extend(episodes[kind].values())
+    write_backs = finished["W"]
+    unchanged_backs = [e for e in write_backs if e[3] == e[2]]
+    bytes_by["write_depth_unchanged_tile"] = sum(e[2] for e in unchanged_backs) * BEAT
+
+    # REPORT
+    for key in ("read_depth_cleared_block", "read_depth_unwritten_chunk", "read_depth_stale_chunk",
+                "read_depth_overwritten_block", "read_stencil", "write_stencil",
+                "write_depth_unchanged_tile"):
+        bytes_by.setdefault(key, 0)
+    total = sum(bytes_by[k] for k in ("read_depth", "read_stencil", "read_meta", "read_other",
+                                      "write_depth", "write_stencil", "write_meta", "write_other"))
+    print(f"perf_traffic: {total} bytes traced, {int(samples)} fine-tested samples")
+    for key in sorted(bytes_by):
+        print(f"METRIC traffic_{key} {bytes_by[key] / samples:.4f}")
+    for key in sorted(bursts_by):
+        print(f"METRIC bursts_{key} {bursts_by[key]}")
+        print(f"METRIC beats_per_burst_{key} {beats_by[key] / bursts_by[key]:.2f}")
+    for kind, name in (("R", "fills"), ("W", "write_backs")):
+        group = finished[kind]
+        print(f"METRIC tile_{name} {len(group)}")
+        if group:
+            print(f"METRIC bursts_per_{name[:-1]} {sum(e[1] for e in group) / len(group):.2f}")
+            print(f"METRIC bytes_per_{name[:-1]} {sum(e[2] for e in group) * BEAT / len(group):.1f}")
+    print(f"METRIC tile_write_backs_unchanged {len(unchanged_backs)}")
+    beats_total = sum(tile_beats.values())
+    for answer in ("reject", "accept", "fine"):
+        print(f"METRIC tile_beats_{answer} {tile_beats[answer]}")
+    print(f"METRIC tile_beats_with_depth_read_share {len(fills) / max(1, beats_total):.4f}")
+    print(f"METRIC tiles_of_surface {tiles}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
