@@ -154,3 +154,96 @@ lint-macros:
 	$(SLANG) --top cz_top -DCZ_ASAP7_MACROS -f $(TOP_F) $(SYN_MODELS) 2>&1 | tee $(BUILD)/slang_macros.log
 	@! grep -E "(warning|error):" $(BUILD)/slang_macros.log
 	@echo "macro build lint clean"
+
+# PERFORMANCE (outside CI)
+# make perf runs the scene of the traffic target at 1,920 x 1,920
+# (PERF_SCENE=full), or scene_1024 or scene_small, on its own -O3 build, and
+# splits the frame's AXI traffic by cause from the test's trace.
+# PERF_ARGS adds plusargs, for example +SCENE_TILE_STRIDE=16 to check the
+# image on one tile in 16.
+PERF_SCENE ?= full
+PERF_ARGS ?=
+PERF_WORK := $(abspath $(BUILD)/perf)
+PERF_BIN := $(PERF_WORK)/tb/Vtb_top
+PERF_LOG := $(PERF_WORK)/scene_$(PERF_SCENE).log
+PERF_TRACE := $(PERF_WORK)/scene_$(PERF_SCENE).trace
+PERF_SIZE_full := 1920
+PERF_SIZE_1024 := 1024
+PERF_SIZE_small := 256
+PERF_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -O3 --build-jobs 2 -CFLAGS -O2
+
+PERF_SOURCES := $(shell find rtl dv/tb dv/tests dv/model \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \))
+
+.PHONY: perf perf-build
+
+perf-build: $(PERF_BIN)
+
+$(PERF_BIN): $(PERF_SOURCES)
+	@mkdir -p $(PERF_WORK)/tb
+	$(VERILATOR) $(PERF_VERILATOR_FLAGS) -Mdir $(PERF_WORK)/tb --top-module tb_top \
+	  -Idv/tb -Idv/tests -Idv/model -f $(TOP_F) -f dv/tb/tb.f > $(PERF_WORK)/build.log 2>&1 \
+	  || { grep -E '%Error' $(PERF_WORK)/build.log | head -20; echo "perf build failed"; exit 1; }
+
+perf: perf-build
+	@test -n "$(PERF_SIZE_$(PERF_SCENE))" || { echo "unknown PERF_SCENE '$(PERF_SCENE)'"; exit 1; }
+	@echo "scene_$(PERF_SCENE): log in $(PERF_LOG)"
+	@start=$$(date +%s); \
+	/usr/bin/time -v $(PERF_BIN) +TEST=scene_$(PERF_SCENE) +SEED=1 +verilator+seed+1 \
+	  +verilator+rand+reset+2 +SCENE_TRACE=$(PERF_TRACE) $(PERF_ARGS) > $(PERF_LOG) 2>&1; \
+	status=$$?; \
+	echo "scene_$(PERF_SCENE) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	grep -E "^METRIC|^scene_|Maximum resident" $(PERF_LOG); \
+	grep -q "^TEST PASSED" $(PERF_LOG) && [ $$status = 0 ] \
+	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(PERF_LOG) \
+	  || { echo "scene_$(PERF_SCENE) FAILED, see $(PERF_LOG)"; exit 1; }
+	set -o pipefail; $(PYTHON) scripts/perf_traffic.py $(PERF_TRACE) --log $(PERF_LOG) \
+	  --width $(PERF_SIZE_$(PERF_SCENE)) --height $(PERF_SIZE_$(PERF_SCENE)) \
+	  | tee $(PERF_WORK)/scene_$(PERF_SCENE)_traffic.txt
+
+# POWER (outside CI)
+# make power runs scene_small on a build that writes SAIF, then reports each
+# unit's power with OpenSTA on the netlists of make synth UNIT=<unit>, found
+# in POWER_SYN_BUILD. The figure is printed, not gated.
+POWER_WORK := $(abspath $(BUILD)/power)
+POWER_SYN_BUILD ?= $(BUILD)
+POWER_SAIF := $(POWER_WORK)/scene_small.saif
+POWER_UNITS ?= cmd meta hiz ds axi clear sb codec
+POWER_ABSENT ?= "tile=no netlist, the slot table does not finish synthesis" \
+	"pkt_join=not synthesized on its own" "ds_export=not synthesized on its own" \
+	"pwr=not synthesized on its own"
+POWER_VERILATOR_FLAGS := $(PERF_VERILATOR_FLAGS) --trace-saif --trace-underscore
+POWER_EMPTY :=
+POWER_SPACE := $(POWER_EMPTY) $(POWER_EMPTY)
+POWER_COMMA := ,
+
+POWER_BIN := $(POWER_WORK)/tb/Vtb_top
+
+.PHONY: power power-build
+
+power-build: $(POWER_BIN)
+
+$(POWER_BIN): $(PERF_SOURCES)
+	@mkdir -p $(POWER_WORK)/tb
+	$(VERILATOR) $(POWER_VERILATOR_FLAGS) -Mdir $(POWER_WORK)/tb --top-module tb_top \
+	  -Idv/tb -Idv/tests -Idv/model -f $(TOP_F) -f dv/tb/tb.f > $(POWER_WORK)/build.log 2>&1 \
+	  || { grep -E '%Error' $(POWER_WORK)/build.log | head -20; echo "power build failed"; exit 1; }
+
+$(POWER_SAIF): $(POWER_BIN)
+	rm -f $@
+	$(POWER_BIN) +TEST=scene_small +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +SCENE_SAIF=$@ > $(POWER_WORK)/scene_small.log 2>&1 \
+	  && grep -q "^TEST PASSED" $(POWER_WORK)/scene_small.log \
+	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(POWER_WORK)/scene_small.log \
+	  || { rm -f $@; echo "scene_small activity run FAILED, see $(POWER_WORK)/scene_small.log"; exit 1; }
+	@test -s $@ || { echo "no SAIF written"; exit 1; }
+
+power: $(POWER_SAIF)
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(POWER_SYN_BUILD)/syn) -s print-LIB_FILES | sed 's/^LIB_FILES://' \
+	  > $(POWER_WORK)/libs.txt
+	set -o pipefail; $(PYTHON) scripts/power_units.py --saif $(POWER_SAIF) --design-scope tb_top/dut \
+	  --syn-work $(abspath $(POWER_SYN_BUILD)/syn) --libs $(POWER_WORK)/libs.txt --work $(POWER_WORK) \
+	  --units $(foreach u,$(POWER_UNITS),$(u)=$(subst $(POWER_SPACE),$(POWER_COMMA),$(SYN_TOP_$(u)))) \
+	  --absent $(POWER_ABSENT) | tee $(POWER_WORK)/power.txt
