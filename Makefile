@@ -208,8 +208,10 @@ perf: perf-build
 POWER_WORK := $(abspath $(BUILD)/power)
 POWER_SYN_BUILD ?= $(BUILD)
 POWER_SAIF := $(POWER_WORK)/scene_small.saif
-POWER_UNITS ?= cmd meta hiz ds axi clear sb codec
+POWER_UNITS ?= cmd meta hiz ds axi sb
 POWER_ABSENT ?= "tile=no netlist, the slot table does not finish synthesis" \
+	"clear=no netlist, synthesis stops on an inferred 8,192-bit memory" \
+	"codec=its instances sit in the tile cache and the clear engine" \
 	"pkt_join=not synthesized on its own" "ds_export=not synthesized on its own" \
 	"pwr=not synthesized on its own"
 POWER_VERILATOR_FLAGS := $(PERF_VERILATOR_FLAGS) --trace-saif --trace-underscore
@@ -244,6 +246,6 @@ power: $(POWER_SAIF)
 	  WORK_HOME=$(abspath $(POWER_SYN_BUILD)/syn) -s print-LIB_FILES | sed 's/^LIB_FILES://' \
 	  > $(POWER_WORK)/libs.txt
 	set -o pipefail; $(PYTHON) scripts/power_units.py --saif $(POWER_SAIF) --design-scope tb_top/dut \
-	  --syn-work $(abspath $(POWER_SYN_BUILD)/syn) --libs $(POWER_WORK)/libs.txt --work $(POWER_WORK) \
+	  --syn-work $(abspath $(POWER_SYN_BUILD)/syn) --libs $(POWER_WORK)/libs.txt --work $(POWER_WORK) --jobs 2 \
 	  --units $(foreach u,$(POWER_UNITS),$(u)=$(subst $(POWER_SPACE),$(POWER_COMMA),$(SYN_TOP_$(u)))) \
 	  --absent $(POWER_ABSENT) | tee $(POWER_WORK)/power.txt

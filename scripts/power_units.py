@@ -7,6 +7,7 @@ scope under the design that has a net for every port of the netlist's top.
 """
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -25,6 +26,7 @@ def parse_args():
     parser.add_argument("--absent", nargs="*", default=[], help="unit=reason pairs not reported")
     parser.add_argument("--work", required=True)
     parser.add_argument("--sta", default="sta")
+    parser.add_argument("--jobs", type=int, default=2)
     return parser.parse_args()
 
 
@@ -142,7 +144,7 @@ def main():
     if design not in scopes:
         sys.exit(f"power_units: scope {design} not in {args.saif}")
 
-    rows = []
+    jobs = []
     for pair in args.units:
         unit, _, tops = pair.partition("=")
         for top in tops.split(","):
@@ -158,15 +160,22 @@ def main():
             if not found:
                 sys.exit(f"power_units: {unit}: no instance of {top} in {args.saif}")
             for scope in found:
-                label = scope[len(design) + 1:]
-                log = os.path.join(args.work, f"{top}__{label.replace('/', '.')}.log")
-                counts, total = run_sta(args, libs, top, netlist, sdc, scope, saif, log)
-                annotated = sum(v for k, v in counts.items() if k != "unannotated")
-                pins = annotated + counts["unannotated"]
-                rows.append((unit, top, label, annotated, pins, total))
-                print(f"{unit:6} {label:32} annotated {annotated:7}/{pins:7} pins "
-                      f"({100.0 * annotated / max(1, pins):5.1f} %)  total {total[3] * 1e3:8.3f} mW",
-                      flush=True)
+                jobs.append((unit, top, netlist, sdc, scope))
+
+    def measure(job):
+        unit, top, netlist, sdc, scope = job
+        label = scope[len(design) + 1:]
+        log = os.path.join(args.work, f"{top}__{label.replace('/', '.')}.log")
+        counts, total = run_sta(args, libs, top, netlist, sdc, scope, saif, log)
+        annotated = sum(v for k, v in counts.items() if k != "unannotated")
+        pins = annotated + counts["unannotated"]
+        print(f"{unit:6} {label:32} annotated {annotated:7}/{pins:7} pins "
+              f"({100.0 * annotated / max(1, pins):5.1f} %)  total {total[3] * 1e3:8.3f} mW",
+              flush=True)
+        return unit, top, label, annotated, pins, total
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        rows = list(pool.map(measure, jobs))
 
     print()
     print(f"{'unit':6} {'instance':32} {'internal':>10} {'switching':>10} {'leakage':>10} "

@@ -1,0 +1,335 @@
+Performance
+===========
+
+We measure two figures of the requirements on the team's generated scene: the
+DRAM depth traffic per fine-tested sample, with a target of at most 1.0 byte,
+and the power of the block reported by OpenSTA with activity from the scene,
+which is printed and not gated. Both runs are outside CI.
+
+Scene
+-----
+
+The scene is built by ``cz_scene`` from a fixed seed (1313 above the run's
+seed). It has two layers at 4x MSAA in D32F, cleared to 1.0 and drawn with
+LESS and depth writes, stencil off. Each layer gets triangles whose vertices
+are uniform in a square at a uniform position, with vertex depths uniform in
+0.05 to 0.95, until the covered samples reach three times the layer's
+samples. The triangles of both layers are shuffled into one order, sent in
+draws of 64, and the frame ends with FLUSH.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Layer size
+     - Square side
+     - Stimulus
+   * - ``scene_full``
+     - 1,920 x 1,920
+     - 64 to 1,024
+     - The scene of the traffic target
+   * - ``scene_1024``
+     - 1,024 x 1,024
+     - 64 to 1,024
+     - Not the scene of the target. Same triangle sizes on a smaller surface
+   * - ``scene_small``
+     - 256 x 256
+     - 8.5 to 136.5, scaled with the width
+     - CI test with every input and output under random backpressure
+
+``scene_full`` and ``scene_1024`` run with every rasterizer and consumer
+handshake at full speed and the AXI memory model at its default settings
+(latency 4 to 40 cycles, 80 % ready), because they measure rates as well as
+bytes. ``scene_small`` keeps the random backpressure of the CI tests.
+
+The traffic figure is every byte the block moves on AXI from the CLEAR to the
+end of the FLUSH, divided by the covered samples of the packets that reached
+the datapath (tiles answered ACCEPT or FINE). The reference model checks every
+HiZ answer and every pass mask of the frame. After the figure, DECOMPRESS of
+both layers and the image check compare every depth word and metadata entry
+of the surface with the model. ``+SCENE_TILE_STRIDE=n`` limits the image check
+to one tile in ``n``, and the runs below did not use it.
+
+Running
+-------
+
+``make perf`` builds the testbench with Verilator ``-O3`` and ``-CFLAGS -O2``
+in ``build/perf`` and runs ``scene_full``. ``PERF_SCENE=1024`` and
+``PERF_SCENE=small`` select the other two tests. The test writes a trace of
+every AXI burst, tile beat and HiZ answer of the frame, and
+``scripts/perf_traffic.py`` splits the traffic by cause from it. A failed
+functional check fails the target, a missed figure does not.
+
+The full-size run peaks at 2.4 GB of host memory, most of it the reference
+model's buffer of one entry per written sample. The AXI memory model keeps
+64-byte lines, because one entry per byte would have needed several more
+gigabytes. Up to the end of the frame the full-size run took about 10 minutes of
+CPU time (an hour on the shared machine), the 1,024 run about 3 minutes and
+``scene_small`` 35 seconds.
+
+Results
+-------
+
+Each figure below was measured by ``make perf`` with the ``PERF_SCENE`` given
+in the column head, on seed 1. Bytes are per fine-tested sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - ``full``
+     - ``1024``
+     - ``small``
+   * - Bytes per sample, all streams
+     - at most 1.0
+     - 2.396
+     - 2.357
+     - 11.278
+   * - Tile stream reads
+     -
+     - 0.526
+     - 0.491
+     - 5.146
+   * - Tile stream writes
+     -
+     - 1.715
+     - 1.708
+     - 6.093
+   * - Metadata stream, reads and writes
+     -
+     - 0.139
+     - 0.141
+     - 0.026
+   * - Clear stream (CLEAR metadata writes)
+     -
+     - 0.017
+     - 0.018
+     - 0.013
+   * - Written blocks QUARTER, HALF, RAW
+     -
+     - 69.1, 23.5, 7.4 %
+     - 69.3, 23.4, 7.3 %
+     - 10.2, 14.5, 75.3 %
+   * - HiZ REJECT, ACCEPT, FINE
+     -
+     - 38.4, 51.6, 10.0 %
+     - 41.1, 49.7, 9.2 %
+     - 20.1, 29.7, 50.2 %
+   * - Fine-tested samples
+     -
+     - 54,802,401
+     - 14,902,343
+     - 1,277,697
+   * - Frame cycles
+     -
+     - 3,947,170
+     - 1,076,916
+     - 363,860
+   * - Samples per clock over the frame
+     -
+     - 13.88
+     - 13.84
+     - 3.51
+
+The 1,024 frame has 278 triangles and ``scene_small`` 842. The
+``scene_small`` figures equal those of ``make test``, because the test and its
+seed are unchanged. Its rate is low because every port sees random
+backpressure.
+
+The traffic target is missed at every size. At full size the frame moves
+131,323,840 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample,
+above the 1.1 to 1.4 that the plan expected. Both layers of the full scene
+have 842 triangles, like ``scene_small``, because the generator scales the
+square sides with the width.
+
+Where the bytes go
+------------------
+
+``scripts/perf_traffic.py`` reads the trace of ``make perf`` and prints its
+split as METRIC lines in ``build/perf/scene_<scene>_traffic.txt``. It groups
+the bursts to one tile that are less than 256 cycles apart into one fill or
+one write-back, and it classifies each 64-byte line of a depth read by what
+memory held when the read was issued.
+
+- A line of a block whose chunk 0 was never written since the CLEAR belongs
+  to a CLEARED block, because every stored format writes chunk 0.
+- A line of a chunk never written, or written before the block's latest chunk
+  0, lies beyond the block's stored format. This assumes that a write-back
+  writes chunk 0 of a block no later than its other chunks.
+- A read of block ``s`` is counted as wholly overwritten when every tile beat
+  of that tile since its last fill or write-back was answered ACCEPT with
+  ``full_cover`` bit ``s`` set.
+
+A write beat counts as unchanged when every byte it writes already holds that
+value in memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``full``
+     - ``1024``
+     - ``small``
+   * - Tile beats not rejected
+     - 243,694
+     - 66,523
+     - 10,411
+   * - Tile write-backs, bytes and bursts per write-back
+     - 240,873, 390.2, 1.14
+     - 65,758, 387.0, 1.13
+     - 9,145, 851.3, 1.85
+   * - Tile fills, bytes and bursts per fill
+     - 61,066, 471.9, 1.29
+     - 15,846, 461.8, 1.26
+     - 7,695, 854.5, 1.91
+   * - Depth reads after an ACCEPT, after a FINE (bytes per sample)
+     - 0.132, 0.394
+     - 0.125, 0.366
+     - 0.793, 4.350
+   * - Reads of CLEARED blocks or beyond the stored format
+     - 0
+     - 0
+     - 0
+   * - Reads of wholly overwritten blocks
+     - 0.0006
+     - 0.0005
+     - 0.0022
+   * - Unchanged write beats, write-backs of unchanged tiles
+     - 0.089, none
+     - 0.082, none
+     - 1.698, none
+   * - Stencil surface reads and writes
+     - none
+     - none
+     - none
+   * - Metadata line reads, of lines in the surface
+     - 69,874 of 14,400
+     - 19,409 of 4,096
+     - 256 of 256
+
+These numbers point at the following levers, largest first.
+
+- Nearly every tile visit ends in its own write-back. At full size there
+  are 240,873 write-backs for 243,694 tiles that were not rejected, because
+  with triangles in random order the 64 tiles of the cache are evicted before
+  a later triangle comes back to them. A visit carries 225 samples on average
+  and its write-back costs 390 bytes, which is 1.72 bytes per sample on its
+  own.
+  Only reuse (a larger cache, or stimulus with locality) would remove it, and
+  the specification does not constrain either.
+- HALF and RAW blocks at triangle edges raise the mean write-back from the
+  256 bytes of four QUARTER blocks to 390 bytes.
+- Fills follow 15 % of the tile beats at full size and average 472 bytes
+  (0.53 bytes per sample). They serve FINE tiles and ACCEPT tiles that do
+  not cover the whole block, and both need the stored samples.
+- The metadata stream costs 0.14 bytes per sample, because each of the
+  14,400 metadata lines of the surface is read about 4.9 times.
+- Beats that rewrite unchanged bytes inside a changed tile are 0.09 bytes per
+  sample, so writing back only the changed blocks would save at most that
+  much.
+
+We found no traffic that the interface specification rules out. No read
+touched a CLEARED block or a chunk beyond a block's stored format, no tile was
+written back unchanged, and the stencil surface saw no traffic with stencil
+off. In the 1,024 trace no tile was filled after ACCEPT beats that
+covered all four blocks. The reads of wholly overwritten blocks all come from fills of
+tiles whose ACCEPT beats covered only some blocks (260 fills), where the other
+blocks have to be read anyway.
+
+Power
+-----
+
+``make power`` builds the testbench with SAIF output (``--trace-saif
+--trace-underscore``) in ``build/power`` and runs ``scene_small`` once. That
+run checks every answer and pass mask but skips DECOMPRESS and the image, so
+the activity ends with the frame's FLUSH. The SAIF covers the run from time
+zero, so the reset and the surface setup (a few hundred cycles) are averaged
+in.
+
+Each unit's netlist comes from ``make synth UNIT=<unit>`` (see the synthesis
+notes), found under ``POWER_SYN_BUILD``. ``scripts/power_units.py`` finds
+every instance of the unit's top module in the SAIF, as the scope under
+``tb_top/dut`` with a net for every port of the netlist, and runs
+``syn/power.tcl`` on it: the worst-case libraries and the unit's SDC as in the
+timing runs, ``read_saif`` scoped to the instance, then
+``report_activity_annotation`` and ``report_power``. Pins without a toggle
+count from the SAIF get OpenSTA's default activity, so the share of annotated
+pins is printed with each figure. The netlists have no clock tree, so the
+clock group reads zero. The target fails when the run, the SAIF, a listed
+unit's netlist or a report section is missing.
+
+The figures below were measured by ``make power`` with
+``POWER_UNITS="cmd hiz ds sb"``, the units whose netlists existed when it ran.
+Power is in mW at the slow corner and 450 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (instance)
+     - Internal
+     - Switching
+     - Leakage
+     - Total
+     - Pins annotated from the SAIF
+   * - ``cmd`` (``u_cmd``)
+     - 2.729
+     - 0.100
+     - 0.098
+     - 2.926
+     - 3,515 of 169,101 (2.1 %)
+   * - ``hiz`` (``u_hiz``)
+     - 3.692
+     - 0.947
+     - 0.055
+     - 4.694
+     - 2,933 of 82,010 (3.6 %)
+   * - ``ds`` (``u_ds``)
+     - 23.546
+     - 5.604
+     - 0.246
+     - 29.395
+     - 6,121 of 373,477 (1.6 %)
+   * - ``sb`` (``u_sb``)
+     - 77.216
+     - 8.580
+     - 3.001
+     - 88.797
+     - 5,384 of 628,538 (0.9 %)
+   * - Sum of the four
+     - 107.183
+     - 15.231
+     - 3.399
+     - 125.813
+     -
+
+The figure says little about the scene yet. Only 1 to 4 % of the pins take
+their activity from the SAIF, because the synthesized netlists keep the RTL
+names only on ports and on some register inputs, so every other pin gets
+OpenSTA's default activity. We did not check whether OpenSTA takes the
+unit's clock pin from the SAIF or from the SDC clock, so the clock gating of
+the units may not be seen. Internal power, mostly of the flops, is most of
+each total.
+
+Not run
+-------
+
+- The image checks of the ``full`` and ``1024`` runs. In both runs the
+  DECOMPRESS took longer than the 400,000 cycles that the test then allowed
+  for the final FLUSH, so the runs stopped there with an error, after the
+  figures above. Every HiZ answer and pass mask of the frame had been
+  checked without an error. The test now waits as long as for the frame, and
+  the reruns of both had not ended when these figures were written. The
+  ``small`` run passed, image included.
+- Power of the tile cache, whose netlist does not exist (its slot table does
+  not finish synthesis), of the clear engine, whose synthesis now stops on an
+  inferred 8,192-bit memory in ``u_tile``, and of the packet join, the export
+  stage and the power controller, which are not synthesized on their own.
+  The metadata cache and the AXI manager have netlists in principle, but
+  their runs had not finished when the power was measured.
+- Power with activity from the full-size scene. The ``scene_small`` run with
+  SAIF output took 225 s of CPU time against 35 s without it, so the full
+  scene would take about six times the plain run's 10 CPU minutes, and we
+  took the activity from ``scene_small``.
+- The DRAM energy per frame, which needs a DRAM model that the project does
+  not have.

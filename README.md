@@ -64,6 +64,8 @@ one 450 MHz clock on ASAP7.
   scoreboard pipeline.
 - `doc/codec_study.rst`: the share of each block format on the generated scene.
 - `doc/synthesis.rst`: the ASAP7 synthesis flow and RAM macro mapping.
+- `doc/performance.rst`: DRAM traffic of the generated scene at full size and
+  the power figure.
 - `include/cz_regs.h`: register and command header for software.
 
 ## Running
@@ -79,6 +81,8 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make formal` | SymbiYosys proofs of the DDPCM codec at reduced size |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 | `make synth` | Synthesizes the full design, or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
+| `make perf` | Runs the generated scene at 1,920 x 1,920 (`PERF_SCENE=1024` or `small` for the others) and splits its DRAM traffic by cause (outside CI) |
+| `make power` | Reports each synthesized unit's power with OpenSTA, with activity from `scene_small` (outside CI) |
 
 ## Measured results
 
@@ -91,6 +95,8 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Fine test on cache-resident traffic, stencil on (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
+| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
+| Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.09 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
@@ -111,11 +117,13 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
 
 ## Known issues
 
-- Bytes per sample misses its target by far (11.28 against 1.0 on the reduced
-  scene). In the reduced scene most blocks hold three or more visible
-  triangles and stay RAW (`doc/codec_study.rst`), and with the scene's random
-  order nearly every tile visit is a miss with a write-back. The full-size
-  scene (`make perf`) is not set up.
+- Bytes per sample misses its target: 2.40 against 1.0 on the full-size
+  scene (`make perf`) and 11.28 on the reduced one. With the scene's random
+  order nearly every tile visit that is not rejected ends in its own
+  write-back, 390 bytes for 225 samples on average at full size, and in the
+  reduced scene most blocks also stay RAW (`doc/codec_study.rst`). The
+  traffic split is in `doc/performance.rst`. The full-size run has not yet
+  completed its image check after DECOMPRESS.
 - The encoder writes RAW for some blocks that two planes could hold, because
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
