@@ -63,9 +63,9 @@ functional check fails the target, a missed figure does not.
 The full-size run peaks at 2.4 GB of host memory, most of it the reference
 model's buffer of one entry per written sample. The AXI memory model keeps
 64-byte lines, because one entry per byte would have needed several more
-gigabytes. Up to the end of the frame the full-size run took about 10 minutes of
-CPU time (an hour on the shared machine), the 1,024 run about 3 minutes and
-``scene_small`` 35 seconds.
+gigabytes. Up to the end of the frame the full-size run took about 10
+minutes of CPU time, the 1,024 run about 3 minutes and ``scene_small`` 35
+seconds.
 
 Results
 -------
@@ -138,8 +138,10 @@ seed are unchanged. Its rate is low because every port sees random
 backpressure.
 
 The traffic target is missed at every size. At full size the frame moves
-131,323,840 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample,
-above the 1.1 to 1.4 that the plan expected. Both layers of the full scene
+131,323,840 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample.
+A fully covered 4x tile written once as four QUARTER blocks costs exactly 1.0
+byte per sample, so the excess comes from partial visits, edge blocks, fills
+and metadata, as split below. Both layers of the full scene
 have 842 triangles, like ``scene_small``, because the generator scales the
 square sides with the width.
 
