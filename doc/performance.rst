@@ -316,13 +316,15 @@ each total.
 Not run
 -------
 
-- The image checks of the ``full`` and ``1024`` runs. In both runs the
-  DECOMPRESS took longer than the 400,000 cycles that the test then allowed
-  for the final FLUSH, so the runs stopped there with an error, after the
-  figures above. Every HiZ answer and pass mask of the frame had been
-  checked without an error. The test now waits as long as for the frame, and
-  the reruns of both had not ended when these figures were written. The
-  ``small`` run passed, image included.
+- The image check of the ``full`` run. Its DECOMPRESS took longer than the
+  400,000 cycles that the test then allowed for the final FLUSH, so the run
+  stopped there with an error, after the figures above and after every HiZ
+  answer and pass mask of the frame had been checked without an error. The
+  test now waits as long as for the frame. The rerun had not ended when
+  these notes were written. With the longer wait the ``1024`` run passed,
+  with the same figures and an image check of 16,809,984 values without a
+  mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
+  ``small`` run.
 - Power of the tile cache, whose netlist does not exist (its slot table does
   not finish synthesis), of the clear engine, whose synthesis now stops on an
   inferred 8,192-bit memory in ``u_tile``, and of the packet join, the export
