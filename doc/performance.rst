@@ -262,7 +262,8 @@ clock group reads zero. The target fails when the run, the SAIF, a listed
 unit's netlist or a report section is missing.
 
 The figures below were measured by ``make power`` with
-``POWER_UNITS="cmd hiz ds sb"``, the units whose netlists existed when it ran.
+``POWER_UNITS="cmd hiz ds sb axi"``, the units whose netlists existed when it
+ran.
 Power is in mW at the slow corner and 450 MHz.
 
 .. list-table::
@@ -298,11 +299,17 @@ Power is in mW at the slow corner and 450 MHz.
      - 3.001
      - 88.797
      - 5,384 of 628,538 (0.9 %)
-   * - Sum of the four
-     - 107.183
-     - 15.231
-     - 3.399
-     - 125.813
+   * - ``axi`` (``u_axi_mst``)
+     - 13.334
+     - 2.924
+     - 0.367
+     - 16.625
+     - 3,381 of 173,379 (2.0 %)
+   * - Sum of the five
+     - 120.517
+     - 18.155
+     - 3.766
+     - 142.438
      -
 
 The figure says little about the scene yet. Only 1 to 4 % of the pins take
@@ -324,13 +331,13 @@ Not run
   these notes were written. With the longer wait the ``1024`` run passed,
   with the same figures and an image check of 16,809,984 values without a
   mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
-  ``small`` run.
+  ``small`` run, with the figures of ``make test``.
 - Power of the tile cache, whose netlist does not exist (its slot table does
   not finish synthesis), of the clear engine, whose synthesis now stops on an
   inferred 8,192-bit memory in ``u_tile``, and of the packet join, the export
   stage and the power controller, which are not synthesized on their own.
-  The metadata cache and the AXI manager have netlists in principle, but
-  their runs had not finished when the power was measured.
+  The metadata cache synthesizes on its own, but its run had not finished
+  when the power was measured.
 - Power with activity from the full-size scene. The ``scene_small`` run with
   SAIF output took 225 s of CPU time against 35 s without it, so the full
   scene would take about six times the plain run's 10 CPU minutes, and we
