@@ -67,7 +67,7 @@ module cz_clear_tile
   // ===========================================================================
   // READ DATA
   // ===========================================================================
-  chunk_t stage_q[MaxBlocks][4];
+  chunk_t [MaxBlocks-1:0][3:0] stage_q;  // packed, so it stays registers rather than an inferred memory
   logic [1:0] it_k_q, it_s_q;
   logic it_h_q;
   logic [BeatWidth-1:0] hold_q;
