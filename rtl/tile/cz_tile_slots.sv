@@ -87,7 +87,7 @@ module cz_tile_slots
   // SLOT STATE
   // ===========================================================================
   logic [MaxSlots-1:0] valid_d, valid_q;
-  tile_index_t [MaxSlots-1:0] tag_d, tag_q;
+  tile_index_t [MaxSlots-1:0] tag_q;
   logic [MaxSlots-1:0][RefWidth-1:0] ref_d, ref_q;
   block_mask_t [MaxSlots-1:0] dirty_d, dirty_q;
   logic [MaxSlots-1:0] sdirty_d, sdirty_q;
@@ -108,8 +108,12 @@ module cz_tile_slots
     end
   end
 
+  // A slot is readable with no fill part and no gather outstanding. The bit
+  // is registered with the counts, so the read port sees one bit per slot.
+  logic [MaxSlots-1:0] readable_d, readable_q;
+
   assign gather_pending_o = gpend_q;
-  assign rd_slot_ready_o  = live_q && (pend_q[rd_slot_i] == '0) && !gpend_q[rd_slot_i];
+  assign rd_slot_ready_o  = live_q && readable_q[rd_slot_i];
 
   // ===========================================================================
   // RESERVATION STAGE
@@ -139,8 +143,11 @@ module cz_tile_slots
   assign lk_tile_o = r_req_q.tc.tile_index;
 
   // Hit decode
+  // The match vector is one-hot, so the slot number is an OR of the
+  // matching indices and the slot's bits are read by AND-OR.
   logic  hit;
   slot_t hit_slot;
+  logic  hit_sval;
 
   always_comb begin
     hit = |r_match_q;
@@ -148,6 +155,7 @@ module cz_tile_slots
     for (int unsigned s = 0; s < MaxSlots; s++) begin
       if (r_match_q[s]) hit_slot = hit_slot | slot_t'(s);
     end
+    hit_sval = |(r_match_q & sval_q);
   end
 
   // Allocation choice
@@ -188,7 +196,7 @@ module cz_tile_slots
     job_sten_read  = r_req_q.use_stencil && !job_sten_clear;
   end
 
-  assign sten_upgrade = r_req_q.use_stencil && !sval_q[hit_slot];
+  assign sten_upgrade = r_req_q.use_stencil && !hit_sval;
 
   // Phase 1 decision
   logic do_hit;
@@ -439,6 +447,51 @@ module cz_tile_slots
   end
 
   // ===========================================================================
+  // PORT DECODE
+  // ===========================================================================
+  // Every port that names a slot is decoded once, and each slot computes its
+  // next state from its own registers and these bits. Nothing reads a next
+  // state through a slot index.
+  logic [MaxSlots-1:0] hit_sel;
+  logic [MaxSlots-1:0] alloc_sel;
+  logic [MaxSlots-1:0] release_sel;
+  logic [MaxSlots-1:0] wr_sel;
+  logic [MaxSlots-1:0] ferr_sel;
+  logic [MaxSlots-1:0] done_a_sel;
+  logic [MaxSlots-1:0] done_b_sel;
+  logic [MaxSlots-1:0] gat_done_sel;
+  logic [MaxSlots-1:0] head_sel;
+  logic [MaxSlots-1:0] walk_sel;
+  logic [MaxSlots-1:0] ref_zero;
+  logic [MaxSlots-1:0] ref_one;
+  logic walk_clear;
+
+  function automatic logic [MaxSlots-1:0] slot_onehot(logic enable, slot_t slot);
+    return enable ? (MaxSlots'(1) << slot) : '0;
+  endfunction
+
+  always_comb begin
+    hit_sel = do_hit ? r_match_q : '0;
+    alloc_sel = slot_onehot(do_alloc, alloc_slot);
+    release_sel = slot_onehot(release_valid_i, release_slot_i);
+    wr_sel = slot_onehot(wr_valid_i, wr_slot_i);
+    ferr_sel = slot_onehot(ferr_valid_i, ferr_slot_i);
+    done_a_sel = slot_onehot(done_a_valid_i, done_a_slot_i);
+    done_b_sel = slot_onehot(done_b_valid_i, done_b_slot_i);
+    gat_done_sel = slot_onehot(gat_done_valid_i, gat_done_slot_i);
+    walk_sel = slot_onehot(walk_clear, m_slot);
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < MaxSlots; s++) begin
+      ref_zero[s] = (ref_q[s] == '0);
+      ref_one[s]  = (ref_q[s] == RefWidth'(1));
+    end
+  end
+
+  assign walk_clear = (m_state_q == M_WALK) && m_push && evict_ready_i && m_keep;
+
+  // ===========================================================================
   // REPLACEMENT ORDER
   // ===========================================================================
   // Unpinned slots queue in the order they were unpinned. A slot pinned again
@@ -449,13 +502,22 @@ module cz_tile_slots
   slot_t lru_head;
   logic lru_pop;
   logic rel_zero;
+  logic rel_at_head;
+  logic hit_at_head;
+  logic head_free;
   logic pop_requeue;
   logic pop_take;
   logic lru_push_ready;
-  logic [SlotWidth:0] lru_count;
+  logic [SlotWidth+1:0] lru_count;
 
-  assign rel_zero = release_valid_i && (ref_q[release_slot_i] == RefWidth'(1)) &&
+  assign rel_zero = release_valid_i && ref_one[release_slot_i] &&
       !((do_hit && hit_slot == release_slot_i) || (do_alloc && alloc_slot == release_slot_i));
+
+  // The head's count after this cycle's release and pin, without reading a
+  // next state by index. An allocation never takes a queued slot.
+  assign rel_at_head = release_valid_i && (release_slot_i == lru_head);
+  assign hit_at_head = do_hit && r_match_q[lru_head];
+  assign head_free = !hit_at_head && (ref_zero[lru_head] || (ref_one[lru_head] && rel_at_head));
 
   always_comb begin
     lru_pop = 1'b0;
@@ -467,7 +529,7 @@ module cz_tile_slots
       lru_push = 1'b1;
     end else if (!victim_valid_q && lru_pop_valid && !drop_o) begin
       lru_pop = 1'b1;
-      if (ref_d[lru_head] == '0) begin
+      if (head_free) begin
         if (touched_q[lru_head]) begin
           pop_requeue = 1'b1;
           lru_push = 1'b1;
@@ -479,12 +541,9 @@ module cz_tile_slots
     end
   end
 
-  // One spare entry, because a second-chance requeue pushes while popping
-  // and the FIFO does not count the pop when every slot is queued
-  cz_fifo #(
-      .Width(SlotWidth),
-      .Depth(MaxSlots + 1)
-  ) u_lru (
+  assign head_sel = slot_onehot(lru_pop, lru_head);
+
+  cz_tile_lru u_lru (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (drop_o),
@@ -531,79 +590,51 @@ module cz_tile_slots
   // ===========================================================================
   // SLOT STATE UPDATE
   // ===========================================================================
-  // Reference counts
+  block_mask_t write_blocks;
+  logic [MaxSlots-1:0] upgrade_sel;
+  logic [MaxSlots-1:0] requeue_sel;
+  logic [MaxSlots-1:0] enqueue_sel;
+  logic [MaxSlots-1:0] keep_sel;
+
+  assign write_blocks = all_blocks(msaa);
+  assign upgrade_sel = sten_upgrade ? hit_sel : '0;
+  assign requeue_sel = pop_requeue ? head_sel : '0;
+  assign enqueue_sel = (lru_push && !pop_requeue) ? release_sel : '0;
+  assign keep_sel = drop_o ? '0 : '1;
+
+  // Counts and dirty planes
   always_comb begin
-    ref_d = ref_q;
-    if (release_valid_i) ref_d[release_slot_i] = ref_d[release_slot_i] - 1'b1;
-    if (do_hit) ref_d[hit_slot] = ref_d[hit_slot] + 1'b1;
-    if (do_alloc) ref_d[alloc_slot] = RefWidth'(1);
+    for (int unsigned s = 0; s < MaxSlots; s++) begin
+      ref_d[s] = ref_q[s] + RefWidth'(hit_sel[s]) - RefWidth'(release_sel[s]);
+      if (alloc_sel[s]) ref_d[s] = RefWidth'(1);
+
+      pend_d[s] = pend_q[s] + PendWidth'(upgrade_sel[s]) - PendWidth'(done_a_sel[s]) -
+          PendWidth'(done_b_sel[s]);
+      if (alloc_sel[s]) pend_d[s] = pend_d[s] + alloc_parts;
+
+      dirty_d[s] = dirty_q[s];
+      if (wr_sel[s]) dirty_d[s] = write_blocks;
+      if (ferr_sel[s]) dirty_d[s] = dirty_d[s] | ferr_blocks_i;
+      if (alloc_sel[s] || (walk_sel[s] && m_wb_depth)) dirty_d[s] = '0;
+    end
+  end
+
+  // One-bit marks
+  always_comb begin
+    sdirty_d = sdirty_q | (wr_stencil_i ? wr_sel : '0) | (ferr_sten_i ? ferr_sel : '0);
+    sdirty_d = sdirty_d & ~alloc_sel & ~(m_wb_sten ? walk_sel : '0);
+    valid_d = (valid_q | alloc_sel) & keep_sel;
+    sval_d = (((sval_q | upgrade_sel) & ~alloc_sel) | (r_req_q.use_stencil ? alloc_sel : '0)) &
+        keep_sel;
+    gpend_d = (gpend_q & ~gat_done_sel & ~alloc_sel) | (alloc_victim ? alloc_sel : '0);
+    touched_d = ((touched_q | (hit_sel & ref_zero & queued_q)) & ~alloc_sel & ~requeue_sel) &
+        keep_sel;
+    queued_d = (((queued_q & ~head_sel) | requeue_sel) | enqueue_sel) & keep_sel;
   end
 
   always_comb begin
-    valid_d = valid_q;
-    tag_d = tag_q;
-    dirty_d = dirty_q;
-    sdirty_d = sdirty_q;
-    sval_d = sval_q;
-    pend_d = pend_q;
-    gpend_d = gpend_q;
-    queued_d = queued_q;
-    touched_d = touched_q;
-
-    // Datapath writes and failed fills
-    if (wr_valid_i) begin
-      dirty_d[wr_slot_i] = all_blocks(msaa);
-      if (wr_stencil_i) sdirty_d[wr_slot_i] = 1'b1;
-    end
-    if (ferr_valid_i) begin
-      dirty_d[ferr_slot_i] = dirty_d[ferr_slot_i] | ferr_blocks_i;
-      if (ferr_sten_i) sdirty_d[ferr_slot_i] = 1'b1;
-    end
-
-    // Pin
-    if (do_hit) begin
-      if (ref_q[hit_slot] == '0 && queued_q[hit_slot]) touched_d[hit_slot] = 1'b1;
-      if (sten_upgrade) begin
-        sval_d[hit_slot] = 1'b1;
-        pend_d[hit_slot] = pend_d[hit_slot] + 1'b1;
-      end
-    end
-
-    // Fill parts finished
-    if (done_a_valid_i) pend_d[done_a_slot_i] = pend_d[done_a_slot_i] - 1'b1;
-    if (done_b_valid_i) pend_d[done_b_slot_i] = pend_d[done_b_slot_i] - 1'b1;
-    if (gat_done_valid_i) gpend_d[gat_done_slot_i] = 1'b0;
-
-    // Install
-    if (do_alloc) begin
-      valid_d[alloc_slot] = 1'b1;
-      tag_d[alloc_slot] = r_req_q.tc.tile_index;
-      dirty_d[alloc_slot] = '0;
-      sdirty_d[alloc_slot] = 1'b0;
-      sval_d[alloc_slot] = r_req_q.use_stencil;
-      pend_d[alloc_slot] = pend_d[alloc_slot] + alloc_parts;
-      gpend_d[alloc_slot] = alloc_victim;
-      touched_d[alloc_slot] = 1'b0;
-    end
-
-    // Replacement queue
-    if (lru_pop) queued_d[lru_head] = 1'b0;
-    if (pop_requeue) begin
-      queued_d[lru_head]  = 1'b1;
-      touched_d[lru_head] = 1'b0;
-    end
-    if (lru_push && !pop_requeue) queued_d[release_slot_i] = 1'b1;
-
-    // Walk
-    if (m_state_q == M_WALK && m_push && evict_ready_i && m_keep) begin
-      if (m_wb_depth) dirty_d[m_slot] = '0;
-      if (m_wb_sten) sdirty_d[m_slot] = 1'b0;
-    end
-    if (drop_o) begin
-      valid_d = '0;
-      queued_d = '0;
-      touched_d = '0;
-      sval_d = '0;
+    for (int unsigned s = 0; s < MaxSlots; s++) begin
+      readable_d[s] = (pend_d[s] == '0) && !gpend_d[s];
     end
   end
 
@@ -618,6 +649,7 @@ module cz_tile_slots
       gpend_q <= '0;
       queued_q <= '0;
       touched_q <= '0;
+      readable_q <= '1;
     end else begin
       valid_q <= valid_d;
       ref_q <= ref_d;
@@ -628,12 +660,13 @@ module cz_tile_slots
       gpend_q <= gpend_d;
       queued_q <= queued_d;
       touched_q <= touched_d;
+      readable_q <= readable_d;
     end
   end
 
   // Tags are qualified by the valid bits
   always_ff @(posedge clk_i) begin
-    tag_q <= tag_d;
+    if (do_alloc) tag_q[alloc_slot] <= r_req_q.tc.tile_index;
   end
 
   assign idle_o = !r_valid_q && !o_valid_q && (m_state_q == M_IDLE);
@@ -655,7 +688,7 @@ module cz_tile_slots
   `CZ_ASSERT(maint_unpinned, maint_valid_i && maint_ready_o |-> ref_q == '0)
   `CZ_ASSERT(fill_push_ready, fill_valid_o |-> fill_ready_i)
   `CZ_ASSERT(lru_room, lru_push |-> lru_push_ready)
-  `CZ_ASSERT(lru_bounded, lru_count <= slot_count)
+  `CZ_ASSERT(lru_bounded, lru_count <= (SlotWidth + 2)'(slot_count))
   `CZ_ASSERT(evict_push_single, !(v_push && m_push))
   `CZ_COVER(rsv_wait_evicting, r_valid_q && r_phase_q && r_wait_q)
   `CZ_COVER(rsv_hit, do_hit)
