@@ -50,7 +50,7 @@ module cz_tile_evict
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned TableDepth = 32;
+  localparam int unsigned TableDepth = EvictJobs;
   localparam int unsigned IdxWidth = $clog2(TableDepth);
   localparam int unsigned PtrWidth = IdxWidth + 1;
 
@@ -123,7 +123,6 @@ module cz_tile_evict
   // of a tile has at most one record. The states are written when the job's
   // encoding ends, which is before its update and so before any reservation
   // of a victim tile stops waiting.
-  localparam int unsigned HistDepth = 64;
   localparam int unsigned HistIdxWidth = $clog2(HistDepth);
 
   typedef struct packed {
@@ -310,7 +309,7 @@ module cz_tile_evict
   logic [1:0] s_used_q;  // stencil buffers taken
   logic s_alloc_q;
   logic s_read_q;
-  logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q[NumImages];
+  logic [NumImages-1:0][MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q;  // flops, read by beat
   sten_word_t [NumBanks-1:0] e_sten_q[NumImages];
   logic e_take;
   logic s_take;

@@ -217,7 +217,7 @@ module cz_tile_fill
     depth_t err_order;
   } stage_info_t;
 
-  chunk_t stage_q[NumStages][MaxBlocks][4];
+  chunk_t [NumStages-1:0][MaxBlocks-1:0][3:0] stage_q;  // flops, read by block
   logic [NumStages-1:0][MaxBlocks-1:0][3:0] stage_err_q;
   stage_info_t [NumStages-1:0] stage_info_q;
   logic [NumStages-1:0] stage_full_q, stage_full_d;
