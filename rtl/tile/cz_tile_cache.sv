@@ -310,4 +310,79 @@ module cz_tile_cache
   `CZ_COVER(read_stalled_by_fill, rd_valid_i && !rd_slot_ready)
   `CZ_COVER(read_stalled_by_buffer, rd_valid_i && rd_slot_ready && !rd_space)
 
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // STATE HISTORY AGE
+  // ===========================================================================
+  // Jobs that write are numbered in push order, which is also the order of
+  // their metadata updates. An entry read by the metadata cache can lack
+  // only the jobs from the first one whose update was not yet accepted at the
+  // read (its base), and the history holds the last HistDepth of them. The
+  // read itself is not visible here. At most LookupWindow tiles are ahead of
+  // it, so it comes after request k - LookupWindow - 1 was accepted, and the
+  // base recorded at that accept is a lower bound.
+  // Maintenance drains the pipe, so requests after it start from a fence.
+  localparam int unsigned SeqRing = 256;
+
+  int unsigned hist_pushed_q;  // jobs that write, pushed
+  int unsigned hist_updated_q;  // their updates accepted
+  int unsigned req_count_q;  // requests accepted
+  int unsigned out_count_q;  // requests reserved or passed
+  int unsigned fence_req_q;
+  int unsigned fence_base_q;
+  int unsigned base_at_accept_q[SeqRing];
+  int unsigned lookup_base;
+  int unsigned lookup_age;
+  int unsigned lookup_age_max_q;
+  logic job_writes_pushed;
+  logic update_of_writer;
+  logic reserved;
+
+  assign job_writes_pushed = ev_valid && ev_ready && ((ev_job.blocks != '0) || ev_job.sten);
+  assign update_of_writer = evict_valid_o && evict_ready_i &&
+      ((evict_o.block_mask != '0) || !evict_o.stencil_cleared);
+  assign reserved = rsvd_valid_o && rsvd_ready_i && (rsvd_o.req.answer != HIZ_REJECT) &&
+      !rsvd_o.req.tc.tile.end_of_draw;
+
+  always_comb begin
+    if (out_count_q <= fence_req_q + LookupWindow) lookup_base = fence_base_q;
+    else lookup_base = base_at_accept_q[(out_count_q-LookupWindow-1)%SeqRing];
+    lookup_age = hist_pushed_q - lookup_base;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_pushed_q <= 0;
+      hist_updated_q <= 0;
+      req_count_q <= 0;
+      out_count_q <= 0;
+      fence_req_q <= 0;
+      fence_base_q <= 0;
+      lookup_age_max_q <= 0;
+    end else begin
+      if (job_writes_pushed) hist_pushed_q <= hist_pushed_q + 1;
+      if (update_of_writer) hist_updated_q <= hist_updated_q + 1;
+      if (rsv_valid_i && rsv_ready_o) begin
+        req_count_q <= req_count_q + 1;
+        base_at_accept_q[req_count_q%SeqRing] <= hist_updated_q;
+      end
+      if (rsvd_valid_o && rsvd_ready_i) out_count_q <= out_count_q + 1;
+      if (maint_done_o) begin
+        fence_req_q  <= req_count_q;
+        fence_base_q <= hist_updated_q;
+      end
+      if (reserved && lookup_age > lookup_age_max_q) lookup_age_max_q <= lookup_age;
+    end
+  end
+
+  `CZ_ASSERT(history_covers_lookup, reserved |-> lookup_age <= HistDepth)
+  `CZ_ASSERT(history_ordered, hist_updated_q <= hist_pushed_q)
+  `CZ_COVER(history_half_used, reserved && lookup_age > HistDepth / 2)
+
+  final begin
+    $display("tile cache: oldest lookup entry reserved was %0d of %0d history records behind",
+             lookup_age_max_q, HistDepth);
+  end
+`endif
+
 endmodule
