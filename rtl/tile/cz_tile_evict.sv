@@ -423,15 +423,29 @@ module cz_tile_evict
       res_min_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_min, surface_i.fmt);
       res_max_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_max, surface_i.fmt);
     end
-    // The codec returns a RAW block as ordered samples
-    if (enc_take && enc_out_user.writes) begin
-      if (enc_out_state == BLK_RAW) begin
-        for (int unsigned i = 0; i < BlockSamples; i++) begin
-          e_img_q[e_fill_q][enc_out_user.block][DepthWidth*i+:DepthWidth] <=
-              depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
-        end
-      end else begin
-        e_img_q[e_fill_q][enc_out_user.block] <= enc_out_data;
+  end
+
+  // The codec returns a RAW block as ordered samples
+  logic [BlockSamples*DepthWidth-1:0] img_word;
+
+  always_comb begin
+    img_word = enc_out_data;
+    if (enc_out_state == BLK_RAW) begin
+      for (int unsigned i = 0; i < BlockSamples; i++) begin
+        img_word[DepthWidth*i+:DepthWidth] =
+            depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
+      end
+    end
+  end
+
+  // Image words are written with decoded enables, so the buffer stays flops
+  // with one write port and a read multiplexer
+  for (genvar image = 0; image < NumImages; image++) begin : g_image
+    for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
+      always_ff @(posedge clk_i) begin
+        if (enc_take && enc_out_user.writes && (e_fill_q == 1'(image)) &&
+            (enc_out_user.block == 2'(block)))
+          e_img_q[image][block] <= img_word;
       end
     end
   end

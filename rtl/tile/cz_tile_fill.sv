@@ -331,7 +331,6 @@ module cz_tile_fill
     if (beat_take && !cur_sten && !cur_h) hold_q <= mem_rd_i.data;
     if (beat_take && cur_sten) sten_stage_q[cur_j] <= mem_rd_i.data;
     if (stage_write) begin
-      stage_q[dat_buf_q][cur_s][cur_k] <= {mem_rd_i.data, hold_q};
       stage_err_q[dat_buf_q][cur_s][cur_k] <= mem_rd_i.err || hold_err_q;
     end
     if (stage_done) begin
@@ -341,6 +340,20 @@ module cz_tile_fill
           states: dat_job.states,
           err_order: depth_order(dat_job.err_value, surface_i.fmt)
       };
+    end
+  end
+
+  // Chunks are written with decoded enables, so the buffers stay flops with
+  // one write port and a read multiplexer
+  for (genvar stage = 0; stage < NumStages; stage++) begin : g_stage
+    for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
+      for (genvar row = 0; row < 4; row++) begin : g_row
+        always_ff @(posedge clk_i) begin
+          if (stage_write && (dat_buf_q == 1'(stage)) && (cur_s == 2'(block)) &&
+              (cur_k == 2'(row)))
+            stage_q[stage][block][row] <= {mem_rd_i.data, hold_q};
+        end
+      end
     end
   end
 

@@ -666,7 +666,9 @@ module cz_tile_slots
 
   // Tags are qualified by the valid bits
   always_ff @(posedge clk_i) begin
-    if (do_alloc) tag_q[alloc_slot] <= r_req_q.tc.tile_index;
+    for (int unsigned s = 0; s < MaxSlots; s++) begin
+      if (alloc_sel[s]) tag_q[s] <= r_req_q.tc.tile_index;
+    end
   end
 
   assign idle_o = !r_valid_q && !o_valid_q && (m_state_q == M_IDLE);
