@@ -393,14 +393,50 @@ budgets, and most worst paths are of that kind.
      - ``surface_i`` to the stencil address register of the walk
      - +612
 
-The tile cache has not been run on its own and has no figures, because its
-slot table does not finish mapping (see below). The ordering scoreboard and
-the codecs are not in the file lists yet. Note that passing unit runs do not
+The tile cache has no figures yet (see Tile cache below). The ordering
+scoreboard and the codecs are not in the file lists yet. Note that passing unit runs do not
 show the paths that cross units at the top. Several ready signals pass
 through two or three units without a register (for example the tile cache's
 ``rd_ready_o`` through ``cz_ds`` into ``cz_pkt_join``, and the tile cache's
 ``rsv_ready_o`` through ``cz_hiz`` into the metadata cache), and each unit
 run only charges them the port budget.
+
+Tile cache
+~~~~~~~~~~
+
+The slot table was restructured for mapping and timing (see the Reservation
+section of the tile cache microarchitecture):
+
+- Every port that names a slot is decoded once into a one-hot vector, and each
+  slot computes its next reference count, fill count, dirty bits and marks
+  from its own registers and those vectors. No update reads the result of
+  another through a 256-way multiplexer.
+- The tag compare registers 256 match bits. The next clock takes the hit as
+  their OR, the slot number as an OR of the matching indices and the slot's
+  stencil bit by AND-OR with the match vector.
+- The read port selects one registered readable bit per slot instead of the
+  fill count and the gather flag.
+- The replacement FIFO sits behind ``cz_ram_1r1w`` (256 x 8), with its head at
+  the read data. The second-chance decision reads the head's count from the
+  registers, corrected for a release or pin of the head in the same clock.
+
+The behaviour at the ports is unchanged. The unit testbench reports the same
+reservation, read, fill, write-back and update counts before and after, and
+the top-level rate tests give the same figures (tiles rejected per clock
+1.000, fine-tested samples per clock 32.00, ``dr8_miss_stream`` 0.133
+packets per clock, ``miss_stream_4x`` 30.09 samples per clock).
+
+Two other structures stopped the unit run before mapping:
+
+- The fill engine's two staging buffers and the write-back engine's two
+  encoded image buffers (8,192 bits each) were inferred as memories of 16,384
+  bits, above the flow's limit of 4,096. They are written a block or a chunk
+  at a time and read by block or by beat, a shape that no macro of the
+  platform has, so they stay flops. They are now written through decoded
+  enables, and the flow no longer infers a memory.
+- Declared as packed arrays and written through dynamic indices, the same
+  buffers kept coarse synthesis in its check pass for over 20 minutes before
+  we stopped the run. With decoded enables the pass took a few minutes.
 
 Full design
 ~~~~~~~~~~~
@@ -479,9 +515,10 @@ of its rows unused.
 
 The other units have larger candidates, which we have not changed:
 
-- ``cz_tile_slots``: the 257-entry replacement FIFO (2,056 bits) is a FIFO and
-  fits a register file. The 256 slot tags (6,656 bits) are searched by a
-  256-way compare, and would fit a RAM only as a set-associative table.
+- ``cz_tile_slots``: the 256 slot tags (6,656 bits) are searched by a
+  256-way compare, and would fit a RAM only as a set-associative table. The
+  replacement FIFO now sits behind ``cz_ram_1r1w`` (256 x 8), which keeps
+  its 2,048 bits in flops because they are below the macro limit.
 - ``cz_tile_evict``: the staging buffer of a gathered line (8 banks of 1,024
   depth bits and 256 stencil bits) is written by bank and read by beat.
 - ``cz_clear_walk``: the 32-beat metadata buffer (``u_buffer``, a ``cz_fifo``

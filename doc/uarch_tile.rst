@@ -13,7 +13,7 @@ one row of two banks, so there are 64, 128 or 256 slots. The stencil of a slot
 sits at the same row and banks of the stencil array, with lane i of the
 256-bit word holding packet sample i.
 
-The unit is split into five modules.
+The unit is split into six modules.
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +21,9 @@ The unit is split into five modules.
    * - Module
      - Content
    * - ``cz_tile_slots``
-     - tags, reference counts, dirty bits, replacement order, reservation stage, maintenance walk
+     - tags, reference counts, dirty bits, reservation stage, maintenance walk
+   * - ``cz_tile_lru``
+     - replacement order, a FIFO of slot numbers in a ``cz_ram_1r1w`` of 256 x 8
    * - ``cz_tile_fill``
      - miss queue (32 jobs), read requests, depth staging (two tiles), decoder, block and stencil scatter, clear-value fills
    * - ``cz_tile_evict``
@@ -49,11 +51,27 @@ Reservation
 
 Reservations are taken in order. A rejected tile or an end-of-draw beat passes
 straight to the output register, one per clock. A tile that needs a slot
-spends two cycles in the stage: the first compares its tile index against
-every slot tag and against the write-back table, the second pins a hit or
-allocates a slot on a miss and pushes the fill job. Two cycles are enough
-because the smallest tile (1x) carries two packets, so one reservation every
-second clock keeps the datapath at one packet per clock.
+spends two cycles in the stage. Two cycles are enough because the smallest
+tile (1x) carries two packets, so one reservation every second clock keeps the
+datapath at one packet per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Work
+   * - 0 (compare)
+     - tile index against the 256 slot tags, the write-back table and the state history; 256 match bits, the wait flag and the history states are registered
+   * - 1 (decide)
+     - hit from the OR of the match bits, slot number from an OR of the matching indices, slot bits read by AND-OR with the one-hot match vector; pin a hit or allocate on a miss, push the fill and victim jobs
+
+Every port that names a slot (pin, allocation, release, datapath write,
+failed fill, the two fill-done ports, gather done, replacement head, walk) is
+decoded once into a one-hot vector. Each slot computes its reference count,
+fill count, dirty bits and marks from its own registers and these vectors, so
+no update reads another update's result through a slot index. A slot's
+readable bit (no fill part and no gather outstanding) is computed with the
+counts and registered, and the read port selects one bit by the slot number.
 
 On a miss the slot comes first from the never-used slots and then from the
 replacement queue. Every victim, clean or dirty, gets a write-back job and its
@@ -64,12 +82,22 @@ has read the old contents out. The reservation output does not wait for the
 fill.
 
 Replacement is least recently unpinned, approximated with second chance. A
-slot enters a FIFO of 257 entries (one per slot and a spare for the requeue
-below) when its reference count drops to zero. A slot
+slot enters a FIFO when its reference count drops to zero. A slot
 pinned again while in the FIFO is marked, and when it reaches the head it is
 queued once more instead of being evicted. A head that is pinned at that time
 is dropped from the FIFO and re-enters it when it is next unpinned. One victim
 is kept ready in a register ahead of the next miss.
+
+The FIFO (``cz_tile_lru``) keeps its entries in a ``cz_ram_1r1w`` of 256 x 8
+with one write and one read per clock. The head is the register file's read
+data, which holds between reads, or a register that a push into an empty FIFO
+loads directly. The next entry is read in the clock of a pop, so the head can
+be popped every clock. The head and 256 entries make the 257 places that a
+requeue needs when every slot is queued, and such a requeue writes and reads
+the same address in one clock, which returns the old entry. The head's
+second-chance decision uses its reference count and touched mark from the
+registers, adjusted by a release or a pin of the head in the same clock. An
+allocation never takes a queued slot.
 
 Evicting tags and state history
 -------------------------------
@@ -90,12 +118,39 @@ before its update and so before a waiting reservation of that tile looks
 again. A reservation that matches a record takes the recorded state of each
 recorded block, and a stencil that is not cleared, whatever the lookup entry
 says. This covers lookups that read the entry before the update was accepted.
-Such a lookup can reach the reservation after up to 31 younger jobs already
-in the table and one more job for each of the 22 tiles that can sit between
-the metadata cache input and the reservation stage (16 in the metadata cache,
-6 in the HiZ test pipeline), so the ring must hold at least 54 records.
 History is cleared whenever the cache drops its lines, because a clear
 follows.
+
+The ring must still hold the record of the oldest job whose update a lookup
+entry lacks when that entry reaches the reservation. We count in jobs that
+write, numbered in push order, which is also the order of their updates.
+
+- When the entry is read, at most 31 jobs younger than the oldest missing one
+  are in the table, because the table holds 32 jobs.
+- After that, only reservations push jobs, one victim job each at most, and
+  only the tiles ahead of the entry reserve before it. At most
+  ``LookupWindow`` = 22 tiles sit between the metadata cache's read and the
+  reservation stage (16 result places in the metadata cache, 6 HiZ stages).
+  Stalls anywhere in between add cycles but no tiles.
+- Maintenance walks push up to 256 jobs, but the commands that start them wait
+  until every earlier draw has retired, so no entry is in flight across a
+  walk.
+
+A reservation therefore needs at most 31 + 22 + 1 = 54 records, and the ring
+holds 64. The bound holds for any window up to 32 tiles.
+
+The reservation stage cannot see when the metadata cache read an entry, so
+the simulation check works from the tile order instead. A shadow in
+``cz_tile_cache`` (not synthesized) numbers the jobs that write and counts
+their accepted updates. Each accepted request records that count, and a
+reservation of request k takes the count recorded at request k - 23 as the
+lower bound of its entry's base, or the count at the end of the last
+maintenance when that is later. The assertion ``history_covers_lookup``
+requires the jobs pushed since that base to be at most 64, and the largest
+value seen is printed at the end of the simulation. The check rests on the window of 22 tiles,
+which is a property of the metadata cache and the HiZ tester. An entry that
+carried the job count from the metadata cache itself would remove that
+assumption, at the cost of a field through both units.
 
 Fills
 -----
@@ -303,13 +358,16 @@ Limits
 
 - A reservation that needs a slot takes two clocks, so tiles that are not
   rejected are reserved at most every second clock.
-- The state history covers the last 64 jobs that write. A lookup entry that
-  is older than that could refill with stale block states.
+- The state history covers the last 64 jobs that write, which is enough for
+  a lookup window of up to 32 tiles between the metadata cache's read and the
+  reservation stage. A longer window could refill a tile with stale block
+  states. The simulation check of this bound assumes the window of 22 tiles.
 - The unit holds one DDPCM encoder and one decoder, and the clear engine a
   second decoder. Each is a large block of logic (64 samples per clock).
-- The tag compare covers 256 tags in one stage, and ``rd_ready_o`` depends
-  combinationally on the read address (slot fill count and bank buffer
-  occupancy). Both are the first places to look when timing closes.
+- ``rd_ready_o`` still depends combinationally on the read address, through
+  a one-bit select of the registered readable bits and the bank buffer
+  occupancy. Removing it needs the slot a clock earlier from the datapath or
+  a skid register, which would add a clock of read latency.
 
 Verification
 ------------
