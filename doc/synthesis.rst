@@ -438,6 +438,17 @@ Two other structures stopped the unit run before mapping:
   buffers kept coarse synthesis in its check pass for over 20 minutes before
   we stopped the run. With decoded enables the pass took a few minutes.
 
+The run of ``make synth UNIT=tile`` on this RTL (one core, on a machine
+loaded with about 25 runnable jobs) passed the memory check and began
+technology mapping after 41 minutes of coarse synthesis. It had not finished
+mapping when these notes were written, so the tile cache still has no cell
+count, area, register bits or slack, and its paths have not been timed. ABC
+maps the modules in name order. In the first eleven minutes it mapped the
+decoder (3 minutes), its correction stage (under a minute), the four delay
+lines (under a minute together) and the encoder's top (1 minute), and the
+first of the encoder's corner predictors took 3 minutes. The tile modules
+themselves, ``cz_tile_slots`` among them, come after the codec modules.
+
 Full design
 ~~~~~~~~~~~
 
@@ -464,7 +475,9 @@ and one mapping pass) by hand on the same netlist of ``cz_tile_slots``. Its
 choice computation alone took 12 minutes, and the mapping pass had not ended
 18 minutes later, when we stopped it. The slot table has to be restructured
 (per-entry next state from decoded port indices, the replacement FIFO in a
-register file), and until then the full design has no netlist.
+register file), and until then the full design has no netlist. The slot
+table has since been restructured (see Tile cache above), and the full
+design has not been run again.
 
 Findings
 --------
