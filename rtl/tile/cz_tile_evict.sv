@@ -50,7 +50,7 @@ module cz_tile_evict
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned TableDepth = 32;
+  localparam int unsigned TableDepth = EvictJobs;
   localparam int unsigned IdxWidth = $clog2(TableDepth);
   localparam int unsigned PtrWidth = IdxWidth + 1;
 
@@ -123,7 +123,6 @@ module cz_tile_evict
   // of a tile has at most one record. The states are written when the job's
   // encoding ends, which is before its update and so before any reservation
   // of a victim tile stops waiting.
-  localparam int unsigned HistDepth = 64;
   localparam int unsigned HistIdxWidth = $clog2(HistDepth);
 
   typedef struct packed {
@@ -310,7 +309,7 @@ module cz_tile_evict
   logic [1:0] s_used_q;  // stencil buffers taken
   logic s_alloc_q;
   logic s_read_q;
-  logic [MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q[NumImages];
+  logic [NumImages-1:0][MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q;  // flops, read by beat
   sten_word_t [NumBanks-1:0] e_sten_q[NumImages];
   logic e_take;
   logic s_take;
@@ -424,15 +423,29 @@ module cz_tile_evict
       res_min_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_min, surface_i.fmt);
       res_max_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_max, surface_i.fmt);
     end
-    // The codec returns a RAW block as ordered samples
-    if (enc_take && enc_out_user.writes) begin
-      if (enc_out_state == BLK_RAW) begin
-        for (int unsigned i = 0; i < BlockSamples; i++) begin
-          e_img_q[e_fill_q][enc_out_user.block][DepthWidth*i+:DepthWidth] <=
-              depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
-        end
-      end else begin
-        e_img_q[e_fill_q][enc_out_user.block] <= enc_out_data;
+  end
+
+  // The codec returns a RAW block as ordered samples
+  logic [BlockSamples*DepthWidth-1:0] img_word;
+
+  always_comb begin
+    img_word = enc_out_data;
+    if (enc_out_state == BLK_RAW) begin
+      for (int unsigned i = 0; i < BlockSamples; i++) begin
+        img_word[DepthWidth*i+:DepthWidth] =
+            depth_from_order(enc_out_data[DepthWidth*i+:DepthWidth], surface_i.fmt);
+      end
+    end
+  end
+
+  // Image words are written with decoded enables, so the buffer stays flops
+  // with one write port and a read multiplexer
+  for (genvar image = 0; image < NumImages; image++) begin : g_image
+    for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
+      always_ff @(posedge clk_i) begin
+        if (enc_take && enc_out_user.writes && (e_fill_q == 1'(image)) &&
+            (enc_out_user.block == 2'(block)))
+          e_img_q[image][block] <= img_word;
       end
     end
   end
