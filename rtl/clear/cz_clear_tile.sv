@@ -67,7 +67,7 @@ module cz_clear_tile
   // ===========================================================================
   // READ DATA
   // ===========================================================================
-  chunk_t [MaxBlocks-1:0][3:0] stage_q;  // packed, so it stays registers rather than an inferred memory
+  chunk_t [MaxBlocks-1:0][3:0] stage_q;  // flops, read by block
   logic [1:0] it_k_q, it_s_q;
   logic it_h_q;
   logic [BeatWidth-1:0] hold_q;
@@ -87,7 +87,17 @@ module cz_clear_tile
 
   always_ff @(posedge clk_i) begin
     if (beat_take && !it_h_q) hold_q <= mem_rd_i.data;
-    if (beat_take && it_h_q && cur_row[it_s_q]) stage_q[it_s_q][it_k_q] <= {mem_rd_i.data, hold_q};
+  end
+
+  // Chunks are written with decoded enables, so the buffer stays flops
+  // rather than an inferred memory above the macro limit
+  for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
+    for (genvar row = 0; row < 4; row++) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (beat_take && it_h_q && cur_row[it_s_q] && (it_s_q == 2'(block)) && (it_k_q == 2'(row)))
+          stage_q[block][row] <= {mem_rd_i.data, hold_q};
+      end
+    end
   end
 
   // ===========================================================================
