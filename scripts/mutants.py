@@ -168,7 +168,7 @@ def apply_mutant(row, dest):
     return True
 
 
-def run_one(row, build):
+def run_one(row, build, seed):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     tracked = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
@@ -185,6 +185,9 @@ def run_one(row, build):
     log = os.path.join(work, "mutant.log")
     cmd = [sys.executable, "scripts/regress.py", "--jobs", "1", "--build", "build",
            "--only", row["test"], "--known", "/dev/null", "dv/regress.list"]
+    if seed:
+        # Same flags as make test, so only the files the fault changes are compiled
+        cmd[2:2] = ["--coverage", "--seed-build", seed]
     with open(log, "w") as handle:
         proc = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
     text = open(log).read()
@@ -238,7 +241,8 @@ def run(args):
     build = os.path.abspath(args.build)
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, log in pool.map(lambda r: run_one(r, build), rows):
+        seed = os.path.abspath(args.seed_build) if args.seed_build else None
+        for row, status, log in pool.map(lambda r: run_one(r, build, seed), rows):
             waiver = row["waiver"].strip()
             known = waiver.startswith("known:")
             waived = bool(waiver) and not proof_config(row) and not known
@@ -278,6 +282,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--only")
+    run_parser.add_argument("--seed-build", help="build folder of make test to start each "
+                            "mutant build from")
     run_parser.add_argument("table")
     args = parser.parse_args()
     os.chdir(ROOT)
