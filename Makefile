@@ -13,12 +13,12 @@ export TMPDIR ?= /tmp
 TOP_F := rtl/cz_top.f
 UNITS := cmd axi clear meta hiz tile ds
 
-.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top regs-check mutants model formal clean help
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top coverage regs-check mutants model formal clean help
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | mutants | model | clean"
+	@echo "make lint | elab | test | coverage | mutants | model | clean"
 
 # LINT
 lint: lint-verilator lint-slang lint-macros
@@ -40,18 +40,28 @@ elab:
 	@echo "yosys elaboration clean"
 
 # TESTS
+# Every test build carries coverage, so make coverage only merges what make
+# test wrote. JOBS counts processors: a build takes two, a run one.
 test:
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) dv/regress.list
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --coverage dv/regress.list
 
 test-unit:
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --kind unit dv/regress.list
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --coverage --kind unit dv/regress.list
 
 test-top:
-	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --kind top dv/regress.list
+	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --coverage --kind top dv/regress.list
+
+# COVERAGE
+# Line and branch coverage of rtl/ over the last make test, exclusions in
+# dv/coverage_waivers.txt, and the test plan's cover points in dv/cover_points.list.
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	set -o pipefail; $(PYTHON) scripts/coverage.py --build $(BUILD) dv/regress.list \
+	  | tee $(BUILD)/coverage/summary.txt
 
 # MUTANTS
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants dv/mutants.tsv
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --seed-build $(BUILD) dv/mutants.tsv
 
 # FORMAL
 # DDPCM codec at Side 4, Width 16 (see the codec microarchitecture note). Anything but PASS fails.

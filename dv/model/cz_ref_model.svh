@@ -73,6 +73,9 @@ class cz_ref_model;
     bit depth_compare;  // depth test alone, before the forced pass
     bit depth_unknown;  // the stored depth is undefined
     bit stencil_unknown;  // the new stencil depends on an undefined stored value
+    bit stencil_applied;  // a stencil operation ran, for the cover points
+    int unsigned stencil_case;  // 0 stencil fail, 1 depth fail, 2 pass
+    stencil_op_e operation;
   } lane_result_t;
 
   string name;
@@ -345,6 +348,7 @@ class cz_ref_model;
     result.depth_write = 0;
     result.stencil_write = 0;
     result.stencil_unknown = 0;
+    result.stencil_applied = 0;
     result.stencil = stored_stencil;
 
     // Bounds
@@ -387,6 +391,9 @@ class cz_ref_model;
       if (!stencil_pass) operation = face.fail_op;
       else if (!depth_pass) operation = face.zfail_op;
       else operation = face.pass_op;
+      result.stencil_applied = 1;
+      result.stencil_case = !stencil_pass ? 0 : (!depth_pass ? 1 : 2);
+      result.operation = operation;
       updated = stencil_op(operation, stored_stencil, face.ref_value);
       result.stencil = (stored_stencil & ~face.write_mask) | (updated & face.write_mask);
       result.stencil_write = (result.stencil != stored_stencil) || result.unknown;
@@ -397,6 +404,13 @@ class cz_ref_model;
     // Depth update
     result.depth_write = state.depth_write && ((stencil_pass && depth_pass) || result.unknown);
     return result;
+  endfunction
+
+  function void cover_lane(bit back_facing, lane_result_t lane_result, depth_t incoming);
+    if (lane_result.stencil_applied)
+      cz_cover_pkg::cz_cover::stencil_op(back_facing, lane_result.stencil_case,
+                                         lane_result.operation);
+    if (surface.fmt == FMT_D32F) cz_cover_pkg::cz_cover::d32f_incoming(incoming);
   endfunction
 
   function void lane_sample(tile_t tile, packet_t packet, int unsigned lane, output longint key);
@@ -424,6 +438,7 @@ class cz_ref_model;
       if (!packet.coverage[lane]) continue;
       lane_sample(tile, packet, lane, key);
       lane_result = fine_lane(state, tile.back_facing, force_pass, key, packet.depth[lane]);
+      cover_lane(tile.back_facing, lane_result, packet.depth[lane]);
       result.pass_mask[lane] = lane_result.pass;
       result.unknown_mask[lane] = lane_result.unknown;
       if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
@@ -698,6 +713,7 @@ class cz_ref_model;
     end
     tiles_answered[answer.answer]++;
     late = draw_late_z[tile.draw_id] || draw_export[tile.draw_id];
+    cover_tile(tile, answer.answer, tile_packets, late);
     depth_export = draw_export[tile.draw_id];
     check_stimulus(tile, tile_packets);
     if (depth_export) begin
@@ -739,6 +755,30 @@ class cz_ref_model;
     end
   endfunction
 
+  function void cover_tile(tile_t tile, hiz_ans_e answer, packet_t tile_packets[$], bit late);
+    depth_state_t state;
+    string answer_name;
+    string format_name;
+    bit covered;
+    bit outside;
+    state = contexts[tile.draw_id];
+    answer_name = answer == HIZ_REJECT ? "reject" : (answer == HIZ_ACCEPT ? "accept" : "fine");
+    format_name = surface.fmt == FMT_D24 ? "d24" : "d32f";
+    cz_cover_pkg::cz_cover::hit({"hiz_", answer_name, "_", format_name});
+    if (tile.range_unusable) cz_cover_pkg::cz_cover::hit("tile_range_unusable");
+    outside = 32'(tile.tile_x) * 8 + 8 > 32'(surface.width)
+        || 32'(tile.tile_y) * 8 + 8 > 32'(surface.height);
+    if (outside) cz_cover_pkg::cz_cover::hit("tile_edge_outside");
+    covered = 0;
+    foreach (tile_packets[p]) begin
+      if (tile_packets[p].coverage != '0) covered = 1;
+      else if (late && answer != HIZ_REJECT) cz_cover_pkg::cz_cover::hit("late_packet_no_lane");
+    end
+    if (covered && answer != HIZ_REJECT)
+      cz_cover_pkg::cz_cover::depth_test(surface.fmt, surface.msaa, state.depth_func,
+                                         state.depth_write);
+  endfunction
+
   // ===========================================================================
   // LATE QUADS
   // ===========================================================================
@@ -762,6 +802,7 @@ class cz_ref_model;
     whole = $floor(scaled);
     fraction = scaled - whole;
     rounded = longint'(whole);
+    if (fraction == 0.5) cz_cover_pkg::cz_cover::hit("export_d24_tie");
     if (fraction > 0.5 || (fraction == 0.5 && rounded % 2 == 1)) rounded++;
     return depth_t'(rounded);
   endfunction
@@ -769,6 +810,7 @@ class cz_ref_model;
   // Incoming depth of a lane of a late quad
   function depth_t late_incoming(cz_packet_record entry, int unsigned quad, int unsigned j);
     if (!draw_export[entry.tile.draw_id]) return entry.packet.depth[4*entry.samples*quad+j];
+    cz_cover_pkg::cz_cover::exported(surface.fmt, entry.return_depth[quad][j]);
     if (surface.fmt == FMT_D24) return export_d24(entry.return_depth[quad][j]);
     return depth_canon(entry.return_depth[quad][j], FMT_D32F);
   endfunction
@@ -803,6 +845,7 @@ class cz_ref_model;
         lane_sample(entry.tile, entry.packet, lane, key);
         lane_result =
             fine_lane(state, entry.tile.back_facing, force_pass, key, late_incoming(entry, q, j));
+        cover_lane(entry.tile.back_facing, lane_result, entry.packet.depth[lane]);
         result.pass_mask[lane] = lane_result.pass;
         result.unknown_mask[lane] = lane_result.unknown;
         if (lane_result.depth_write) write_depth(key, lane_result.depth, !lane_result.unknown);
@@ -816,6 +859,19 @@ class cz_ref_model;
       end
     end
     return result;
+  endfunction
+
+  function void cover_return(cz_packet_record entry, int unsigned quad,
+                             logic [QuadSamples-1:0] coverage);
+    logic [QuadSamples-1:0] requested;
+    requested = '0;
+    for (int unsigned j = 0; j < 4 * entry.samples && j < QuadSamples; j++)
+    requested[j] = entry.packet.coverage[4*entry.samples*quad+j];
+    if (!draw_late_z[entry.tile.draw_id]) return;
+    if (requested != '0 && (requested & coverage) == '0)
+      cz_cover_pkg::cz_cover::hit("late_quad_discarded");
+    else if ((requested & ~coverage) != '0) cz_cover_pkg::cz_cover::hit("late_sample_discarded");
+    if ((coverage & ~requested) != '0) cz_cover_pkg::cz_cover::hit("return_extra_coverage");
   endfunction
 
   // A shader return as the shader model saw it taken
@@ -832,6 +888,7 @@ class cz_ref_model;
       error($sformatf("shader return for pkt_tag %04h quad %0d twice or out of range", tag, quad));
       return;
     end
+    cover_return(entry, quad, coverage);
     entry.returned[quad] = 1'b1;
     entry.return_coverage[quad] = coverage;
     entry.return_depth[quad] = depth;
@@ -841,6 +898,22 @@ class cz_ref_model;
   // ===========================================================================
   // RESULTS
   // ===========================================================================
+  // An early packet's result that leaves while an older late packet still has
+  // quads at the shader. The search stops once the point is well covered.
+  function void cover_early_past_late(cz_packet_record entry);
+    string name = "early_past_held_late";
+    if (cz_cover_pkg::cz_cover::hits.exists(name) && cz_cover_pkg::cz_cover::hits[name] >= 16)
+      return;
+    foreach (by_tag[tag]) begin
+      foreach (by_tag[tag][i]) begin
+        if (by_tag[tag][i].late && by_tag[tag][i].seq < entry.seq
+            && (by_tag[tag][i].covered_quads() & ~by_tag[tag][i].returned) != '0) begin
+          cz_cover_pkg::cz_cover::hit("early_past_held_late");
+          return;
+        end
+      end
+    end
+  endfunction
   function void take_result(result_t result);
     cz_packet_record entry;
     cz_packet_record older;
@@ -887,7 +960,10 @@ class cz_ref_model;
         end
         if (early_open.size() > 0) void'(early_open.pop_front());
       end
-      if (!entry.late) early_packet_results++;
+      if (!entry.late) begin
+        early_packet_results++;
+        cover_early_past_late(entry);
+      end
       entry.packet_result = 1;
       entry.packet_mask   = result.pass_mask;
       try_finish(entry);
@@ -951,6 +1027,7 @@ class cz_ref_model;
               ));
     end else begin
       if (!entry.late) converted_packets++;
+      if (!entry.late && entry.quad_results == '0) cz_cover_pkg::cz_cover::hit("packet_converted");
       for (int unsigned q = 0; q < entry.quads(); q++) begin
         if (!wanted_quads[q]) continue;
         lanes = entry.quad_lanes(q);
@@ -1080,7 +1157,12 @@ class cz_ref_model;
       OP_CLEAR_DEPTH: begin
         if (fields[1:0] == 0) command_error(CERR_FIELD);
         else if (!surface.valid) command_error(CERR_NO_SURFACE);
-        else clear(fields[0], fields[1], words[1], fields[15:8]);
+        else begin
+          cz_cover_pkg::cz_cover::hit(
+              fields[1:0] == 2'b01 ? "clear_depth_only" :
+                                      (fields[1:0] == 2'b10 ? "clear_stencil_only" : "clear_both"));
+          clear(fields[0], fields[1], words[1], fields[15:8]);
+        end
       end
       OP_SET_DEPTH_STATE: begin
         pending_from_reset = 0;

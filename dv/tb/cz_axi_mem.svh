@@ -324,6 +324,8 @@ class cz_axi_mem;
     if (burst.resp == AxiRespOkay && rng.chance_per_mille(cfg.slverr_per_mille))
       burst.resp = AxiRespSlverr;
     if (burst.resp != AxiRespOkay) read_errors_injected++;
+    if (burst.resp == AxiRespSlverr && ax.id == STR_TILE)
+      cz_cover_pkg::cz_cover::hit("tile_fill_slverr");
     for (int beat = 0; beat <= ax.len; beat++) begin
       bit [AxiDataWidth-1:0] data;
       cz_addr_t addr = ax.addr + beat * AxiBeatBytes;

@@ -58,6 +58,7 @@ class cz_qchannel_model;
   local bit tile_after_decision;
   local bit fresh_request;
   local bit axi_since_release;
+  local bit write_since_request;  // an AXI write address taken since qreq_ni fell
   local longint unsigned pushes_at_request;
   local longint unsigned push_sample;
   local bit accepted_q;
@@ -165,6 +166,7 @@ class cz_qchannel_model;
         cmd_pushes++;
         push_sample = sample_count;
       end
+      if (axi.aw_valid && axi.aw_ready) write_since_request = 1'b1;
 
       check_handshake(accepted, denied);
       check_active(active, offered);
@@ -182,6 +184,9 @@ class cz_qchannel_model;
           "in reset qaccept_no is %b and qdeny_o %b, expected 1 and 0", ctrl.qaccept_n, ctrl.qdeny
           ));
     if (!reset_active && in_request()) requests_cut_by_reset++;
+    if (!reset_active && state == QStopped) cz_cover_pkg::cz_cover::hit("q_reset_stopped");
+    if (!reset_active && state == QDenied) cz_cover_pkg::cz_cover::hit("q_reset_denied");
+    if (!reset_active && state == QRequest) cz_cover_pkg::cz_cover::hit("q_reset_in_drain");
     if (!qreq_level && !keep_request_in_reset) begin
       ctrl.qreq_n  = 1'b1;
       qreq_level   = 1'b1;
@@ -212,6 +217,7 @@ class cz_qchannel_model;
     timeout_reported = 1'b0;
     if (qreq_level) return;
     requests++;
+    write_since_request = 1'b0;
     drain_decided = 1'b0;
     tile_after_decision = 1'b0;
     fresh_request = 1'b0;
@@ -227,6 +233,7 @@ class cz_qchannel_model;
     first_edge = last_edge_time + period;
     qreq_at_edge = 1'b1;
     if (fresh_request) begin
+      cz_cover_pkg::cz_cover::hit("q_request_at_release");
       fresh_requests++;
       pushes_at_request = cmd_pushes;
     end
@@ -253,6 +260,7 @@ class cz_qchannel_model;
         violation("a tile was taken after the drain decision of an accepted request");
       if (fresh_request && axi_since_release)
         violation("request pending at reset release accepted after AXI traffic");
+      if (write_since_request) cz_cover_pkg::cz_cover::hit("q_accept_after_writeback");
       answered = 1'b1;
       accepts++;
     end
@@ -277,6 +285,7 @@ class cz_qchannel_model;
         violation($sformatf(
                   "qdeny_o rose %0d cycles after qreq_ni fell, limit %0d", cycles, answer_limit));
       if (fresh_request) violation("request pending at reset release was denied");
+      cz_cover_pkg::cz_cover::hit("q_denied");
       answered = 1'b1;
       denies++;
     end
@@ -374,6 +383,7 @@ class cz_qchannel_model;
     qreq_level   = level;
     first_edge   = last_edge_time + period;
     note_change();
+    cz_cover_pkg::cz_cover::hit(qreq_at_edge ? "qreq_change_on_edge" : "qreq_change_mid_cycle");
   endtask
 
   local task wait_sample();

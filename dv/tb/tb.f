@@ -1,4 +1,4 @@
 dv/tb/cz_tb_if.sv
-dv/tb/cz_tb_pkg.sv
 -f dv/model/model.f
+dv/tb/cz_tb_pkg.sv
 dv/tb/tb_top.sv

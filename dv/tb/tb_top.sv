@@ -187,6 +187,52 @@ module tb_top;
              ));
   end
 
+  // PORT COVER POINTS
+  // Sampled on the falling edge, where every input and output has settled for
+  // the coming rising edge.
+  localparam int unsigned TrafficWindow = 64;
+  int unsigned held_quads;  // shader requests taken and not yet returned
+  int unsigned returns_unanswered;  // shader returns taken since the last result taken
+  longint unsigned last_traffic[6];
+  bit was_in_reset = 1'b1;
+
+  always @(negedge clk) begin
+    logic [5:0] active;
+    active = {
+      apb_if.psel,
+      axi_if.ar_valid || axi_if.aw_valid || axi_if.w_valid || axi_if.r_valid || axi_if.b_valid,
+      tile_if.tile_valid || tile_if.hiz_valid,
+      packet_if.packet_valid,
+      packet_if.result_valid,
+      shader_if.request_valid || shader_if.return_valid
+    };
+    if (ctrl_if.rst_n !== 1'b1) begin
+      if (!was_in_reset) begin
+        bit all_ports;
+        all_ports = 1'b1;
+        foreach (last_traffic[i])
+        if (last_traffic[i] + TrafficWindow < cycle_count) all_ports = 1'b0;
+        if (all_ports) cz_cover_pkg::cz_cover::hit("reset_with_traffic_all_ports");
+      end
+      was_in_reset = 1'b1;
+      held_quads = 0;
+      returns_unanswered = 0;
+    end else begin
+      was_in_reset = 1'b0;
+      foreach (active[i]) if (active[i]) last_traffic[i] = cycle_count;
+      if (shader_if.request_valid && shader_if.request_ready) begin
+        held_quads++;
+        if (held_quads == 256) cz_cover_pkg::cz_cover::hit("shader_holds_256_quads");
+      end
+      if (shader_if.return_valid && shader_if.return_ready) begin
+        if (held_quads > 0) held_quads--;
+        returns_unanswered++;
+        if (returns_unanswered == 256) cz_cover_pkg::cz_cover::hit("returns_256_results_stalled");
+      end
+      if (packet_if.result_valid && packet_if.result_ready) returns_unanswered = 0;
+    end
+  end
+
   // RUN
   int unsigned seed = 1;
   bit known_test;
@@ -210,6 +256,7 @@ module tb_top;
     test_start = 1'b1;
     wait (test_done);
 
+    cz_cover_pkg::cz_cover::report();
     $display("TEST %s: %0d checks passed, %0d errors, %0d cycles", test_name, env.checks_passed,
              error_count, cycle_count);
     if (error_count == 0 && env.checks_passed != 0) $display("TEST PASSED");
