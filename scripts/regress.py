@@ -17,7 +17,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 # The C++ is compiled by make after the generated files that did not change
 # get their old times back (see build()), hence --main --exe without --build.
-BUILD_JOBS = 2
+UNIT_BUILD_JOBS = 2
+TOP_BUILD_JOBS = 4  # at most, and never more than --jobs
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
@@ -116,7 +117,7 @@ def generated(out):
     return files
 
 
-def build(out, top, sources, flags, seed):
+def build(out, top, sources, flags, seed, jobs):
     """Verilate and compile one bench into out.
 
     Verilator rewrites every output file, so make would recompile all of
@@ -150,7 +151,7 @@ def build(out, top, sources, flags, seed):
             for name, (digest, mtime) in before.items():
                 if name in after and after[name][0] == digest:
                     os.utime(os.path.join(out, name), ns=(mtime, mtime))
-        code, _, make_cpu = run(["make", "-C", out, "-f", f"V{top}.mk", f"-j{BUILD_JOBS}",
+        code, _, make_cpu = run(["make", "-C", out, "-f", f"V{top}.mk", f"-j{jobs}",
                                  *MAKE_FLAGS], log, append=True)
         cpu += make_cpu
     return code == 0, os.path.join(out, "V" + top), time.time() - start, cpu
@@ -160,14 +161,14 @@ def build_unit(entry, build_dir, flags, seed):
     out = os.path.join(build_dir, "unit", entry["top"])
     sources = ["-f", "rtl/common.f", "-I" + os.path.dirname(entry["list"]), "-f", entry["list"]]
     return build(out, entry["top"], sources, flags,
-                 seed and os.path.join(seed, "unit", entry["top"]))
+                 seed and os.path.join(seed, "unit", entry["top"]), UNIT_BUILD_JOBS)
 
 
-def build_top(build_dir, flags, seed):
+def build_top(build_dir, flags, seed, jobs):
     out = os.path.join(build_dir, "tb")
     sources = ["--timescale", "1ns/1ps", "-Idv/tb", "-Idv/tests", "-Idv/model",
                "-f", "rtl/cz_top.f", "-f", "dv/tb/tb.f"]
-    return build(out, "tb_top", sources, flags, seed and os.path.join(seed, "tb"))
+    return build(out, "tb_top", sources, flags, seed and os.path.join(seed, "tb"), jobs)
 
 
 def judge(code, log):
@@ -210,7 +211,7 @@ def run_entry(entry, binary, build, timeout, coverage):
 
 
 class Slots:
-    """Processor slots shared by builds (two each) and runs (one each).
+    """Processor slots shared by builds (two each, up to four for the top) and runs (one each).
 
     A waiting build goes ahead of runs, so the top build is not starved by
     short unit tests."""
@@ -252,8 +253,9 @@ def read_times(path):
 
 def write_times(path, builds, results):
     with open(path, "w") as handle:
-        handle.write("# Written by scripts/regress.py --save-times: processor seconds of each\n"
-                     "# build and run of a full regression, used to start the longest work first.\n")
+        handle.write("# Written by scripts/regress.py --save-times: processor seconds of\n"
+                     "# each build and run of a full regression, used to start the longest\n"
+                     "# work first.\n")
         for name, seconds in sorted(builds.items()):
             handle.write(f"{name} {seconds:.0f}\n")
         for entry, _, _, _, _ in sorted(results, key=lambda r: r[0]["id"]):
@@ -315,13 +317,16 @@ def main():
 
     # BUILDS
     def do_build(key):
-        taken = slots.take(2, build=True)
+        kind, name = key
+        # The top build is the longest, so it may take more processors
+        jobs = UNIT_BUILD_JOBS if kind == "unit" else max(UNIT_BUILD_JOBS,
+                                                          min(TOP_BUILD_JOBS, args.jobs))
+        taken = slots.take(jobs, build=True)
         try:
-            kind, name = key
             if kind == "unit":
                 ok, binary, seconds, cpu = build_unit(by_build[key][0], build, flags, seed)
             else:
-                ok, binary, seconds, cpu = build_top(build, flags, seed)
+                ok, binary, seconds, cpu = build_top(build, flags, seed, jobs)
         except Exception as error:  # a broken build fails its tests, it does not stop the run
             say(f"build {build_label[key]}: {error!r}")
             ok, binary, seconds, cpu = False, None, 0.0, 0.0
