@@ -351,3 +351,35 @@ to compile the testbench alone, and such a run always exits with 3.
        opcode, count and IRQ_STATUS[2], an unknown opcode followed by a
        command that still executes, the query result of a slot with no draws,
        and FIFO overflow behind a FLUSH held by an open draw
+
+Regression and CI
+-----------------
+
+``make test`` runs ``scripts/regress.py`` on ``dv/regress.list``. Every unit
+bench has its own Verilator build, and all top-level tests share one build of
+``tb_top``, so a full run makes one build per unit bench and one top build.
+``JOBS`` counts processors. A unit build takes two, the top build up to four
+and a test run one, and a build that waits goes ahead of runs. Builds start longest first and each test
+starts as soon as its own build is done, longest first among the tests that
+are ready, from the processor times in ``dv/regress.times``. That file is
+written by ``scripts/regress.py --save-times`` from a full run and only sets
+the order.
+
+Every build carries line and user coverage (``--coverage-line
+--coverage-user``), and every run writes ``build/coverage/<test>.dat``, so
+``make coverage`` needs no second run of the suite. The code that runs once
+at construction is compiled with ``-O0`` and the rest with ``-O1``.
+
+Verilator rewrites every generated file, even one whose content did not
+change. The script therefore gives each unchanged file its old time back
+before it calls make, and only the files that a change touched are compiled
+again. A changed makefile or make flag drops every object. ``make mutants``
+uses the same mechanism with ``--seed-build``: each mutant copy starts from
+the build folder of ``make test`` and compiles only the files its fault
+changed.
+
+The CI script ``.ci/run`` checks that every tool it needs is installed (a
+missing tool fails the run), starts ``make formal`` in the background, then
+runs ``make lint``, ``make elab``, ``make test``, ``make coverage`` and ``make
+mutants`` in turn, and finally waits for the proofs and fails if they did not
+pass. It prints the time of each step.
