@@ -16,7 +16,7 @@ import regress  # noqa: E402
 # Arms of an if, else, case item and ?: count as branches; every line point
 # also marks the source lines of its block.
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-COVER_LINE = re.compile(r"^COVER\s+(\S+)\s+(\d+)\s*$", re.M)
+COVER_LINE = re.compile(r"^COVER\s+(?!POINTS\s)(\S+)\s+(\d+)\s*$", re.M)
 COVER_DONE = re.compile(r"^COVER POINTS\s+(\d+)\s*$", re.M)
 
 
