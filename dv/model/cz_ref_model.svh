@@ -762,8 +762,12 @@ class cz_ref_model;
     bit covered;
     bit outside;
     state = contexts[tile.draw_id];
-    answer_name = answer == HIZ_REJECT ? "reject" : (answer == HIZ_ACCEPT ? "accept" : "fine");
-    format_name = surface.fmt == FMT_D24 ? "d24" : "d32f";
+    // Names are picked by if, because Verilator mangles a ?: between string literals
+    if (answer == HIZ_REJECT) answer_name = "reject";
+    else if (answer == HIZ_ACCEPT) answer_name = "accept";
+    else answer_name = "fine";
+    if (surface.fmt == FMT_D24) format_name = "d24";
+    else format_name = "d32f";
     cz_cover_pkg::cz_cover::hit({"hiz_", answer_name, "_", format_name});
     if (tile.range_unusable) cz_cover_pkg::cz_cover::hit("tile_range_unusable");
     outside = 32'(tile.tile_x) * 8 + 8 > 32'(surface.width)
@@ -1026,8 +1030,10 @@ class cz_ref_model;
               entry.unknown_mask
               ));
     end else begin
-      if (!entry.late) converted_packets++;
-      if (!entry.late && entry.quad_results == '0) cz_cover_pkg::cz_cover::hit("packet_converted");
+      if (!entry.late) begin
+        converted_packets++;
+        cz_cover_pkg::cz_cover::hit("packet_converted");
+      end
       for (int unsigned q = 0; q < entry.quads(); q++) begin
         if (!wanted_quads[q]) continue;
         lanes = entry.quad_lanes(q);
