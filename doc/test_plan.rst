@@ -399,6 +399,75 @@ Cover points
 - 256 quads held by the shader, and 256 returns with the result port stalled.
 - A late packet with no covered lane.
 
+Each cover point has one or more names in ``dv/cover_points.list``. The
+reference model, the Q-channel model, the AXI memory model and ``tb_top``
+count them, and every top-level test prints ``COVER <name> <count>`` lines at
+its end. The eviction of a partly drawn cleared tile cannot be seen at the
+ports, so it takes the count of the design's own cover property
+``evict_partial`` in the top-level runs. Depth functions are counted per
+format with depth write off and on, and separately per MSAA mode.
+
+Coverage
+--------
+
+``make test`` builds every bench with Verilator line and user coverage and
+writes one coverage file per test. ``make coverage`` merges them with
+``verilator_coverage`` and counts the RTL under ``rtl/`` only, unit and
+top-level tests together. A line is covered when a block that holds it ran,
+and a branch is one arm of an ``if``, ``else``, ``case`` item or ``?:``. The
+target fails when lines or branches stay below 90 %, when a test of the list
+left no coverage file, or when a cover point of ``dv/cover_points.list`` was
+not hit and has no waiver. The design's own cover properties are listed with
+their counts but do not fail the target.
+
+Exclusions are kept in ``dv/coverage_waivers.txt``, one line, line range or
+cover point per entry with its reason. An excluded line leaves both counts.
+The uncovered lines and branches of the last run are written to
+``build/coverage/uncovered.txt``, and an annotated merge to
+``build/coverage/merged.info``.
+
+Verilator puts line points on the statement blocks of procedural code and on
+the arms of ``?:``, so the line figure counts the lines of those blocks, not
+every source line. Continuous assignments without ``?:`` have no point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - RTL lines covered, every test of ``dv/regress.list`` merged
+     - at least 90 %
+     - 98.6 % (1,884 of 1,910)
+     - ``make coverage``
+   * - RTL branches covered
+     - at least 90 %
+     - 97.9 % (1,666 of 1,702)
+     - ``make coverage``
+   * - Test plan cover points hit
+     - every one, or waived with a reason
+     - 141 of 154 hit, 5 waived, 8 missed
+     - ``make coverage``
+
+The figures come from one ``make test`` run of the whole list. The
+``scene_small`` run had not ended when they were taken, so they merge the other
+69 coverage files, and ``make coverage`` also failed for that missing file. The
+waived cover points are the Q-channel deny for a queued command and for an
+open draw, which the Q-channel model sees as one deny without its reason, and
+a request during CLEAR, FLUSH and DECOMPRESS, because the testbench cannot see
+when such a command runs inside the block.
+
+Three cover points were missed in that run and fail ``make coverage`` until a
+test reaches them: depth function NEVER with depth write off in D32F
+(``depth_never_write0_d32f``), NEVER at 1x (``depth_never_1x``), and the
+design's cover property ``evict_partial`` in the top-level runs, which stands
+for the eviction of a partly drawn cleared tile. ``cleared_partial_evict``
+passes but does not hit that property, so either the test or the choice of
+property must change. In the same run the names of the HiZ answer points came
+out wrong and ``packet_converted`` was never counted. Both were fixed in the
+model afterwards, and the fix has not yet been through a full run.
+
 Status
 ------
 

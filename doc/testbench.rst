@@ -381,5 +381,31 @@ changed.
 The CI script ``.ci/run`` checks that every tool it needs is installed (a
 missing tool fails the run), starts ``make formal`` in the background, then
 runs ``make lint``, ``make elab``, ``make test``, ``make coverage`` and ``make
-mutants`` in turn, and finally waits for the proofs and fails if they did not
-pass. It prints the time of each step.
+mutants`` in turn, and finally waits for the proofs. Every step runs even when
+an earlier one failed, so one run reports every failure, and the script fails
+at the end if any step failed. It prints the time of each step.
+
+With coverage on, a change to the testbench or the models renumbers the
+coverage points, so most of the top build is compiled again. A one-line RTL
+fault keeps the numbering, and a mutant of the AXI manager (row M06 on
+``unit/axi``) compiled in 15 processor seconds from the seed build against 68
+for a full build of its bench.
+
+.. list-table:: One ``make test`` run with ``--jobs 4`` on a shared 8-core machine (load average 21 to 30)
+   :header-rows: 1
+
+   * - Part
+     - Processor time
+   * - Top build (``-j4``)
+     - 734 s
+   * - All builds, top and twelve unit benches
+     - 2,973 s
+   * - The 69 test runs that had ended (``scene_small`` was still running)
+     - 606 s
+
+Builds take over 80 % of the processor time of ``make test``. Coverage changed
+the processor time of three unit runs from 31 to 37 s (``clear``), 23 to 21 s
+(``ddpcm_study``) and 4.8 to 8.2 s (``ds_export``) on the same loaded machine.
+The wall clock of that run (the top build alone took 32 minutes) does not
+stand for CI, and ``.ci/run`` has not been run since these changes, so the CI
+time after them is not known.
