@@ -466,7 +466,9 @@ for the eviction of a partly drawn cleared tile. ``cleared_partial_evict``
 passes but does not hit that property, so either the test or the choice of
 property must change. In the same run the names of the HiZ answer points came
 out wrong and ``packet_converted`` was never counted. Both were fixed in the
-model afterwards, and the fix has not yet been through a full run.
+model afterwards. A run of ``converted_behind_late`` alone then passed and hit
+``packet_converted`` and the ACCEPT and FINE points of both formats, and the
+fix has not yet been through a full run.
 
 Status
 ------

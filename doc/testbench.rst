@@ -386,7 +386,9 @@ an earlier one failed, so one run reports every failure, and the script fails
 at the end if any step failed. It prints the time of each step.
 
 With coverage on, a change to the testbench or the models renumbers the
-coverage points, so most of the top build is compiled again. A one-line RTL
+coverage points, so most of the top build is compiled again (586 processor
+seconds after a change to the reference model, against 734 for a full top
+build). A one-line RTL
 fault keeps the numbering, and a mutant of the AXI manager (row M06 on
 ``unit/axi``) compiled in 15 processor seconds from the seed build against 68
 for a full build of its bench.
