@@ -389,9 +389,13 @@ With coverage on, a change to the testbench or the models renumbers the
 coverage points, so most of the top build is compiled again (586 processor
 seconds after a change to the reference model, against 734 for a full top
 build). A one-line RTL
-fault keeps the numbering, and a mutant of the AXI manager (row M06 on
+fault keeps the numbering. A mutant of the AXI manager (row M06 on
 ``unit/axi``) compiled in 15 processor seconds from the seed build against 68
-for a full build of its bench.
+for a full build of its bench, and a mutant of the power controller (row M39
+on ``top/pwr_drain``) recompiled three files of the top build in 33 processor
+seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
+the repository, not through ``make mutants``, and both test runs failed on the
+fault.
 
 .. list-table:: One ``make test`` run with ``--jobs 4`` on a shared 8-core machine (load average 21 to 30)
    :header-rows: 1
