@@ -367,7 +367,9 @@ the order.
 
 Every build carries line and user coverage (``--coverage-line
 --coverage-user``), and every run writes ``build/coverage/<test>.dat``, so
-``make coverage`` needs no second run of the suite. The code that runs once
+``make coverage`` needs no second run of the suite. Only the RTL carries
+counters, because ``dv/coverage.vlt`` turns coverage off for every file under
+``dv/``. The code that runs once
 at construction is compiled with ``-O0`` and the rest with ``-O1``.
 
 Verilator rewrites every generated file, even one whose content did not
@@ -412,6 +414,8 @@ fault.
 Builds take over 80 % of the processor time of ``make test``. Coverage changed
 the processor time of three unit runs from 31 to 37 s (``clear``), 23 to 21 s
 (``ddpcm_study``) and 4.8 to 8.2 s (``ds_export``) on the same loaded machine.
-The wall clock of that run (the top build alone took 32 minutes) does not
-stand for CI, and ``.ci/run`` has not been run since these changes, so the CI
+That run was built before the testbench was taken out of coverage, and its
+``scene_small`` had used more than 15 processor minutes without ending, which
+is more than the 900 s wall-clock limit of a test. The wall clock of that run
+(the top build alone took 32 minutes) does not stand for CI, and ``.ci/run`` has not been run since these changes, so the CI
 time after them is not known.

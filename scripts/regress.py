@@ -31,7 +31,7 @@ MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0"]
 
 # Line coverage also counts each arm of an if, case and ?: as a branch point;
 # user coverage counts the RTL's cover properties.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 TIMES = "dv/regress.times"
 
