@@ -364,3 +364,72 @@ to compile the testbench alone, and such a run always exits with 3.
        opcode, count and IRQ_STATUS[2], an unknown opcode followed by a
        command that still executes, the query result of a slot with no draws,
        and FIFO overflow behind a FLUSH held by an open draw
+
+Regression and CI
+-----------------
+
+``make test`` runs ``scripts/regress.py`` on ``dv/regress.list``. Every unit
+bench has its own Verilator build, and all top-level tests share one build of
+``tb_top``, so a full run makes one build per unit bench and one top build.
+``JOBS`` counts processors. A unit build takes two, the top build up to four
+and a test run one, and a build that waits goes ahead of runs. Builds start longest first and each test
+starts as soon as its own build is done, longest first among the tests that
+are ready, from the processor times in ``dv/regress.times``. That file is
+written by ``scripts/regress.py --save-times`` from a full run and only sets
+the order. It is not in the repository yet, and without it the top build
+starts first and tests start in list order.
+
+Every build carries line and user coverage (``--coverage-line
+--coverage-user``), and every run writes ``build/coverage/<test>.dat``, so
+``make coverage`` needs no second run of the suite. Only the RTL carries
+counters, because ``dv/coverage.vlt`` turns coverage off for every file under
+``dv/``. The code that runs once
+at construction is compiled with ``-O0`` and the rest with ``-O1``.
+
+Verilator rewrites every generated file, even one whose content did not
+change. The script therefore gives each unchanged file its old time back
+before it calls make, and only the files that a change touched are compiled
+again. A changed makefile or make flag drops every object. ``make mutants``
+uses the same mechanism with ``--seed-build``: each mutant copy starts from
+the build folder of ``make test`` and compiles only the files its fault
+changed.
+
+The CI script ``.ci/run`` checks that every tool it needs is installed (a
+missing tool fails the run), starts ``make formal`` in the background, then
+runs ``make lint``, ``make elab``, ``make test``, ``make coverage`` and ``make
+mutants`` in turn, and finally waits for the proofs. Every step runs even when
+an earlier one failed, so one run reports every failure, and the script fails
+at the end if any step failed. It prints the time of each step.
+
+With coverage on, a change to the testbench or the models renumbers the
+coverage points, so most of the top build is compiled again (586 processor
+seconds after a change to the reference model, against 734 for a full top
+build). A one-line RTL
+fault keeps the numbering. A mutant of the AXI manager (row M06 on
+``unit/axi``) compiled in 15 processor seconds from the seed build against 68
+for a full build of its bench, and a mutant of the power controller (row M39
+on ``top/pwr_drain``) recompiled three files of the top build in 33 processor
+seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
+the repository, not through ``make mutants``, and both test runs failed on the
+fault.
+
+.. list-table:: One ``make test`` run with ``--jobs 4`` on a shared 8-core machine (load average 21 to 30)
+   :header-rows: 1
+
+   * - Part
+     - Processor time
+   * - Top build (``-j4``)
+     - 734 s
+   * - All builds, top and twelve unit benches
+     - 2,973 s
+   * - The 69 test runs that had ended (``scene_small`` was still running)
+     - 606 s
+
+Builds take over 80 % of the processor time of ``make test``. Coverage changed
+the processor time of three unit runs from 31 to 37 s (``clear``), 23 to 21 s
+(``ddpcm_study``) and 4.8 to 8.2 s (``ds_export``) on the same loaded machine.
+That run was built before the testbench was taken out of coverage, and its
+``scene_small`` had used more than 15 processor minutes without ending, which
+is more than the 900 s wall-clock limit of a test. The wall clock of that run
+(the top build alone took 32 minutes) does not stand for CI, and ``.ci/run`` has not been run since these changes, so the CI
+time after them is not known.

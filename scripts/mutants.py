@@ -199,7 +199,7 @@ def test_groups(row, work):
     return sorted(groups.values(), key=lambda g: (not g["named"], g["first"]))
 
 
-def run_one(row, build):
+def run_one(row, build, seed):
     start = time.time()
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -232,6 +232,9 @@ def run_one(row, build):
             handle.writelines(group["lines"])
         cmd = [sys.executable, "scripts/regress.py", "--jobs", "1", "--build", "build",
                "--only", row["test"], "--known", "/dev/null", listing]
+        if seed:
+            # Same flags as make test, so only the files the fault changes are compiled
+            cmd[2:2] = ["--coverage", "--seed-build", seed]
         with open(log, "a") as handle:
             proc = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
         text = open(log).read()
@@ -340,9 +343,10 @@ def run(args):
     build = os.path.abspath(args.build)
     outcome = []
     started = time.time()
+    seed = os.path.abspath(args.seed_build) if args.seed_build else None
     # Each row builds with two compile jobs, so rows run in parallel within --jobs.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for row, status, log, seconds in pool.map(lambda r: run_one(r, build), rows):
+        for row, status, log, seconds in pool.map(lambda r: run_one(r, build, seed), rows):
             waiver = row["waiver"].strip()
             known = waiver.startswith("known:")
             waived = bool(waiver) and not proof_config(row) and not known
@@ -383,6 +387,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--only")
+    run_parser.add_argument("--seed-build", help="build folder of make test to start each "
+                            "mutant build from")
     run_parser.add_argument("table")
     args = parser.parse_args()
     os.chdir(ROOT)
