@@ -90,6 +90,11 @@ Tests
        2x and 4x, lanes with signed zeros, NaN, infinities, denormals and D24
        values with bits [31:24] set, a D32F clear to negative zero
      - Fine test order and canonicalization
+   * - ``compare_funcs_stencil``
+     - The same loops with stencil on, whose depth-fail operation writes, so
+       HiZ cannot reject and NEVER reaches the fine test in every format and
+       MSAA mode
+     - Depth functions behind a stencil side effect, NEVER in the fine test
    * - ``stencil_ops``
      - Random stencil functions, operations, references and masks on front and
        back faces, every fourth draw stencil-only with depth write off, clears
@@ -557,6 +562,9 @@ nine more seeds of them. The rest of the list was not run at either commit.
      - 1
      - Pass
    * - ``compare_funcs``
+     - 1
+     - Pass
+   * - ``compare_funcs_stencil``
      - 1
      - Pass
    * - ``stencil_ops``

@@ -3,6 +3,7 @@
 `include "cz_model_flow.svh"
 `include "test_smoke.svh"
 `include "test_compare_funcs.svh"
+`include "test_compare_funcs_stencil.svh"
 `include "test_stencil_ops.svh"
 `include "cz_qchannel_common.svh"
 `include "test_qchannel_accept_dirty.svh"
