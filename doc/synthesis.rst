@@ -347,28 +347,28 @@ the macros.
      - +398.9
      - 0.0 (0)
    * - ``clear``
-     - 3 min
-     - 61,075
-     - 8,408
-     - 11,056
+     - 18 min
+     - 392,654
+     - 56,467
+     - 69,326
      - none
-     - +612.3
+     - +121.5
      - 0.0 (0)
    * - ``codec``, encoder
-     - 73 min
-     - 292,739
-     - 38,155
-     - 29,483
+     - 32 min
+     - 329,064
+     - 46,097
+     - 47,125
      - none
-     - +782.7
+     - +964.3
      - 0.0 (0)
    * - ``codec``, decoder
-     - 32 min
-     - 262,099
-     - 38,308
-     - 46,055
+     - 21 min
+     - 289,622
+     - 43,509
+     - 55,723
      - none
-     - +927.5
+     - +910.0
      - 0.0 (0)
 
 The first AXI row is the RTL before its address rings moved to register files,
@@ -376,10 +376,9 @@ the second the RTL after.
 The first metadata row has the tag rows but not yet the tag input buffer, and
 its two failing endpoints are ``evict_ready_o`` and ``widen_ready_o``.
 The codec rows are the encoder and the decoder of ``make synth UNIT=codec``,
-which runs them in turn, with ``SYN_CORES=1`` on a loaded machine. This is
-why their run times are long.
-The figures before the codec's size changes are given in the DDPCM codec
-microarchitecture notes, section "Cost".
+which runs them in turn, and the clear row includes the clear engine's own
+DDPCM decoder. These three ran with ``SYN_CORES=1`` on a loaded machine, which
+is why their run times are long.
 
 Every unit run meets the clock. The worst paths are listed below. Paths
 that start at a port and end at a port have 889 ps for logic under the port
@@ -413,16 +412,15 @@ budgets, and most worst paths are of that kind.
      - ``tile_i`` to ``tile_ready_o``, port to port
      - +399
    * - ``clear``
-     - ``surface_i`` to the stencil address register of the walk
-     - +612
+     - ``surface_i`` to ``mem_rd_req_o``, port to port
+     - +122
    * - ``codec``, encoder
-     - swap bit of a bounds pair (``u_minmax.pair_swap_q``) through the sample
-       order select into a corner step register
-     - +783
+     - row and column products of a corner predictor into its residual
+       register
+     - +964
    * - ``codec``, decoder
-     - state bits of the delayed image (``u_image_back``) through the addend select and
-       the three-operand sum into a sample register
-     - +928
+     - taken image bits into a row product register
+     - +910
 
 The tile cache has no figures yet (see Tile cache below). The ordering
 scoreboard and the export stage are given in the next section. Note that

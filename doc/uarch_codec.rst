@@ -33,22 +33,17 @@ the port is in reset. The data registers have no reset.
 
 ``cz_ddpcm_flow`` holds the valid bits, the skid buffer and the flow
 assertions. The encoder and the decoder each instantiate it. The enable
-drives every data flip-flop of its pipeline. It comes straight from the count
-register, so its buffer tree has the whole cycle.
-
-Neither pipeline registers its input. The first stage of every branch works
-on the input port, which the port budgets of the interface allow (see the
-synthesis notes, section "Constraints").
+drives every data flip-flop of its pipeline, about 46,000 in the encoder. It
+comes straight from the count register, so its buffer tree has the whole
+cycle.
 
 Encoder pipeline
 ----------------
 
-Three branches start from the input port and end in the same stage. The
-bounds trees are the longest at ``N = 8`` and HALF is the longest at
-``N = 4``. The samples travel beside the branches, because the RAW image is
-formed in the last stage. In the first stage they are held by the pair
-registers of the bounds trees, which keep both values of every pair and one
-swap bit (``value_o`` of ``cz_ddpcm_minmax``).
+Three branches start from the registered input block and end in the same
+stage. The HALF branch is the longest at ``N = 8`` and sets the depth. The
+samples travel beside the branches, because the RAW image is formed in the
+last stage.
 
 .. list-table::
    :header-rows: 1
@@ -58,58 +53,55 @@ swap bit (``value_o`` of ``cz_ddpcm_minmax``).
      - HALF (per corner, four corners)
      - QUARTER
    * - 1
-     - pair compare, one compare per pair for both trees
+     - block and user registered
      -
      -
    * - 2
-     - tree level
-     - corner value, steps into the block ``DXin``, ``DYin`` and the image
-       steps ``DX``, ``DY``
+     - pair compare, one compare per pair for both trees
+     - ``DX`` and ``DY`` of the corner
      -
    * - 3
      - tree level
-     - ``|x - xc| DXin`` and ``|y - yc| DYin`` for every column and row
+     - ``xc DX``, ``yc DY``, ``x DX`` and ``y DY`` for every row and column
      -
    * - 4
      - tree level
-     - row bases ``z(xc, yc) + |y - yc| DYin``
+     - ``A = z(xc, yc) - xc DX - yc DY``
      -
    * - 5
      - tree level
-     - residual of every sample with its ``kH``-bit fit, only the fit bit and
-       the low ``kH`` bits kept, ``A`` from row base 0 and column 0
-     - first differences
+     - row bases ``A + y DY``
+     -
    * - 6
+     - tree level
+     - residual of every sample, ``z - (A + y DY) - x DX``
+     - first differences
+   * - 7
      - tree level, bounds final
+     - ``kH``-bit fit of every residual, low ``kH`` bits kept
+     - second differences
+   * - 8
+     - bounds delayed
      - six pair covers, first covering pair, side mask, residual select, HALF image
-     - second differences with their ``kQ``-bit fit, QUARTER image
+     - ``kQ``-bit fit, QUARTER image
    * - out
      - format choice QUARTER, HALF, RAW into the skid buffer
      -
      -
 
-At ``N = 4`` the corners start at the input port and the HALF image is ready
-in stage 5, together with the bounds, which are delayed by one stage. A block
-leaves ``Latency + 1`` cycles after it is taken, 7 cycles at ``N = 8`` and 6
-at ``N = 4``. The register stages are ``max(log2(N^2), 5)``. The encoder unit
-test (``unit/ddpcm_enc`` in ``make test``) measures one block per clock at
-both sizes. The trees keep the lowest index of the minimum and maximum. The
-encoder does not use them, and synthesis removes them.
+A block leaves 9 cycles after it is taken, and the encoder unit test
+(``unit/ddpcm_enc`` in ``make test``) measures one block per clock at both
+sizes. The register stages are
+``max(1 + log2(N^2), 8)``, so 8 at both sizes. The trees keep the lowest index
+of the minimum and maximum. The encoder does not use them, but the decoder's
+tree is the same module.
 
-The corner planes are built from the corner with steps that point into the
-block, so every multiple has a factor from 0 to ``N - 1`` and no negative
-factor. The plane ``z(xc, yc) + |x - xc| DXin + |y - yc| DYin`` equals
-``A + x DX + y DY`` modulo ``2^W``, so the residuals and the stored ``A``,
-``DX`` and ``DY`` are those of the specification.
-
-Each stage holds one ``W``-bit add, subtract or compare in depth. A multiple
-by a constant factor is written in non-adjacent form (``plus_digits`` and
-``minus_digits`` in ``cz_ddpcm_pkg``), so factors up to 7 take one add or
-subtract. The residual subtracts have three operands, which is a carry-save
-step in front of the adder. The fit tests are an all-equal test of the top
-``W - k + 1`` bits behind the subtract of the same stage, followed by a
-64-input AND. The pair stage is an AND over ``N^2`` ORs, a six-way priority
-pick and a two-way select per sample.
+Each stage holds one 32-bit add, subtract or compare in depth, with two
+exceptions that are a carry-save step in front of the adder: the products
+``x DX`` sum up to three shifted copies of a step, and the anchor, origin and
+residual subtracts have three operands. The fit tests are an all-equal test
+of the top ``W - kH + 1`` bits followed by a 64-input AND. The pair stage is an
+AND over ``N^2`` ORs, a six-way priority pick and a two-way select per sample.
 
 Decoder pipeline
 ----------------
@@ -121,11 +113,6 @@ word (with a zero plane), or the QUARTER correction
 ``correction_width`` bits, which is ``kQ + ceil(log2((N-1)(2N-3))) + 1``
 (14 bits at ``N = 8``).
 
-The correction starts at the input port. The compressed image (state and
-``N^2 W`` bits) waits beside it, and the planes and addends are unpacked from
-the delayed image at the end. This carries ``N^2 W + 2`` bits per stage
-instead of the ``N^2 (W + 1)`` bits of unpacked addends and the plane bases.
-
 .. list-table::
    :header-rows: 1
 
@@ -133,37 +120,37 @@ instead of the ``N^2 (W + 1)`` bits of unpacked addends and the plane bases.
      - Plane and addend
      - QUARTER correction
    * - 1
-     - image registered
+     - state and image registered
+     -
+   * - 2
+     - ``x DXs`` and ``y DYs`` for both sides
      - prefix level 1 of row 0, row 1 and every column
-   * - 2, 3
-     - image delayed
-     - prefix levels 2 and 3, giving ``P(x)``, ``T(x)`` and column sums
+   * - 3
+     - row bases ``As + y DYs``
+     - prefix level 2
    * - 4
-     - image delayed
-     - second prefix level 1 of row 0 and columns, ``y T(x)``
+     - delayed
+     - prefix level 3, giving ``P(x)``, ``T(x)`` and column sums
    * - 5
-     - image delayed
-     - second prefix level 2
-   * - 6
-     - ``x DXs`` and ``y DYs`` for both sides, image delayed
-     - second prefix level 3, giving ``S(x)`` and ``C(x, y)``
-   * - 7
-     - row bases ``As + y DYs``, image delayed
-     - ``S(x) + y T(x) + C(x, y)``
+     - delayed
+     - second prefix level 1 of row 0 and columns, ``y T(x)``
+   * - 6, 7
+     - delayed
+     - second prefix levels 2 and 3, giving ``S(x)`` and ``C(x, y)``
    * - 8
-     - sample ``= (As + y DYs) + x DXs + addend``, addend unpacked from the image
-     -
+     - delayed
+     - ``S(x) + y T(x) + C(x, y)``
    * - 9
-     - pair compare, the pair registers hold the samples
+     - sample ``= (As + y DYs) + x DXs + addend``
      -
-   * - 10 to 14
-     - tree levels, samples delayed
+   * - 10 to 15
+     - bounds trees over the samples, samples delayed
      -
    * - out
      - skid buffer
      -
 
-A block leaves 15 cycles after it is taken at ``N = 8`` and 11 at ``N = 4``,
+A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``,
 and the decoder unit test (``unit/ddpcm_dec`` in ``make test``) measures one
 block per clock at both sizes.
 The prefix sums are Kogge-Stone trees with one add level per stage
@@ -179,7 +166,7 @@ Module                   Contents
 ======================== ================================================================
 ``cz_ddpcm_pkg``         widths, field positions and branch depths as functions of N and W
 ``cz_ddpcm_flow``        valid bits, stall, skid buffer, flow assertions
-``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices, values after the pair stage
+``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices
 ``cz_ddpcm_prefix``      pipelined prefix sum
 ``cz_ddpcm_delay``       enable-gated delay line
 ``cz_ddpcm_enc``         encoder top, sample delay, format choice
@@ -193,123 +180,30 @@ Module                   Contents
 Cost
 ----
 
-``make synth UNIT=codec`` synthesizes the encoder and then the decoder alone at
-``N = 8``, ``W = 32``, ``UserWidth = 8`` with the flow of the synthesis notes
-and times them at 2,222 ps at the slow corner. The first row of each pipeline
-is the RTL before the changes below, the second the RTL as it is now. Both
-were run with ``SYN_CORES=1`` on a shared, loaded machine.
+We synthesized each pipeline alone at ``N = 8``, ``W = 32``, ``UserWidth = 8``
+with Yosys into its generic gate library. This is not yet a make target; the
+command is
 
-.. list-table::
-   :header-rows: 1
+``yosys -p "read_slang -DSYNTHESIS -I rtl/common -G Side=8 -G Width=32
+-G UserWidth=8 rtl/pkg/cz_pkg.sv rtl/common/cz_fifo.sv <files of
+rtl/codec/cz_ddpcm.f> --top cz_ddpcm_enc; synth -flatten -top cz_ddpcm_enc; stat"``
 
-   * - Pipeline (``make synth UNIT=codec``)
-     - Cells
-     - Area (um2)
-     - Register bits
-     - Worst slack (ps)
-     - WNS, TNS (ps)
-   * - Encoder, before
-     - 329,064
-     - 46,097
-     - 47,125
-     - +964.3
-     - 0.0, 0.0
-   * - Encoder
-     - 292,739
-     - 38,155
-     - 29,483
-     - +782.7
-     - 0.0, 0.0
-   * - Decoder, before
-     - 289,622
-     - 43,509
-     - 55,723
-     - +910.0
-     - 0.0, 0.0
-   * - Decoder
-     - 262,099
-     - 38,308
-     - 46,055
-     - +927.5
-     - 0.0, 0.0
+and the same with ``cz_ddpcm_dec``.
 
-Register bits by instance, from the same runs:
+=========== ============ ============ ======================================
+Pipeline    Cells        Flip-flops   Largest parts
+=========== ============ ============ ======================================
+Encoder     202,678      46,361       sample delay (8 x 2,048), four corners
+Decoder     118,943      49,608       addend and sample delays, skid buffer
+=========== ============ ============ ======================================
 
-.. list-table::
-   :header-rows: 1
-
-   * - Part (``make synth UNIT=codec``)
-     - Before
-     - After
-   * - Encoder top (samples, bounds and user delays)
-     - 16,521
-     - 10,295
-   * - Encoder HALF (``u_half``, four corners and the pair choice)
-     - 17,525
-     - 8,157
-   * - Encoder QUARTER (``u_quarter``)
-     - 4,559
-     - 2,511
-   * - Encoder bounds trees (``u_minmax``)
-     - 4,272
-     - 4,272
-   * - Encoder flow and skid buffer (``u_flow``)
-     - 4,248
-     - 4,248
-   * - Decoder top
-     - 5,528
-     - 3,469
-   * - Decoder addend and plane delays (``u_lane_delay``, ``u_plane_delay``)
-     - 19,911
-     - none
-   * - Decoder image delays (``u_image_front``, ``u_image_back``)
-     - none
-     - 14,350
-   * - Decoder QUARTER correction (``u_corr``)
-     - 9,480
-     - 9,480
-   * - Decoder bounds trees (``u_minmax``)
-     - 4,272
-     - 4,272
-   * - Decoder sample delay (``u_block_delay``)
-     - 12,288
-     - 10,240
-   * - Decoder flow and skid buffer (``u_flow``)
-     - 4,244
-     - 4,244
-
-The encoder's worst path runs from a swap bit of the bounds pairs through the
-sample order select into a corner step register (1,431 ps). The decoder's
-runs from the state bits of the delayed image through the addend select and
-the three-operand sum into a sample register (1,275 ps). Both pipelines meet
-the clock with more than 780 ps to spare. The cells fall far less
-than the register bits, because most encoder cells are the 256 three-operand
-residual subtracts of the four corners and their fit tests, which HALF needs
-whatever the registers. Together the two pipelines are still far above the
-budget of about 100,000 cells for the codec.
-
-The flip-flops came mostly from payloads carried in pipeline registers. These
-changes removed them:
-
-- Neither pipeline registers its input, and the encoder's samples sit in the
-  pair registers of the bounds trees in their first stage.
-- The corner planes and the QUARTER second differences test their fit in the
-  stage of their subtract, so the full-width residuals (``4 x 64`` and ``64``
-  words) are no longer registered, and HALF takes 5 stages instead of 7.
-- The decoder carries the compressed image to the end of the correction
-  instead of the ``W + 1``-bit addends and the plane bases, and the bounds
-  trees' pair registers hold the decoded samples in their first stage. The
-  image is as wide as a RAW block (2,050 bits with the state), so this saves
-  less than the encoder's changes.
-
-The remaining delay lines (the encoder's samples in stages 2 to 6, the
-decoder's image in stages 1 to 7 and its samples in stages 10 to 14) stay in
-flip-flops. The only register-file macro that ``cz_ram_1r1w`` maps on ASAP7 is
-``fakeregfile_128x64`` at 275 um2, and a 2,048-bit delay needs 32 of them
-(8,806 um2) whatever its depth. The five stages of encoder samples that they
-would replace are 10,240 flip-flops at 0.36 um2 each, about 3,700 um2 before
-the enable multiplexers. At these depths a RAM would cut cells and register
-bits but add area, so we keep the flip-flops.
+The flip-flops dominate both. In the encoder the samples wait 8 stages for the
+RAW image and the corner residuals are registered at full width before the
+fit. In the decoder the per-sample addend (``W + 1`` bits) waits 7 stages for
+the QUARTER correction and the samples wait 6 stages for the bounds trees.
+Holding the RAW words in a small RAM instead of flip-flops, or registering only
+the fit bits and the low residual bits of each corner, would cut this if area
+becomes a concern. ORFS timing on ASAP7 has not been run for the codec.
 
 Assertions
 ----------
@@ -364,16 +258,16 @@ Task                      Property                                     Size     
 ``bounds``                minimum and maximum bracket the values,      16 values of smtbmc         full proof       118 s
                           are attained at their index, and that        16 bits      bitwuzla       (k-induction,
                           index is the lowest                                                      depth 8)
-``order``                 encoder into decoder with free valid and     N=4, W=16    smtbmc         bounded,         412 s
-                          ready: in order, none lost or duplicated,                 bitwuzla       depth 36
+``order``                 encoder into decoder with free valid and     N=4, W=16    smtbmc         bounded,         427 s
+                          ready: in order, none lost or duplicated,                 bitwuzla       depth 40
                           none without input, bounded gap between
                           outputs while ready
-``identity_raw``          encoder into decoder: decoded block equals   N=4, W=16,   smtbmc         bounded,         76 s
+``identity_raw``          encoder into decoder: decoded block equals   N=4, W=16,   smtbmc         bounded,         34 s
                           the original, state never CLEARED, for       RAW blocks   bitwuzla       depth 26
                           blocks that encode as RAW
-``cover``                 a QUARTER, a HALF and a RAW block each       N=4, W=16    smtbmc         cover,           15 s
+``cover``                 a QUARTER, a HALF and a RAW block each       N=4, W=16    smtbmc         cover,           26 s
                           reach the decoder's output                                bitwuzla       reached at
-                                                                                                   step 20
+                                                                                                   step 24
 ``format_quarter``        every block built from a plane and 2-bit     N=4, W=36    smtbmc yices   combinational    4 s
                           residuals by the closed form encodes as                                  (depth 1)
                           QUARTER, with exactly those fields, and
@@ -487,14 +381,9 @@ had not converged after 5 minutes. The bounds are proved on the tree module
 instead of through the pipelines for the same reason.
 
 ``flow`` proves the flow module with an enable-driven payload at three stages.
-With eight stages the same PDR run did not converge within 500 s,
+At the encoder's eight stages the same PDR run did not converge within 500 s,
 so the pipelines at their real depths are covered by the bounded ``order``
 task only.
-
-A block takes 17 cycles from the encoder's input to the decoder's output at
-``N = 4``, ``W = 16`` (6 and 11). ``order`` stops at depth 36, because the
-solver time grows about threefold per step at the end of the window (515 s
-for step 36 and more than 1,100 s for step 37).
 
 Simulation checker
 ------------------

@@ -27,6 +27,7 @@ module cz_ddpcm_dec
 );
   `include "cz_assert.svh"
 
+  localparam int unsigned CoordWidth = index_width(Side);
   localparam int unsigned IndexWidth = index_width(Count);
   localparam int unsigned QuarterResidualWidth = quarter_residual_width(Side, Width);
   localparam int unsigned QuarterResidualBase = quarter_residual_base(Width);
@@ -34,18 +35,15 @@ module cz_ddpcm_dec
   localparam int unsigned HalfResidualBase = half_residual_base(Side, Width);
   localparam int unsigned HalfMaskBase = half_mask_base(Width);
   localparam int unsigned CorrWidth = correction_width(Side, Width);
-  localparam logic [15:0][31:0] PlusTable = plus_table();
-  localparam logic [15:0][31:0] MinusTable = minus_table();
 
-  // Register stages: QUARTER correction from the input port, sum, tree
-  // levels. The planes are built in the last two correction stages.
-  localparam int unsigned CorrStage = 2 * tree_levels(Side) + 1;
-  localparam int unsigned PlaneStage = CorrStage - 2;
+  // Register stages: take, correction, sum, tree levels
+  localparam int unsigned CorrStage = 1 + 2 * tree_levels(Side) + 1;
   localparam int unsigned SumStage = CorrStage + 1;
   localparam int unsigned Latency = SumStage + tree_levels(Count);
 
   typedef logic [Width-1:0] value_t;
   typedef logic [Count-1:0][Width-1:0] block_t;
+  typedef logic [CoordWidth-1:0] coord_t;
 
   typedef struct packed {
     block_t block;
@@ -54,24 +52,17 @@ module cz_ddpcm_dec
     logic [UserWidth-1:0] user;
   } result_t;
 
-  // Compressed block as taken
-  typedef struct packed {
-    blk_state_e state;
-    logic [BlockWidth-1:0] data;
-  } image_t;
-
   // Per sample addend with its side
   typedef struct packed {
     logic   side;
     value_t value;
   } lane_t;
 
-  function automatic value_t scaled(value_t value, logic [31:0] plus, logic [31:0] minus);
+  function automatic value_t times(value_t value, coord_t factor);
     value_t sum;
     sum = '0;
-    for (int b = Width - 1; b >= 0; b--) begin
-      if (plus[b]) sum = sum + (value << b);
-      if (minus[b]) sum = sum - (value << b);
+    for (int b = 0; b < CoordWidth; b++) begin
+      sum = sum + ({Width{factor[b]}} & (value << b));
     end
     return sum;
   endfunction
@@ -103,31 +94,17 @@ module cz_ddpcm_dec
   assign out_user_o  = out.user;
 
   // ===========================================================================
-  // IMAGE
+  // TAKE
   // ===========================================================================
-  // The image waits for the QUARTER correction. Only the compressed image is
-  // carried, and the planes and addends are unpacked from it at the end.
-  image_t plane_image, lane_image;
+  blk_state_e take_state_q;
+  logic [BlockWidth-1:0] take_data_q;
 
-  cz_ddpcm_delay #(
-      .Width($bits(image_t)),
-      .Depth(PlaneStage)
-  ) u_image_front (
-      .clk_i   (clk_i),
-      .enable_i(advance),
-      .data_i  ({in_state_i, in_data_i}),
-      .data_o  (plane_image)
-  );
-
-  cz_ddpcm_delay #(
-      .Width($bits(image_t)),
-      .Depth(CorrStage - PlaneStage)
-  ) u_image_back (
-      .clk_i   (clk_i),
-      .enable_i(advance),
-      .data_i  (plane_image),
-      .data_o  (lane_image)
-  );
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      take_state_q <= in_state_i;
+      take_data_q  <= in_data_i;
+    end
+  end
 
   logic [UserWidth-1:0] user;
 
@@ -151,30 +128,30 @@ module cz_ddpcm_dec
     plane_a  = '0;
     plane_dx = '0;
     plane_dy = '0;
-    if (plane_image.state == BLK_QUARTER) begin
-      plane_a[0]  = plane_image.data[0+:Width];
-      plane_dx[0] = plane_image.data[Width+:Width];
-      plane_dy[0] = plane_image.data[2*Width+:Width];
-    end else if (plane_image.state == BLK_HALF) begin
+    if (take_state_q == BLK_QUARTER) begin
+      plane_a[0]  = take_data_q[0+:Width];
+      plane_dx[0] = take_data_q[Width+:Width];
+      plane_dy[0] = take_data_q[2*Width+:Width];
+    end else if (take_state_q == BLK_HALF) begin
       for (int s = 0; s < 2; s++) begin
-        plane_a[s]  = plane_image.data[(3*s)*Width+:Width];
-        plane_dx[s] = plane_image.data[(3*s+1)*Width+:Width];
-        plane_dy[s] = plane_image.data[(3*s+2)*Width+:Width];
+        plane_a[s]  = take_data_q[(3*s)*Width+:Width];
+        plane_dx[s] = take_data_q[(3*s+1)*Width+:Width];
+        plane_dy[s] = take_data_q[(3*s+2)*Width+:Width];
       end
     end
   end
 
   value_t [1:0] product_a_q;
   value_t [1:0][Side-1:0] product_column_q, product_row_q;  // x * DX and y * DY
-  value_t [1:0][Side-1:0] sum_row, sum_column;  // A + y * DY and x * DX
+  value_t [1:0][Side-1:0] base_row_q, base_column_q;  // A + y * DY and x * DX
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       product_a_q <= plane_a;
       for (int s = 0; s < 2; s++) begin
         for (int i = 0; i < Side; i++) begin
-          product_column_q[s][i] <= scaled(plane_dx[s], PlusTable[i], MinusTable[i]);
-          product_row_q[s][i]    <= scaled(plane_dy[s], PlusTable[i], MinusTable[i]);
+          product_column_q[s][i] <= times(plane_dx[s], coord_t'(i));
+          product_row_q[s][i]    <= times(plane_dy[s], coord_t'(i));
         end
       end
     end
@@ -182,33 +159,55 @@ module cz_ddpcm_dec
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      sum_column <= product_column_q;
+      base_column_q <= product_column_q;
       for (int s = 0; s < 2; s++) begin
-        for (int y = 0; y < Side; y++) sum_row[s][y] <= product_a_q[s] + product_row_q[s][y];
+        for (int y = 0; y < Side; y++) base_row_q[s][y] <= product_a_q[s] + product_row_q[s][y];
       end
     end
   end
+
+  value_t [1:0][Side-1:0] sum_row, sum_column;
+
+  cz_ddpcm_delay #(
+      .Width(4 * Side * Width),
+      .Depth(CorrStage - 3)
+  ) u_plane_delay (
+      .clk_i   (clk_i),
+      .enable_i(advance),
+      .data_i  ({base_row_q, base_column_q}),
+      .data_o  ({sum_row, sum_column})
+  );
 
   // ===========================================================================
   // LANES
   // ===========================================================================
   // HALF residual or RAW word, aligned with the QUARTER correction
-  lane_t [Count-1:0] sum_lane;
-  logic sum_quarter;
+  lane_t [Count-1:0] lane, sum_lane;
+  logic take_quarter, sum_quarter;
 
   always_comb begin
     for (int p = 0; p < Count; p++) begin
-      sum_lane[p].side  = 1'b0;
-      sum_lane[p].value = lane_image.data[p*Width+:Width];
-      if (lane_image.state == BLK_HALF) begin
-        sum_lane[p].side = lane_image.data[HalfMaskBase+p];
-        sum_lane[p].value = value_t'(signed'(lane_image.data[HalfResidualBase+p*HalfResidualWidth+:
-                                                             HalfResidualWidth]));
+      lane[p].side  = 1'b0;
+      lane[p].value = take_data_q[p*Width+:Width];
+      if (take_state_q == BLK_HALF) begin
+        lane[p].side = take_data_q[HalfMaskBase+p];
+        lane[p].value = value_t'(signed'(take_data_q[HalfResidualBase+p*HalfResidualWidth+:
+                                                      HalfResidualWidth]));
       end
     end
   end
 
-  assign sum_quarter = lane_image.state == BLK_QUARTER;
+  assign take_quarter = take_state_q == BLK_QUARTER;
+
+  cz_ddpcm_delay #(
+      .Width(Count * $bits(lane_t) + 1),
+      .Depth(CorrStage - 1)
+  ) u_lane_delay (
+      .clk_i   (clk_i),
+      .enable_i(advance),
+      .data_i  ({take_quarter, lane}),
+      .data_o  ({sum_quarter, sum_lane})
+  );
 
   // ===========================================================================
   // QUARTER CORRECTION
@@ -218,8 +217,8 @@ module cz_ddpcm_dec
 
   always_comb begin
     for (int p = 0; p < Count; p++) begin
-      quarter_residual[p] = in_data_i[QuarterResidualBase+p*QuarterResidualWidth+:
-                                      QuarterResidualWidth];
+      quarter_residual[p] = take_data_q[QuarterResidualBase+p*QuarterResidualWidth+:
+                                        QuarterResidualWidth];
     end
   end
 
@@ -250,9 +249,7 @@ module cz_ddpcm_dec
   // ===========================================================================
   // MINIMUM AND MAXIMUM
   // ===========================================================================
-  // The pair stage of the trees holds the samples in their first stage
   logic [IndexWidth-1:0] unused_min_index, unused_max_index;
-  block_t pair_sample;
 
   cz_ddpcm_minmax #(
       .Count(Count),
@@ -261,7 +258,6 @@ module cz_ddpcm_dec
       .clk_i      (clk_i),
       .enable_i   (advance),
       .value_i    (sum_q),
-      .value_o    (pair_sample),
       .min_o      (result.min),
       .max_o      (result.max),
       .min_index_o(unused_min_index),
@@ -270,11 +266,11 @@ module cz_ddpcm_dec
 
   cz_ddpcm_delay #(
       .Width($bits(block_t)),
-      .Depth(tree_levels(Count) - 1)
+      .Depth(tree_levels(Count))
   ) u_block_delay (
       .clk_i   (clk_i),
       .enable_i(advance),
-      .data_i  (pair_sample),
+      .data_i  (sum_q),
       .data_o  (result.block)
   );
 
@@ -286,7 +282,6 @@ module cz_ddpcm_dec
   `CZ_ASSERT_HANDSHAKE(dec_in, in_valid_i, in_ready_o, {in_state_i, in_data_i, in_user_i})
   `CZ_ASSERT(dec_never_cleared, in_valid_i |-> in_state_i != BLK_CLEARED)
   `CZ_ASSERT(dec_bounds_ordered, out_valid_o |-> out_min_o <= out_max_o)
-  `CZ_ASSERT_INIT(dec_plane_stages, CorrStage >= 2)
-  `CZ_ASSERT_INIT(dec_side_table, Side <= 16)
+  `CZ_ASSERT_INIT(dec_plane_stages, CorrStage >= 3)
 
 endmodule

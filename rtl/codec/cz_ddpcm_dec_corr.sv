@@ -18,17 +18,15 @@ module cz_ddpcm_dec_corr
   `include "cz_assert.svh"
 
   localparam int unsigned CoordWidth = index_width(Side);
-  localparam logic [15:0][31:0] PlusTable = plus_table();
-  localparam logic [15:0][31:0] MinusTable = minus_table();
 
   typedef logic [CorrWidth-1:0] corr_t;
+  typedef logic [CoordWidth-1:0] coord_t;
 
-  function automatic corr_t scaled(corr_t value, logic [31:0] plus, logic [31:0] minus);
+  function automatic corr_t times(corr_t value, coord_t factor);
     corr_t sum;
     sum = '0;
-    for (int b = CorrWidth - 1; b >= 0; b--) begin
-      if (plus[b]) sum = sum + (value << b);
-      if (minus[b]) sum = sum - (value << b);
+    for (int b = 0; b < CoordWidth; b++) begin
+      sum = sum + ({CorrWidth{factor[b]}} & (value << b));
     end
     return sum;
   endfunction
@@ -118,8 +116,7 @@ module cz_ddpcm_dec_corr
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       for (int x = 0; x < Side; x++) begin
-        for (int y = 0; y < Side; y++)
-        row1_scaled_q[x][y] <= scaled(row1_sum[x], PlusTable[y], MinusTable[y]);
+        for (int y = 0; y < Side; y++) row1_scaled_q[x][y] <= times(row1_sum[x], coord_t'(y));
       end
     end
   end
@@ -149,6 +146,5 @@ module cz_ddpcm_dec_corr
 
   `CZ_ASSERT_INIT(corr_latency, Latency == 2 * tree_levels(Side) + 1)
   `CZ_ASSERT_INIT(corr_side_power_of_two, (1 << CoordWidth) == Side)
-  `CZ_ASSERT_INIT(corr_side_table, Side <= 16)
 
 endmodule

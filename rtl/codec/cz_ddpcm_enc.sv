@@ -31,10 +31,9 @@ module cz_ddpcm_enc
   localparam int unsigned QuarterWidth = quarter_bits(Side, Width);
   localparam int unsigned HalfWidth = half_bits(Side, Width);
 
-  // Register stages: the longer of the bounds trees and HALF. Both start at
-  // the input port.
-  localparam int unsigned TreeStage = tree_levels(Count);
-  localparam int unsigned HalfStage = half_latency();
+  // Register stages: take, then the longer of the bounds trees and HALF
+  localparam int unsigned TreeStage = 1 + tree_levels(Count);
+  localparam int unsigned HalfStage = 1 + half_latency();
   localparam int unsigned Latency = (TreeStage > HalfStage) ? TreeStage : HalfStage;
   localparam int unsigned QuarterStage = Latency - quarter_latency();
   localparam int unsigned CornerStage = Latency - half_latency();
@@ -80,24 +79,14 @@ module cz_ddpcm_enc
   // ===========================================================================
   // SAMPLES
   // ===========================================================================
-  // The samples travel with the block until the RAW image is formed. The pair
-  // stage of the bounds trees holds them in the first stage.
-  block_t [Latency:0] sample;
-  block_t [Latency:2] sample_q;
-  block_t pair_sample;
-
-  assign sample[0] = in_block_i;
-  assign sample[1] = pair_sample;
+  // The samples travel with the block until the RAW image is formed
+  block_t [Latency:1] sample_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      sample_q[2] <= sample[1];
-      for (int s = 3; s <= Latency; s++) sample_q[s] <= sample_q[s-1];
+      sample_q[1] <= in_block_i;
+      for (int s = 2; s <= Latency; s++) sample_q[s] <= sample_q[s-1];
     end
-  end
-
-  for (genvar s = 2; s <= Latency; s++) begin : g_sample
-    assign sample[s] = sample_q[s];
   end
 
   logic [UserWidth-1:0] user;
@@ -125,8 +114,7 @@ module cz_ddpcm_enc
   ) u_minmax (
       .clk_i      (clk_i),
       .enable_i   (advance),
-      .value_i    (in_block_i),
-      .value_o    (pair_sample),
+      .value_i    (sample_q[1]),
       .min_o      (tree_min),
       .max_o      (tree_max),
       .min_index_o(unused_min_index),
@@ -155,7 +143,7 @@ module cz_ddpcm_enc
   ) u_quarter (
       .clk_i   (clk_i),
       .enable_i(advance),
-      .sample_i(sample[QuarterStage]),
+      .sample_i(sample_q[QuarterStage]),
       .fit_o   (quarter_fit),
       .image_o (quarter_image)
   );
@@ -172,8 +160,8 @@ module cz_ddpcm_enc
   ) u_half (
       .clk_i       (clk_i),
       .enable_i    (advance),
-      .sample_i    (sample[CornerStage]),
-      .row_sample_i(sample[CornerStage+3]),
+      .sample_i    (sample_q[CornerStage]),
+      .row_sample_i(sample_q[CornerStage+4]),
       .fit_o       (half_fit),
       .image_o     (half_image)
   );
@@ -193,7 +181,7 @@ module cz_ddpcm_enc
       result.data  = BlockWidth'(half_image);
     end else begin
       result.state = BLK_RAW;
-      result.data  = sample[Latency];
+      result.data  = sample_q[Latency];
     end
   end
 

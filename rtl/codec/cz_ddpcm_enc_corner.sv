@@ -11,7 +11,7 @@ module cz_ddpcm_enc_corner
     input logic                        clk_i,
     input logic                        enable_i,
     input logic [Count-1:0][Width-1:0] sample_i,
-    input logic [Count-1:0][Width-1:0] row_sample_i, // three stages later
+    input logic [Count-1:0][Width-1:0] row_sample_i, // four stages later
 
     output logic [Count-1:0]                    fit_o,
     output logic [Count-1:0][ResidualWidth-1:0] residual_o,
@@ -30,36 +30,25 @@ module cz_ddpcm_enc_corner
   localparam int unsigned AlongY = (CornerY == 0) ? Here + Side : Here - Side;
 
   typedef logic [Width-1:0] value_t;
+  typedef logic [CoordWidth-1:0] coord_t;
 
-  function automatic value_t scaled(value_t value, logic [31:0] plus, logic [31:0] minus);
+  function automatic value_t times(value_t value, coord_t factor);
     value_t sum;
     sum = '0;
-    for (int b = Width - 1; b >= 0; b--) begin
-      if (plus[b]) sum = sum + (value << b);
-      if (minus[b]) sum = sum - (value << b);
+    for (int b = 0; b < CoordWidth; b++) begin
+      sum = sum + ({Width{factor[b]}} & (value << b));
     end
     return sum;
   endfunction
 
-  function automatic int unsigned distance(int unsigned from, int unsigned to);
-    return (from > to) ? from - to : to - from;
-  endfunction
-
-  // The plane is built from the corner with steps pointing into the block,
-  // so every multiple has a factor of 0 to Side - 1:
-  //   z(x, y) = z(xc, yc) + |y - yc| DYin + |x - xc| DXin
-  // which equals A + x DX + y DY modulo 2**Width.
-
   // ===========================================================================
   // STEPS
   // ===========================================================================
-  value_t step_corner_q, step_in_x_q, step_in_y_q, step_dx_q, step_dy_q;
+  value_t step_corner_q, step_dx_q, step_dy_q;
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       step_corner_q <= sample_i[Here];
-      step_in_x_q <= sample_i[AlongX] - sample_i[Here];
-      step_in_y_q <= sample_i[AlongY] - sample_i[Here];
       step_dx_q <= (CornerX == 0) ? sample_i[AlongX] - sample_i[Here] :
           sample_i[Here] - sample_i[AlongX];
       step_dy_q <= (CornerY == 0) ? sample_i[AlongY] - sample_i[Here] :
@@ -71,61 +60,84 @@ module cz_ddpcm_enc_corner
   // PRODUCTS
   // ===========================================================================
   value_t product_corner_q, product_dx_q, product_dy_q;
-  value_t [Side-1:0] product_column_q, product_row_q;  // |x - xc| DXin and |y - yc| DYin
+  value_t product_corner_dx_q, product_corner_dy_q;  // xc * DX and yc * DY
+  value_t [Side-1:0] product_column_q, product_row_q;  // x * DX and y * DY
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      product_corner_q <= step_corner_q;
-      product_dx_q     <= step_dx_q;
-      product_dy_q     <= step_dy_q;
+      product_corner_q    <= step_corner_q;
+      product_dx_q        <= step_dx_q;
+      product_dy_q        <= step_dy_q;
+      product_corner_dx_q <= times(step_dx_q, coord_t'(CornerX));
+      product_corner_dy_q <= times(step_dy_q, coord_t'(CornerY));
       for (int i = 0; i < Side; i++) begin
-        product_column_q[i] <= scaled(
-            step_in_x_q, plus_digits(distance(i, CornerX)), minus_digits(distance(i, CornerX))
-        );
-        product_row_q[i] <= scaled(
-            step_in_y_q, plus_digits(distance(i, CornerY)), minus_digits(distance(i, CornerY))
-        );
+        product_column_q[i] <= times(step_dx_q, coord_t'(i));
+        product_row_q[i]    <= times(step_dy_q, coord_t'(i));
       end
+    end
+  end
+
+  // ===========================================================================
+  // PLANE ORIGIN
+  // ===========================================================================
+  value_t origin_a_q, origin_dx_q, origin_dy_q;
+  value_t [Side-1:0] origin_column_q, origin_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      origin_a_q      <= product_corner_q - product_corner_dx_q - product_corner_dy_q;
+      origin_dx_q     <= product_dx_q;
+      origin_dy_q     <= product_dy_q;
+      origin_column_q <= product_column_q;
+      origin_row_q    <= product_row_q;
     end
   end
 
   // ===========================================================================
   // ROW BASES
   // ===========================================================================
-  value_t row_dx_q, row_dy_q;
-  value_t [Side-1:0] row_column_q, row_base_q;  // |x - xc| DXin and z(xc, yc) + |y - yc| DYin
+  value_t row_a_q, row_dx_q, row_dy_q;
+  value_t [Side-1:0] row_column_q, row_base_q;  // x * DX and A + y * DY
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      row_dx_q     <= product_dx_q;
-      row_dy_q     <= product_dy_q;
-      row_column_q <= product_column_q;
-      for (int y = 0; y < Side; y++) row_base_q[y] <= product_corner_q + product_row_q[y];
+      row_a_q      <= origin_a_q;
+      row_dx_q     <= origin_dx_q;
+      row_dy_q     <= origin_dy_q;
+      row_column_q <= origin_column_q;
+      for (int y = 0; y < Side; y++) row_base_q[y] <= origin_a_q + origin_row_q[y];
     end
   end
 
   // ===========================================================================
-  // RESIDUALS AND FIT
+  // RESIDUALS
   // ===========================================================================
-  // The fit is an all-equal test of the top bits behind the subtract. Only
-  // the fit bit and the low bits are registered.
-  value_t [Count-1:0] residual;
-
-  always_comb begin
-    for (int p = 0; p < Count; p++) begin
-      residual[p] = row_sample_i[p] - row_base_q[p/Side] - row_column_q[p%Side];
-    end
-  end
+  value_t resid_a_q, resid_dx_q, resid_dy_q;
+  value_t [Count-1:0] resid_q;
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      plane_a_o  <= row_base_q[0] + row_column_q[0];
-      plane_dx_o <= row_dx_q;
-      plane_dy_o <= row_dy_q;
+      resid_a_q  <= row_a_q;
+      resid_dx_q <= row_dx_q;
+      resid_dy_q <= row_dy_q;
       for (int p = 0; p < Count; p++) begin
-        fit_o[p] <= (&residual[p][Width-1:ResidualWidth-1]) ||
-            !(|residual[p][Width-1:ResidualWidth-1]);
-        residual_o[p] <= residual[p][ResidualWidth-1:0];
+        resid_q[p] <= row_sample_i[p] - row_base_q[p/Side] - row_column_q[p%Side];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // FIT
+  // ===========================================================================
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      plane_a_o  <= resid_a_q;
+      plane_dx_o <= resid_dx_q;
+      plane_dy_o <= resid_dy_q;
+      for (int p = 0; p < Count; p++) begin
+        fit_o[p] <= (&resid_q[p][Width-1:ResidualWidth-1]) ||
+            !(|resid_q[p][Width-1:ResidualWidth-1]);
+        residual_o[p] <= resid_q[p][ResidualWidth-1:0];
       end
     end
   end

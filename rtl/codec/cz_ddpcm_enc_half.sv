@@ -10,7 +10,7 @@ module cz_ddpcm_enc_half
     input logic                        clk_i,
     input logic                        enable_i,
     input logic [Count-1:0][Width-1:0] sample_i,
-    input logic [Count-1:0][Width-1:0] row_sample_i, // three stages later
+    input logic [Count-1:0][Width-1:0] row_sample_i, // four stages later
 
     output logic                  fit_o,
     output logic [ImageWidth-1:0] image_o

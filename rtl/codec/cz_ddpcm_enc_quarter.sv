@@ -43,35 +43,46 @@ module cz_ddpcm_enc_quarter
   end
 
   // ===========================================================================
-  // SECOND DIFFERENCES AND FIT
+  // SECOND DIFFERENCES
   // ===========================================================================
   // Row 0 and row 1 difference along the row, later rows down the column.
-  // Positions 0, 1 and Side carry the anchor and the two steps instead. Only
-  // the fit bits and the image are registered.
-  value_t [Count-1:0] residual;
+  // Positions 0, 1 and Side carry the anchor and the two steps instead.
+  value_t [Count-1:0] residual_q;
+
+  for (genvar p = 0; p < Count; p++) begin : g_residual
+    if (p == 0 || p == 1 || p == Side) begin : g_keep
+      always_ff @(posedge clk_i) begin
+        if (enable_i) residual_q[p] <= step_q[p];
+      end
+    end else if (p < 2 * Side) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (enable_i) residual_q[p] <= step_q[p] - step_q[p-1];
+      end
+    end else begin : g_column
+      always_ff @(posedge clk_i) begin
+        if (enable_i) residual_q[p] <= step_q[p] - step_q[p-Side];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // FIT AND IMAGE
+  // ===========================================================================
   logic [Count-1:0] fits;
   logic [ImageWidth-1:0] image;
 
   always_comb begin
-    for (int p = 0; p < Count; p++) begin
-      if (p == 0 || p == 1 || p == Side) residual[p] = step_q[p];
-      else if (p < 2 * Side) residual[p] = step_q[p] - step_q[p-1];
-      else residual[p] = step_q[p] - step_q[p-Side];
-    end
-  end
-
-  always_comb begin
     image = '0;
-    image[0+:Width] = residual[0];
-    image[Width+:Width] = residual[1];
-    image[2*Width+:Width] = residual[Side];
+    image[0+:Width] = residual_q[0];
+    image[Width+:Width] = residual_q[1];
+    image[2*Width+:Width] = residual_q[Side];
     for (int p = 0; p < Count; p++) begin
       if (p == 0 || p == 1 || p == Side) begin
         fits[p] = 1'b1;
       end else begin
-        fits[p] = (&residual[p][Width-1:ResidualWidth-1]) ||
-            !(|residual[p][Width-1:ResidualWidth-1]);
-        image[ResidualBase+p*ResidualWidth+:ResidualWidth] = residual[p][ResidualWidth-1:0];
+        fits[p] = (&residual_q[p][Width-1:ResidualWidth-1]) ||
+            !(|residual_q[p][Width-1:ResidualWidth-1]);
+        image[ResidualBase+p*ResidualWidth+:ResidualWidth] = residual_q[p][ResidualWidth-1:0];
       end
     end
   end

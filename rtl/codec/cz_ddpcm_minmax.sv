@@ -10,7 +10,6 @@ module cz_ddpcm_minmax
     input  logic                             clk_i,
     input  logic                             enable_i,
     input  logic [     Count-1:0][Width-1:0] value_i,
-    output logic [     Count-1:0][Width-1:0] value_o,      // value_i one stage later
     output logic [     Width-1:0]            min_o,
     output logic [     Width-1:0]            max_o,
     output logic [IndexWidth-1:0]            min_index_o,  // lowest index holding the minimum
@@ -28,9 +27,7 @@ module cz_ddpcm_minmax
   // ===========================================================================
   // PAIR COMPARE
   // ===========================================================================
-  // One magnitude compare per pair feeds both trees. The pair registers hold
-  // every value, so a swap bit restores the input order for value_o.
-  logic   [Pairs-1:0]            pair_swap_q;
+  // One magnitude compare per pair feeds both trees
   logic   [Pairs-1:0][Width-1:0] pair_low_q;
   logic   [Pairs-1:0][Width-1:0] pair_high_q;
   index_t [Pairs-1:0]            pair_low_index_q;
@@ -44,28 +41,21 @@ module cz_ddpcm_minmax
 
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          pair_swap_q[p]       <= right_lower;
           pair_low_q[p]        <= right_lower ? value_i[2*p+1] : value_i[2*p];
           pair_low_index_q[p]  <= right_lower ? index_t'(2 * p + 1) : index_t'(2 * p);
           pair_high_q[p]       <= right_higher ? value_i[2*p+1] : value_i[2*p];
           pair_high_index_q[p] <= right_higher ? index_t'(2 * p + 1) : index_t'(2 * p);
         end
       end
-
-      assign value_o[2*p]   = pair_swap_q[p] ? pair_high_q[p] : pair_low_q[p];
-      assign value_o[2*p+1] = pair_swap_q[p] ? pair_low_q[p] : pair_high_q[p];
     end else begin : g_one
       always_ff @(posedge clk_i) begin
         if (enable_i) begin
-          pair_swap_q[p]       <= 1'b0;
           pair_low_q[p]        <= value_i[2*p];
           pair_low_index_q[p]  <= index_t'(2 * p);
           pair_high_q[p]       <= value_i[2*p];
           pair_high_index_q[p] <= index_t'(2 * p);
         end
       end
-
-      assign value_o[2*p] = pair_low_q[p];
     end
   end
 

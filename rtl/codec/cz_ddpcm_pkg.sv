@@ -74,68 +74,14 @@ package cz_ddpcm_pkg;
   // ===========================================================================
   // PIPELINE DEPTHS
   // ===========================================================================
-  // Encoder QUARTER: first differences, second differences with their fit
+  // Encoder QUARTER: steps, residuals, fit
   function automatic int unsigned quarter_latency();
-    return 2;
+    return 3;
   endfunction
 
-  // Encoder HALF: steps, products, row bases, residuals with their fit, pair choice
+  // Encoder HALF: steps, products, origin, rows, residuals, fit, pair choice
   function automatic int unsigned half_latency();
-    return 5;
-  endfunction
-
-  // ===========================================================================
-  // CONSTANT FACTORS
-  // ===========================================================================
-  // Digits of a factor in non-adjacent form, so a multiple by up to 7 takes
-  // one add or subtract. Adding the digits from the top keeps the first term
-  // free of a negation.
-  function automatic logic [31:0] plus_digits(int unsigned factor);
-    logic [31:0] digits;
-    int unsigned rest;
-    digits = '0;
-    rest   = factor;
-    for (int b = 0; b < 32; b++) begin
-      if (rest % 4 == 1) begin
-        digits[b] = 1'b1;
-        rest = rest - 1;
-      end else if (rest % 4 == 3) begin
-        rest = rest + 1;
-      end
-      rest = rest / 2;
-    end
-    return digits;
-  endfunction
-
-  function automatic logic [31:0] minus_digits(int unsigned factor);
-    logic [31:0] digits;
-    int unsigned rest;
-    digits = '0;
-    rest   = factor;
-    for (int b = 0; b < 32; b++) begin
-      if (rest % 4 == 3) begin
-        digits[b] = 1'b1;
-        rest = rest + 1;
-      end else if (rest % 4 == 1) begin
-        rest = rest - 1;
-      end
-      rest = rest / 2;
-    end
-    return digits;
-  endfunction
-
-  // Digits of the factors 0 to 15 as tables, so a loop over the factors of a
-  // side of up to 16 does not unroll the digit functions again
-  function automatic logic [15:0][31:0] plus_table();
-    logic [15:0][31:0] table_digits;
-    for (int f = 0; f < 16; f++) table_digits[f] = plus_digits(f);
-    return table_digits;
-  endfunction
-
-  function automatic logic [15:0][31:0] minus_table();
-    logic [15:0][31:0] table_digits;
-    for (int f = 0; f < 16; f++) table_digits[f] = minus_digits(f);
-    return table_digits;
+    return 7;
   endfunction
 
   // ===========================================================================

@@ -24,7 +24,7 @@ flow: mode prove
 bounds: mode prove
 bounds: depth 8
 order: mode bmc
-order: depth 36
+order: depth 40
 identity_raw: mode bmc
 identity_raw: depth 26
 identity: mode bmc
