@@ -132,6 +132,9 @@ def main():
     entries = regress.read_list(args.list)
     files = []
     for entry in entries:
+        if entry.get("nocoverage"):
+            print(f"coverage: {entry['id']} runs without coverage (marked nocoverage)")
+            continue
         data = os.path.join(out, regress.entry_file(entry) + ".dat")
         if os.path.exists(data):
             files.append(data)

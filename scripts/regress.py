@@ -54,9 +54,10 @@ def read_list(path):
                                 "args": rest, "id": f"unit/{name}"})
             elif kind == "top":
                 seed = fields[2] if len(fields) > 2 else "1"
-                extra = fields[3:]
+                extra = [f for f in fields[3:] if f != "nocoverage"]
                 entries.append({"kind": kind, "name": name, "seed": seed, "args": extra,
-                                "id": f"top/{name}/{seed}"})
+                                "id": f"top/{name}/{seed}",
+                                "nocoverage": "nocoverage" in fields[3:]})
             else:
                 sys.exit(f"regress: unknown kind '{kind}' in {path}")
     return entries
@@ -164,11 +165,11 @@ def build_unit(entry, build_dir, flags, seed):
                  seed and os.path.join(seed, "unit", entry["top"]), UNIT_BUILD_JOBS)
 
 
-def build_top(build_dir, flags, seed, jobs):
-    out = os.path.join(build_dir, "tb")
+def build_top(build_dir, flags, seed, jobs, folder="tb"):
+    out = os.path.join(build_dir, folder)
     sources = ["--timescale", "1ns/1ps", "-Idv/tb", "-Idv/tests", "-Idv/model",
                "-f", "rtl/cz_top.f", "-f", "dv/tb/tb.f"]
-    return build(out, "tb_top", sources, flags, seed and os.path.join(seed, "tb"), jobs)
+    return build(out, "tb_top", sources, flags, seed and os.path.join(seed, folder), jobs)
 
 
 def judge(code, log):
@@ -199,7 +200,7 @@ def run_entry(entry, binary, build, timeout, coverage):
     else:
         cmd = [binary, f"+TEST={entry['name']}", f"+SEED={entry['seed']}",
                f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2", *entry["args"]]
-    if coverage:
+    if coverage and not entry.get("nocoverage"):
         data = os.path.join(build, "coverage", entry_file(entry) + ".dat")
         os.makedirs(os.path.dirname(data), exist_ok=True)
         if os.path.exists(data):
@@ -301,11 +302,14 @@ def main():
     order = 0
     by_build = {}
     for e in entries:
-        key = ("unit", unit_key(e)) if e["kind"] == "unit" else ("top", None)
+        # A top test marked nocoverage runs on a build without coverage
+        plain = args.coverage and e.get("nocoverage")
+        key = ("unit", unit_key(e)) if e["kind"] == "unit" else ("top", "plain" if plain else None)
         by_build.setdefault(key, []).append(e)
     build_label = {}
     for kind, name in by_build:
-        build_label[(kind, name)] = f"unit/{name.split(':')[0]}" if kind == "unit" else "top"
+        build_label[(kind, name)] = (f"unit/{name.split(':')[0]}" if kind == "unit" else
+                                     "top" if name is None else "top_plain")
     build_order = sorted(by_build, key=lambda k: (-times.get("build/" + build_label[k], 0),
                                                    build_label[k]))
     build_times = {}
@@ -326,7 +330,11 @@ def main():
             if kind == "unit":
                 ok, binary, seconds, cpu = build_unit(by_build[key][0], build, flags, seed)
             else:
-                ok, binary, seconds, cpu = build_top(build, flags, seed, jobs)
+                if name == "plain":
+                    ok, binary, seconds, cpu = build_top(build, VERILATOR_FLAGS, seed, jobs,
+                                                         "tb_plain")
+                else:
+                    ok, binary, seconds, cpu = build_top(build, flags, seed, jobs)
         except Exception as error:  # a broken build fails its tests, it does not stop the run
             say(f"build {build_label[key]}: {error!r}")
             ok, binary, seconds, cpu = False, None, 0.0, 0.0
