@@ -435,9 +435,9 @@ Cover points
 Each cover point has one or more names in ``dv/cover_points.list``. The
 reference model, the Q-channel model, the AXI memory model and ``tb_top``
 count them, and every top-level test prints ``COVER <name> <count>`` lines at
-its end. The eviction of a partly drawn cleared tile cannot be seen at the
-ports, so it takes the count of the design's own cover property
-``evict_partial`` in the top-level runs. Depth functions are counted per
+its end. ``cleared_partial_evict`` counts the eviction of a partly drawn
+cleared tile when the memory sees the tile's write-back before the tile is
+drawn again, and fails if that write never comes. Depth functions are counted per
 format with depth write off and on, and separately per MSAA mode.
 
 Coverage
