@@ -348,9 +348,9 @@ the macros.
      - 0.0 (0)
    * - ``clear``
      - 18 min
-     - 392,654
-     - 56,467
-     - 69,326
+     - 419,110
+     - 61,451
+     - 78,989
      - none
      - +121.5
      - 0.0 (0)

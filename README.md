@@ -74,10 +74,11 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 
 | Command | What it does |
 |---|---|
-| `make test` | Builds and runs every unit and top-level test (the CI test command) |
+| `make test` | Builds every bench with coverage and runs every unit and top-level test (the CI test command) |
+| `make coverage` | Merges the coverage files of the last `make test` and checks 90 % of RTL lines and branches and the test plan's cover points |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | Runs every planted fault in `dv/mutants.tsv` against its test |
+| `make mutants` | Runs every planted fault in `dv/mutants.tsv` (deliberate test bugs, applied to copies) against its test |
 | `make formal` | SymbiYosys proofs of the DDPCM codec at reduced size |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 | `make synth` | Synthesizes the full design, or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
@@ -109,8 +110,13 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 11 (command front end) | `make test` |
 | Full design at 2,222 ps, slow corner: cells, area, WNS, TNS | WNS 0 | not reached, ABC does not finish `cz_tile_slots` | `make synth` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | 0 or more | +347, +669, +565, +496, +399, +612 ps | `make synth UNIT=...` |
-| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd`, `clear` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163, 11,056 | `make synth UNIT=...` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +347, +669, +565, +496, +399 ps | `make synth UNIT=...` |
+| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163 | `make synth UNIT=...` |
+| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 145,285, 25,189, +320 ps | `make synth UNIT=sb` |
+| Clear engine alone (`clear`, with its DDPCM decoder): cells, register bits, worst setup slack | slack 0 or more | 419,110, 78,989, +122 ps | `make synth UNIT=clear` |
+| Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
+| DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 329,064, 47,125, +964 ps | `make synth UNIT=codec` |
+| DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 289,622, 55,723, +910 ps | `make synth UNIT=codec` |
 
 The scene figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
 and 0.04 of metadata and clear traffic per sample. Of the blocks written
@@ -123,56 +129,67 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   order nearly every tile visit that is not rejected ends in its own
   write-back, 390 bytes for 225 samples on average at full size, and in the
   reduced scene most blocks also stay RAW (`doc/codec_study.rst`). The
-  traffic split is in `doc/performance.rst`. The full-size run has not yet
-  completed its image check after DECOMPRESS.
+  traffic split is in `doc/performance.rst`. At full size the frame's HiZ
+  answers and pass masks were checked, but the image check after DECOMPRESS
+  has not completed. The 1,024 x 1,024 run (2.36) passed its full image check.
+  Reaching 1.0 would need reuse between tile visits that a 64 KiB cache does
+  not give on this scene, or a denser format than QUARTER.
 - The encoder writes RAW for some blocks that two planes could hold, because
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
   smallest format over these candidates.
-- Decode of encode is proved by `make formal` only for blocks that encode as
-  RAW (N = 4, W = 16, bounded at depth 26). For QUARTER and HALF blocks the
-  solvers reached no decision, so the identity is checked in simulation by a
-  checker bound into every encoder of the encoder unit test. The proof size
-  has one-bit residual fields, which the format review found too weak.
+- Decode of encode is proved by `make formal` in parts at N = 4, W = 36: the
+  format rules decode their own QUARTER, HALF and RAW images, the decoder
+  returns the rules' block for any QUARTER or HALF image (bounded, depth 36),
+  and the encoder writes the rules' QUARTER image (bounded, depth 36). The
+  encoder's HALF image (`encode_half`) is not decided, so it is checked
+  against the rules in simulation only, and joining the parts into one
+  identity for a stream of blocks is an argument in the codec notes, not a
+  proof. End to end, the identity is proved only for RAW blocks at W = 16.
 - Late-Z quads reach 0.998 per clock with the random-latency shader, below
   the target of 1. In the same window the shader model itself returns 0.999
   quads per clock, and with a zero-latency shader the block reaches 1.000.
-- The tile cache's state history covers the last 64 write-backs. A metadata
-  lookup older than that when its tile is reserved could fill with stale
-  block states. No test reaches this case.
-- The design is far above the planned size of about 100,000 cells. Generic
-  Yosys runs of single units give about 203,000 cells and 46,000 flops for
-  the encoder, 119,000 and 50,000 for the decoder (the clear engine holds a
-  second decoder) and 113,000 and 31,000 for the scoreboard, mostly samples
-  and packets in pipeline registers.
-- The OpenSTA power figure has not been produced. The Q-channel rules are
-  checked by assertions in simulation, not by a proof.
+- The tile cache's 64-entry state history must cover every writing job
+  between a tile's metadata lookup and its reservation. The bound is 54 by
+  counting, and a simulation assertion (`history_covers_lookup`) checks it
+  with a lookup window of 22 tiles taken from the units' depths rather than a
+  stamp carried from the metadata cache. The worst age seen is 56 of 64
+  (conservative). `tile_history_window` fails on a copy whose ring holds 32
+  records.
+- The design is far above the planned size of about 100,000 cells. Units
+  synthesized alone give 329,064 cells for the encoder, 289,622 for the
+  decoder (the tile cache holds one of each), 419,110 for the clear engine
+  with its own decoder and 145,285 for the scoreboard, mostly samples and
+  packets in pipeline registers and the clear engine's chunk staging in
+  flops.
+- The power figure (`make power`) covers `cmd`, `hiz`, `ds`, `sb` and `axi`
+  only, and the simulation activity annotates 1 to 4 % of their pins, so it
+  mostly reflects OpenSTA's default activity. The tile cache, the metadata
+  cache, the clear engine and the codec are not in it. The Q-channel rules
+  are checked by assertions in simulation, not by a proof.
 - The metadata cache sustains 0.985 lookups with widenings per clock instead
   of 1, because an update's read shares the register-file read port with
   lookups when both address the same macro.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
   array, replaces slots by second chance rather than exact LRU, and takes two
   clocks to reserve a tile that needs a slot.
-- Five planted faults (M04, M09, M26, M34 and M40 in `dv/mutants.tsv`)
-  survive their tests. M40 drops all but the command front end from the
-  drain's idle condition and survives the drain and Q-channel accept tests,
-  which may mean the other terms are implied by it. Each of the other four
-  changes the reset value of a register that is written before it is first
-  read (M04, M09 and M26 payload or state read only under a flag, M34 the
-  scoreboard's returned flags, cleared at allocation), so no test can see it.
-  M26 was proved equivalent by eqy until the fill engine gained a DDPCM
-  decoder, and with the decoder in the design the proof no longer finishes
-  within 600 s. The eqy proofs of M04 and M09 did not finish within 10
-  minutes. SymbiYosys runs on a miter of M04 that also asserts the register
-  invariant did not finish either (k-induction stopped after about 5
-  minutes, abc pdr after 15), and that miter is not kept. No proof has been
-  run for M34 or M40. `make mutants` reports the five as known survivors. Two
-  more rows are waived. Row M10 left the table when its line changed.
-- Coverage is not in CI yet. The protocol models run with `make model`
+- Four planted faults (M04, M09, M26 and M34 in `dv/mutants.tsv`) survive
+  their tests. Each changes the reset value of a register that is written
+  before it is first read (M04, M09 and M26 payload or state read only under
+  a flag, M34 the scoreboard's returned flags, cleared at allocation), so no
+  test can see it, and none of the four has a finished equivalence proof.
+  The eqy config of M04 proves 18 of its 20 pieces, and the two whose
+  multipliers take the changed register as an operand stay undecided after
+  10 to 15 minutes of k-induction and abc pdr. With their request queues or
+  their decoder cut out as shared ports, the eqy runs of M09 and M26 prove 43
+  of 67 and 19 of 68 pieces before a piece stays undecided. The induction
+  miter of M34 did not decide within 20 minutes. `make mutants` reports the
+  four as known survivors. Two more rows are waived. Row M10 left the table
+  when its line changed.
+- Five test plan cover points are not sampled and are waived in
+  `dv/coverage_waivers.txt`: a Q-channel deny for a queued command and for an
+  open draw, and a request during CLEAR, FLUSH and DECOMPRESS.
+- `scene_small` runs on a build without coverage, because with coverage it
+  takes about 20 times longer. The protocol models run with `make model`
   outside CI.
-- `make synth` maps each module on its own, and every module except
-  `cz_tile_slots` finishes. ABC did not finish `cz_tile_slots` (40 minutes,
-  then an error), so there is no full-design netlist, cell count, area or
-  timing. The units synthesized alone meet 2,222 ps, except the tile cache,
-  which has not been synthesized, and the scoreboard and codec, whose
-  per-unit runs have not been made. `make pnr` is not set up.
+SYNTH_ITEM
