@@ -192,4 +192,9 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
 - `scene_small` runs on a build without coverage, because with coverage it
   takes about 20 times longer. The protocol models run with `make model`
   outside CI.
-SYNTH_ITEM
+- `make synth` maps each module on its own. The full design has not been
+  synthesized, so there is no full-design netlist, cell count, area or
+  timing, and paths that cross units have not been timed. The tile cache's
+  slot table was restructured so that it maps, and its unit run
+  (`make synth UNIT=tile`) has not finished. The other units meet 2,222 ps
+  alone. `make pnr` is not set up.
