@@ -233,6 +233,15 @@ Tests
        must be accepted once they are sent (64 x 48, 4x D32F, four rounds)
      - Design review row 14, quiesce with the tile channel ahead of the packet
        channel
+   * - ``qchannel_lookup_miss``
+     - Rounds that start with a CLEAR of both planes and 300 to 400 cycles of
+       memory latency. A draw of one or two small triangles is sent with its
+       packets held, and the request comes in the clock after the end-of-draw
+       beat, while the tiles wait on metadata fills. No tile may be answered
+       in the next 20 cycles, the drain must wait while packets are held, and
+       at each accept memory must match the model with nothing outstanding
+     - Quiesce while work sits upstream of HiZ, the packet path and the
+       datapath
    * - ``clock_enable_idle``
      - Twelve bursts of random draws, clears and DECOMPRESS ending in a FLUSH
        on 80 x 48 (4x D24, two layers), with PWR_STATUS read back to back from
@@ -472,49 +481,40 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.6 % (1,884 of 1,910)
+     - 98.7 % (1,929 of 1,955)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.9 % (1,666 of 1,702)
+     - 97.9 % (1,696 of 1,732)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
-     - 141 of 154 hit, 5 waived, 8 missed
+     - 149 of 154 hit, 5 waived, none missed
      - ``make coverage``
 
-The figures come from one ``make test`` run of the whole list. The
-``scene_small`` run had not ended when they were taken, so they merge the other
-69 coverage files, and ``make coverage`` also failed for that missing file. The
-waived cover points are the Q-channel deny for a queued command and for an
-open draw, which the Q-channel model sees as one deny without its reason, and
-a request during CLEAR, FLUSH and DECOMPRESS, because the testbench cannot see
-when such a command runs inside the block.
-
-Three cover points were missed in that run and fail ``make coverage`` until a
-test reaches them: depth function NEVER with depth write off in D32F
-(``depth_never_write0_d32f``), NEVER at 1x (``depth_never_1x``), and the
-design's cover property ``evict_partial`` in the top-level runs, which stands
-for the eviction of a partly drawn cleared tile. ``cleared_partial_evict``
-passes but does not hit that property, so either the test or the choice of
-property must change. In the same run the names of the HiZ answer points came
-out wrong and ``packet_converted`` was never counted. Both were fixed in the
-model afterwards. A run of ``converted_behind_late`` alone then passed and hit
-``packet_converted`` and the ACCEPT and FINE points of both formats, and the
-fix has not yet been through a full run.
+The figures come from one run of ``.ci/run`` on a clean clone. In that run
+``scene_small`` reached its time limit, because a cover point search of the
+reference model went over every open packet for each early result. The
+search now runs only while a late packet is open, and ``scene_small`` then
+passed in 76 s. ``scene_small``
+runs on a build without coverage (it is marked ``nocoverage`` in the list),
+because with coverage its codec traffic makes it about 20 times slower, so its
+lines are not in the figures. Its cover point lines are still counted. No line
+or branch is excluded. The waived cover points are the Q-channel deny for a
+queued command and for an open draw, which the Q-channel model sees as one
+deny without its reason, and a request during CLEAR, FLUSH and DECOMPRESS,
+because the testbench cannot see when such a command runs inside the block.
+The design's own cover properties that no test hits are listed by ``make
+coverage`` (26 of 208 in that run) and do not fail it.
 
 Status
 ------
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
-passes. ``make test`` was last run by the CI script on a clean clone of
-commit 9d5dae9 and reported 35 passed, 0 failed, with the seeds of
-``dv/regress.list``. The late Z tests were added after that run. They were
-run at commit def18cd with ``scripts/regress.py`` (the runner of ``make
-test``), together with ``smoke``, ``random_draws``, ``dr7_fine_rate``,
-``queries``, ``resets``, ``cmd_errors`` and ``axi_errors``, and all 18 passed.
-At commit 2675a45 the late Z entries of the list passed again, together with
-nine more seeds of them. The rest of the list was not run at either commit.
+passes. In the last run of ``.ci/run`` on a clean clone every entry of
+``dv/regress.list`` passed except ``scene_small``, which reached its time
+limit for the reason given under Coverage. After the fix ``scene_small``
+passed alone with the runner of ``make test``, with the same figures.
 
 .. list-table::
    :header-rows: 1

@@ -413,23 +413,26 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-.. list-table:: One ``make test`` run with ``--jobs 4`` on a shared 8-core machine (load average 21 to 30)
+.. list-table:: One run of ``.ci/run`` on a clean clone, 8 cores, with one synthesis run beside it
    :header-rows: 1
 
-   * - Part
-     - Processor time
-   * - Top build (``-j4``)
-     - 734 s
-   * - All builds, top and twelve unit benches
-     - 2,973 s
-   * - The 69 test runs that had ended (``scene_small`` was still running)
-     - 606 s
+   * - Step
+     - Wall clock
+   * - ``make lint``
+     - 27 s
+   * - ``make elab``
+     - 113 s
+   * - ``make test`` (with ``make formal`` running beside it)
+     - 1,632 s
+   * - ``make coverage``
+     - 5 s
+   * - ``make mutants``
+     - 389 s
+   * - Whole script
+     - 2,166 s
 
-Builds take over 80 % of the processor time of ``make test``. Coverage changed
-the processor time of three unit runs from 31 to 37 s (``clear``), 23 to 21 s
-(``ddpcm_study``) and 4.8 to 8.2 s (``ds_export``) on the same loaded machine.
-That run was built before the testbench was taken out of coverage, and its
-``scene_small`` had used more than 15 processor minutes without ending, which
-is more than the 900 s wall-clock limit of a test. The wall clock of that run
-(the top build alone took 32 minutes) does not stand for CI, and ``.ci/run`` has not been run since these changes, so the CI
-time after them is not known.
+The top builds took 712 processor seconds with coverage and 528 without. In
+that run ``scene_small`` reached its 900 s limit, which the reference model
+has since fixed (it now takes 76 s), so a passing run is shorter by roughly
+800 s of one processor. The script stays above the ten-minute aim, mostly
+because of the Verilator builds and the proofs.

@@ -122,6 +122,7 @@ class cz_ref_model;
   longint unsigned position_last[longint];  // newest packet with a quad result there
   longint unsigned next_seq;
   int unsigned open_records;
+  int unsigned open_late_records;  // open records of late packets
 
   // Draw modes as the commands are queued, and as they execute
   bit send_late[int unsigned];
@@ -183,6 +184,7 @@ class cz_ref_model;
     early_open.delete();
     position_last.delete();
     open_records = 0;
+    open_late_records = 0;
     send_late.delete();
     send_late_seen = 0;
     send_samples   = 1;
@@ -593,6 +595,7 @@ class cz_ref_model;
       owner.packets.push_back(entry);
       by_tag[entry.packet.tag].push_back(entry);
       open_records++;
+      if (entry.late) open_late_records++;
       if (!entry.late && (entry.packet.coverage != '0 || !entry.may_convert))
         early_open.push_back(entry);
       if (entry.packet.last) begin
@@ -606,6 +609,7 @@ class cz_ref_model;
     if (entry.done) return;
     entry.done = 1;
     open_records--;
+    if (entry.late) open_late_records--;
     foreach (by_tag[entry.packet.tag][i])
     if (by_tag[entry.packet.tag][i] == entry) begin
       by_tag[entry.packet.tag].delete(i);
@@ -908,6 +912,8 @@ class cz_ref_model;
     string name = "early_past_held_late";
     if (cz_cover_pkg::cz_cover::hits.exists(name) && cz_cover_pkg::cz_cover::hits[name] >= 16)
       return;
+    // Without an open late packet the search over every open packet is skipped
+    if (open_late_records == 0) return;
     foreach (by_tag[tag]) begin
       foreach (by_tag[tag][i]) begin
         if (by_tag[tag][i].late && by_tag[tag][i].seq < entry.seq
