@@ -116,6 +116,15 @@ def main():
     episodes = {"R": {}, "W": {}}  # tile -> [last cycle, bursts, beats, unchanged beats]
     finished = {"R": [], "W": []}
 
+    def region_of(addr):
+        if args.depth_base <= addr < depth_end:
+            return "depth"
+        if args.stencil_base <= addr < stencil_end:
+            return "stencil"
+        if args.meta_base <= addr < meta_end:
+            return "meta"
+        return "other"
+
     def episode(kind, cycle, addr, beats, unchanged=0):
         index = (addr - args.depth_base) // (m * 256)
         open_episodes = episodes[kind]
@@ -149,18 +158,12 @@ def main():
             _, cycle, stream, addr, length, unchanged = event
             size = (length + 1) * BEAT
             write_number += 1
-            if args.depth_base <= addr < depth_end:
-                region = "depth"
+            region = region_of(addr)
+            if region == "depth":
                 if episode("W", cycle, addr, length + 1, unchanged):
                     since.pop((addr - args.depth_base) // (m * 256), None)
                 for offset in range(0, size, LINE):
                     last_write[(addr + offset) // LINE] = write_number
-            elif args.stencil_base <= addr < stencil_end:
-                region = "stencil"
-            elif args.meta_base <= addr < meta_end:
-                region = "meta"
-            else:
-                region = "other"
             bytes_by[f"write_{region}"] += size
             bursts_by[f"write_{region}"] += 1
             beats_by[f"write_{region}"] += length + 1
@@ -171,14 +174,7 @@ def main():
 
         _, cycle, stream, addr, length = event
         size = (length + 1) * BEAT
-        if args.stencil_base <= addr < stencil_end:
-            region = "stencil"
-        elif args.meta_base <= addr < meta_end:
-            region = "meta"
-        elif args.depth_base <= addr < depth_end:
-            region = "depth"
-        else:
-            region = "other"
+        region = region_of(addr)
         bytes_by[f"read_{region}"] += size
         bursts_by[f"read_{region}"] += 1
         beats_by[f"read_{region}"] += length + 1
