@@ -42,6 +42,19 @@ module cz_clear
     output logic       mem_wr_rsp_ready_o,
     input  mem_wrsp_t  mem_wr_rsp_i,
 
+    // Decoder of the tile cache
+    output logic                                                     dec_req_valid_o,
+    input  logic                                                     dec_req_ready_i,
+    output blk_state_e                                               dec_req_state_o,
+    output logic                  [BlockSamples-1:0][DepthWidth-1:0] dec_req_data_o,
+    output cz_tile_pkg::dec_tag_t                                    dec_req_tag_o,
+    input  logic                                                     dec_res_valid_i,
+    output logic                                                     dec_res_ready_o,
+    input  logic                  [BlockSamples-1:0][DepthWidth-1:0] dec_res_block_i,
+    input  depth_t                                                   dec_res_min_i,
+    input  depth_t                                                   dec_res_max_i,
+    input  cz_tile_pkg::dec_tag_t                                    dec_res_tag_i,
+
     output logic idle_o
 );
   `include "cz_assert.svh"
@@ -234,7 +247,18 @@ module cz_clear
       .mem_rd_i          (mem_rd_i),
       .wr_valid_o        (tile_wr_valid),
       .wr_ready_i        (wr_cmd_ready),
-      .wr_o              (tile_wr)
+      .wr_o              (tile_wr),
+      .dec_req_valid_o   (dec_req_valid_o),
+      .dec_req_ready_i   (dec_req_ready_i),
+      .dec_req_state_o   (dec_req_state_o),
+      .dec_req_data_o    (dec_req_data_o),
+      .dec_req_tag_o     (dec_req_tag_o),
+      .dec_res_valid_i   (dec_res_valid_i),
+      .dec_res_ready_o   (dec_res_ready_o),
+      .dec_res_block_i   (dec_res_block_i),
+      .dec_res_min_i     (dec_res_min_i),
+      .dec_res_max_i     (dec_res_max_i),
+      .dec_res_tag_i     (dec_res_tag_i)
   );
 
   // Read routing: metadata reads of the walk and tile reads of the worker

@@ -30,7 +30,20 @@ module cz_clear_tile
 
     output logic    wr_valid_o,
     input  logic    wr_ready_i,
-    output wr_cmd_t wr_o
+    output wr_cmd_t wr_o,
+
+    // Decoder of the tile cache
+    output logic                                          dec_req_valid_o,
+    input  logic                                          dec_req_ready_i,
+    output blk_state_e                                    dec_req_state_o,
+    output logic       [BlockSamples-1:0][DepthWidth-1:0] dec_req_data_o,
+    output dec_tag_t                                      dec_req_tag_o,
+    input  logic                                          dec_res_valid_i,
+    output logic                                          dec_res_ready_o,
+    input  logic       [BlockSamples-1:0][DepthWidth-1:0] dec_res_block_i,
+    input  depth_t                                        dec_res_min_i,
+    input  depth_t                                        dec_res_max_i,
+    input  dec_tag_t                                      dec_res_tag_i
 );
   `include "cz_assert.svh"
 
@@ -108,26 +121,24 @@ module cz_clear_tile
     logic last;
   } dec_user_t;
 
-  block_mask_t left_q;
+  block_mask_t left_q;  // blocks still to send
+  block_mask_t back_q;  // blocks whose results have returned
+  block_mask_t owed;
   logic [1:0] dec_s;
   logic dec_last;
   dec_user_t dec_in_user;
-  logic dec_in_valid;
-  logic dec_in_ready;
   blk_state_e dec_state;
   logic [BlockSamples-1:0][DepthWidth-1:0] dec_data;
   logic dec_out_valid;
   logic dec_out_ready;
-  logic [BlockSamples-1:0][DepthWidth-1:0] dec_out_block;
-  depth_t dec_out_min;
-  depth_t dec_out_max;
+  logic dec_send;
   dec_user_t dec_out_user;
 
   assign dec_s = low_block(left_q);
   assign dec_last = ((left_q & ~(block_mask_t'(1) << dec_s)) == '0);
-  assign dec_in_valid = (state_q == TW_DECODE) && (left_q != '0);
   assign dec_state = blk_state_e'(job_q.states[dec_s]);
   assign dec_in_user = '{block: dec_s, last: dec_last};
+  assign owed = job_q.blocks & ~left_q & ~back_q;
 
   // RAW blocks enter as orders
   always_comb begin
@@ -139,25 +150,17 @@ module cz_clear_tile
     end
   end
 
-  cz_ddpcm_dec #(
-      .Side     (TileDim),
-      .Width    (DepthWidth),
-      .UserWidth($bits(dec_user_t))
-  ) u_dec (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (dec_in_valid),
-      .in_ready_o (dec_in_ready),
-      .in_state_i (dec_state),
-      .in_data_i  (dec_data),
-      .in_user_i  (dec_in_user),
-      .out_valid_o(dec_out_valid),
-      .out_ready_i(dec_out_ready),
-      .out_block_o(dec_out_block),
-      .out_min_o  (dec_out_min),
-      .out_max_o  (dec_out_max),
-      .out_user_o (dec_out_user)
-  );
+  assign dec_req_valid_o = (state_q == TW_DECODE) && (left_q != '0);
+  assign dec_req_state_o = dec_state;
+  assign dec_req_data_o = dec_data;
+  assign dec_req_tag_o = dec_tag_t'(dec_in_user);
+  assign dec_send = dec_req_valid_o && dec_req_ready_i;
+
+  // Results outside a decode can only be left over from before a reset of
+  // this unit alone, and are dropped
+  assign dec_out_valid = dec_res_valid_i && (state_q == TW_DECODE);
+  assign dec_res_ready_o = dec_out_ready || (state_q != TW_DECODE);
+  assign dec_out_user = dec_user_t'(dec_res_tag_i);
 
   // ===========================================================================
   // RAW WRITES AND BOUNDS
@@ -171,7 +174,7 @@ module cz_clear_tile
   logic done_q;
   logic take;
 
-  assign dec_out_ready = !raw_valid_q && (state_q == TW_DECODE);
+  assign dec_out_ready = !raw_valid_q;
   assign take = dec_out_valid && dec_out_ready;
   assign wr_valid_o = raw_valid_q;
 
@@ -187,11 +190,11 @@ module cz_clear_tile
   always_ff @(posedge clk_i) begin
     if (take) begin
       for (int unsigned i = 0; i < BlockSamples; i++) begin
-        raw_q[i] <= depth_from_order(dec_out_block[i], surface_i.fmt);
+        raw_q[i] <= depth_from_order(dec_res_block_i[i], surface_i.fmt);
       end
       raw_s_q <= dec_out_user.block;
-      if (dec_out_min < lo_q) lo_q <= dec_out_min;
-      if (dec_out_max > hi_q) hi_q <= dec_out_max;
+      if (dec_res_min_i < lo_q) lo_q <= dec_res_min_i;
+      if (dec_res_max_i > hi_q) hi_q <= dec_res_max_i;
     end
     if (job_valid_i && job_ready_o) begin
       // CLEARED blocks of the tile count at the clear value
@@ -213,6 +216,7 @@ module cz_clear_tile
       it_h_q <= 1'b0;
       fail_q <= 1'b0;
       left_q <= '0;
+      back_q <= '0;
       raw_valid_q <= 1'b0;
       raw_k_q <= '0;
       done_q <= 1'b0;
@@ -230,8 +234,9 @@ module cz_clear_tile
           end
         end
       end
-      if (dec_in_valid && dec_in_ready) left_q <= left_q & ~(block_mask_t'(1) << dec_s);
+      if (dec_send) left_q <= left_q & ~(block_mask_t'(1) << dec_s);
       if (take) begin
+        back_q <= back_q | (block_mask_t'(1) << dec_out_user.block);
         raw_valid_q <= job_q.write_raw[dec_out_user.block];
         raw_k_q <= '0;
         done_q <= dec_out_user.last;
@@ -249,6 +254,7 @@ module cz_clear_tile
             it_h_q  <= 1'b0;
             fail_q  <= 1'b0;
             left_q  <= job_i.blocks;
+            back_q  <= '0;
             done_q  <= 1'b0;
             state_q <= TW_READ;
           end
@@ -280,6 +286,15 @@ module cz_clear_tile
   `CZ_ASSERT_HANDSHAKE(tw_wr, wr_valid_o, wr_ready_i, wr_o)
   `CZ_ASSERT(tw_job_reads, job_valid_i && job_ready_o |-> job_i.blocks != '0)
   `CZ_ASSERT(tw_beats_in_read, mem_rd_valid_i && mem_rd_ready_o |-> burst_q != '0)
+  `CZ_ASSERT_HANDSHAKE(tw_dec_req, dec_req_valid_o, dec_req_ready_i, {
+                       dec_req_state_o, dec_req_tag_o, dec_req_data_o})
+  `CZ_ASSERT_KNOWN(tw_dec_res_ready_known, dec_res_ready_o)
+  `CZ_ASSERT(tw_dec_result_owed, take |-> owed != '0)
+  `CZ_ASSERT(tw_dec_result_order, take |-> dec_out_user.block == low_block(owed))
+  `CZ_ASSERT(
+      tw_dec_last_flag,
+      take && dec_out_user.last |-> (left_q == '0) && (owed == (block_mask_t'(1) << dec_out_user.block)))
+  `CZ_ASSERT(tw_dec_all_back, state_q == TW_FINISH |-> back_q == job_q.blocks)
   `CZ_COVER(tw_raw_write, wr_valid_o && wr_ready_i)
   `CZ_COVER(tw_failed_read, result_valid_o && fail_q)
 

@@ -56,6 +56,19 @@ module cz_tile_cache
     output logic       mem_wr_rsp_ready_o,
     input  mem_wrsp_t  mem_wr_rsp_i,
 
+    // Decoder requests and results of the clear engine
+    input  logic                                          dec_req_valid_i,
+    output logic                                          dec_req_ready_o,
+    input  blk_state_e                                    dec_req_state_i,
+    input  logic       [BlockSamples-1:0][DepthWidth-1:0] dec_req_data_i,
+    input  dec_tag_t                                      dec_req_tag_i,
+    output logic                                          dec_res_valid_o,
+    input  logic                                          dec_res_ready_i,
+    output logic       [BlockSamples-1:0][DepthWidth-1:0] dec_res_block_o,
+    output depth_t                                        dec_res_min_o,
+    output depth_t                                        dec_res_max_o,
+    output dec_tag_t                                      dec_res_tag_o,
+
     output logic [7:0] bank_ce_o,
     output logic       idle_o
 );
@@ -216,7 +229,18 @@ module cz_tile_cache
       .ferr_valid_o      (ferr_valid),
       .ferr_slot_o       (ferr_slot),
       .ferr_blocks_o     (ferr_blocks),
-      .ferr_sten_o       (ferr_sten)
+      .ferr_sten_o       (ferr_sten),
+      .dec_req_valid_i   (dec_req_valid_i),
+      .dec_req_ready_o   (dec_req_ready_o),
+      .dec_req_state_i   (dec_req_state_i),
+      .dec_req_data_i    (dec_req_data_i),
+      .dec_req_tag_i     (dec_req_tag_i),
+      .dec_res_valid_o   (dec_res_valid_o),
+      .dec_res_ready_i   (dec_res_ready_i),
+      .dec_res_block_o   (dec_res_block_o),
+      .dec_res_min_o     (dec_res_min_o),
+      .dec_res_max_o     (dec_res_max_o),
+      .dec_res_tag_o     (dec_res_tag_o)
   );
 
   // ===========================================================================

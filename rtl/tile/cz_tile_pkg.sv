@@ -341,4 +341,10 @@ package cz_tile_pkg;
     return order[31] ? {1'b0, order[30:0]} : ~order;
   endfunction
 
+  // Decode requests of the clear engine, served by the fill decoder
+  localparam int unsigned DecTagWidth = 3;  // block and last flag
+  localparam int unsigned DecResultDepth = 2;
+
+  typedef logic [DecTagWidth-1:0] dec_tag_t;
+
 endpackage

@@ -191,6 +191,16 @@ module cz_top
   axi_err_t axi_err;
   logic [NumStreams-1:0] rd_beat, wr_beat;
 
+  // SHARED DECODER
+  logic dec_req_valid, dec_req_ready;
+  blk_state_e dec_req_state;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_req_data;
+  cz_tile_pkg::dec_tag_t dec_req_tag;
+  logic dec_res_valid, dec_res_ready;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_res_block;
+  depth_t dec_res_min, dec_res_max;
+  cz_tile_pkg::dec_tag_t dec_res_tag;
+
   // STATUS
   logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, sb_idle, export_idle, ds_idle;
   logic clear_idle, axi_idle;
@@ -391,6 +401,17 @@ module cz_top
       .mem_wr_rsp_valid_i(wr_rsp_valid[StrTile]),
       .mem_wr_rsp_ready_o(wr_rsp_ready[StrTile]),
       .mem_wr_rsp_i      (wr_rsp[StrTile]),
+      .dec_req_valid_i   (dec_req_valid),
+      .dec_req_ready_o   (dec_req_ready),
+      .dec_req_state_i   (dec_req_state),
+      .dec_req_data_i    (dec_req_data),
+      .dec_req_tag_i     (dec_req_tag),
+      .dec_res_valid_o   (dec_res_valid),
+      .dec_res_ready_i   (dec_res_ready),
+      .dec_res_block_o   (dec_res_block),
+      .dec_res_min_o     (dec_res_min),
+      .dec_res_max_o     (dec_res_max),
+      .dec_res_tag_o     (dec_res_tag),
       .bank_ce_o         (bank_ce),
       .idle_o            (tile_idle)
   );
@@ -515,6 +536,17 @@ module cz_top
       .mem_wr_rsp_valid_i(wr_rsp_valid[StrClear]),
       .mem_wr_rsp_ready_o(wr_rsp_ready[StrClear]),
       .mem_wr_rsp_i      (wr_rsp[StrClear]),
+      .dec_req_valid_o   (dec_req_valid),
+      .dec_req_ready_i   (dec_req_ready),
+      .dec_req_state_o   (dec_req_state),
+      .dec_req_data_o    (dec_req_data),
+      .dec_req_tag_o     (dec_req_tag),
+      .dec_res_valid_i   (dec_res_valid),
+      .dec_res_ready_o   (dec_res_ready),
+      .dec_res_block_i   (dec_res_block),
+      .dec_res_min_i     (dec_res_min),
+      .dec_res_max_i     (dec_res_max),
+      .dec_res_tag_i     (dec_res_tag),
       .idle_o            (clear_idle)
   );
 
@@ -595,11 +627,11 @@ module cz_top
       mc_maint_valid || rd_valid[StrMeta] || wr_rsp_valid[StrMeta];
   assign unit_wake[PWR_HIZ] = lk_valid || rsvd_valid;
   assign unit_wake[PWR_TILE] = rsv_valid || tc_rd_valid || tc_wr_valid || release_valid ||
-      tc_maint_valid || rd_valid[StrTile] || wr_rsp_valid[StrTile];
+      tc_maint_valid || rd_valid[StrTile] || wr_rsp_valid[StrTile] || dec_req_valid;
   assign unit_wake[PWR_JOIN] = job_valid || pkt_valid_i || sh_ret_valid_i;
   assign unit_wake[PWR_DS] = ds_req_valid || tc_rd_data_valid || (|ctx_count_clear);
   assign unit_wake[PWR_CLEAR] = clr_cmd_valid || tc_maint_done || mc_maint_done ||
-      rd_valid[StrClear] || wr_rsp_valid[StrClear];
+      rd_valid[StrClear] || wr_rsp_valid[StrClear] || dec_res_valid;
   assign unit_wake[PWR_AXI] = (|rd_req_valid) || (|wr_req_valid) || (|wr_valid) ||
       axi_r_valid_i || axi_b_valid_i;
 
@@ -649,6 +681,7 @@ module cz_top
   `CZ_ASSERT(top_quiesced_axi_quiet, !qaccept_no |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid)
   `CZ_ASSERT(top_gated_no_answer, !unit_clk_en[PWR_HIZ] |-> !hiz_valid)
   `CZ_ASSERT(top_gated_no_result, !unit_clk_en[PWR_DS] |-> !res_valid)
+  `CZ_ASSERT(top_decode_clocked, dec_req_valid || dec_res_valid |-> unit_clk_en[PWR_TILE])
   `CZ_ASSERT(top_gated_no_read, !unit_clk_en[PWR_AXI] |-> !axi_ar_valid && !axi_aw_valid)
 
 endmodule

@@ -31,6 +31,14 @@ module tb_cz_clear;
   mem_wdata_t wr_data;
   mem_wrsp_t rsp;
   logic idle;
+  logic dec_req_valid, dec_req_ready;
+  blk_state_e dec_req_state;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_req_data;
+  cz_tile_pkg::dec_tag_t dec_req_tag;
+  logic dec_res_valid, dec_res_ready;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_res_block;
+  depth_t dec_res_min, dec_res_max;
+  cz_tile_pkg::dec_tag_t dec_res_tag;
 
   always #5 clk = ~clk;
 
@@ -68,7 +76,67 @@ module tb_cz_clear;
       .mem_wr_rsp_valid_i(rsp_valid),
       .mem_wr_rsp_ready_o(rsp_ready),
       .mem_wr_rsp_i      (rsp),
+      .dec_req_valid_o   (dec_req_valid),
+      .dec_req_ready_i   (dec_req_ready),
+      .dec_req_state_o   (dec_req_state),
+      .dec_req_data_o    (dec_req_data),
+      .dec_req_tag_o     (dec_req_tag),
+      .dec_res_valid_i   (dec_res_valid),
+      .dec_res_ready_o   (dec_res_ready),
+      .dec_res_block_i   (dec_res_block),
+      .dec_res_min_i     (dec_res_min),
+      .dec_res_max_i     (dec_res_max),
+      .dec_res_tag_i     (dec_res_tag),
       .idle_o            (idle)
+  );
+
+  // ===========================================================================
+  // DECODER BEHIND THE PORT
+  // ===========================================================================
+  // The tile cache's decoder stands in with random gaps on both sides. A
+  // block or result once offered stays offered until it is taken, as in the
+  // tile cache.
+  logic dec_in_gate = 1'b1;
+  logic dec_out_gate = 1'b1;
+  logic dec_in_offered_q, dec_out_offered_q;
+  logic dec_in_valid, dec_in_ready, dec_out_valid, dec_out_ready;
+  logic dec_in_open, dec_out_open;
+
+  assign dec_in_open = dec_in_gate || dec_in_offered_q;
+  assign dec_out_open = dec_out_gate || dec_out_offered_q;
+  assign dec_in_valid = dec_req_valid && dec_in_open;
+  assign dec_req_ready = dec_in_ready && dec_in_open;
+  assign dec_res_valid = dec_out_valid && dec_out_open;
+  assign dec_out_ready = dec_res_ready && dec_out_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_in_offered_q  <= 1'b0;
+      dec_out_offered_q <= 1'b0;
+    end else begin
+      dec_in_offered_q  <= dec_in_valid && !dec_in_ready;
+      dec_out_offered_q <= dec_res_valid && !dec_res_ready;
+    end
+  end
+
+  cz_ddpcm_dec #(
+      .Side     (TileDim),
+      .Width    (DepthWidth),
+      .UserWidth(cz_tile_pkg::DecTagWidth)
+  ) u_dec (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (dec_in_valid),
+      .in_ready_o (dec_in_ready),
+      .in_state_i (dec_req_state),
+      .in_data_i  (dec_req_data),
+      .in_user_i  (dec_req_tag),
+      .out_valid_o(dec_out_valid),
+      .out_ready_i(dec_out_ready),
+      .out_block_o(dec_res_block),
+      .out_min_o  (dec_res_min),
+      .out_max_o  (dec_res_max),
+      .out_user_o (dec_res_tag)
   );
 
   // ===========================================================================
@@ -273,6 +341,8 @@ module tb_cz_clear;
     end
     upd_ready = chance(ready_pct);
     if (upd_valid && upd_ready) upd_log.push_back(upd);
+    dec_in_gate  = chance(ready_pct);
+    dec_out_gate = chance(ready_pct);
   endtask
 
   always @(negedge clk) begin
