@@ -93,16 +93,18 @@ module tb_cz_clear;
   // ===========================================================================
   // DECODER BEHIND THE PORT
   // ===========================================================================
-  // The tile cache's decoder stands in with random gaps on both sides. A
-  // block or result once offered stays offered until it is taken, as in the
-  // tile cache.
+  // The tile cache's decoder stands in with random gaps on both sides and
+  // the tile cache's limit of DecResultDepth blocks in flight. A block or
+  // result once offered stays offered until it is taken, as in the tile cache.
   logic dec_in_gate = 1'b1;
   logic dec_out_gate = 1'b1;
   logic dec_in_offered_q, dec_out_offered_q;
   logic dec_in_valid, dec_in_ready, dec_out_valid, dec_out_ready;
   logic dec_in_open, dec_out_open;
+  int dec_in_flight_q;
 
-  assign dec_in_open = dec_in_gate || dec_in_offered_q;
+  assign dec_in_open   = (dec_in_gate && (dec_in_flight_q < cz_tile_pkg::DecResultDepth)) ||
+      dec_in_offered_q;
   assign dec_out_open = dec_out_gate || dec_out_offered_q;
   assign dec_in_valid = dec_req_valid && dec_in_open;
   assign dec_req_ready = dec_in_ready && dec_in_open;
@@ -113,8 +115,11 @@ module tb_cz_clear;
     if (!rst_n) begin
       dec_in_offered_q  <= 1'b0;
       dec_out_offered_q <= 1'b0;
+      dec_in_flight_q   <= 0;
     end else begin
-      dec_in_offered_q  <= dec_in_valid && !dec_in_ready;
+      dec_in_flight_q <= dec_in_flight_q + int'(dec_in_valid && dec_in_ready) -
+          int'(dec_res_valid && dec_res_ready);
+      dec_in_offered_q <= dec_in_valid && !dec_in_ready;
       dec_out_offered_q <= dec_res_valid && !dec_res_ready;
     end
   end

@@ -49,6 +49,14 @@ module tb_cz_tile_cache;
   mem_wrsp_t mem_wr_rsp;
   logic [7:0] bank_ce;
   logic idle;
+  logic dec_req_valid, dec_req_ready;
+  blk_state_e dec_req_state;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_req_data;
+  cz_tile_pkg::dec_tag_t dec_req_tag;
+  logic dec_res_valid, dec_res_ready;
+  logic [BlockSamples-1:0][DepthWidth-1:0] dec_res_block;
+  depth_t dec_res_min, dec_res_max;
+  cz_tile_pkg::dec_tag_t dec_res_tag;
 
   always #5 clk = ~clk;
 
@@ -95,6 +103,17 @@ module tb_cz_tile_cache;
       .mem_wr_rsp_valid_i(mem_wr_rsp_valid),
       .mem_wr_rsp_ready_o(mem_wr_rsp_ready),
       .mem_wr_rsp_i      (mem_wr_rsp),
+      .dec_req_valid_i   (dec_req_valid),
+      .dec_req_ready_o   (dec_req_ready),
+      .dec_req_state_i   (dec_req_state),
+      .dec_req_data_i    (dec_req_data),
+      .dec_req_tag_i     (dec_req_tag),
+      .dec_res_valid_o   (dec_res_valid),
+      .dec_res_ready_i   (dec_res_ready),
+      .dec_res_block_o   (dec_res_block),
+      .dec_res_min_o     (dec_res_min),
+      .dec_res_max_o     (dec_res_max),
+      .dec_res_tag_o     (dec_res_tag),
       .bank_ce_o         (bank_ce),
       .idle_o            (idle)
   );
@@ -888,7 +907,113 @@ module tb_cz_tile_cache;
   longint beats_seen = 0;
   int evict_delay = 0;
 
+  // ===========================================================================
+  // CLEAR-ENGINE DECODES
+  // ===========================================================================
+  // Random blocks are offered on the second decoder port while fills run, and
+  // every result is compared with the reference decoder and its bounds.
+  typedef struct {
+    logic [BlockSamples-1:0][DepthWidth-1:0] block;
+    depth_t lo;
+    depth_t hi;
+    cz_tile_pkg::dec_tag_t tag;
+  } dec_exp_t;
+
+  int p_dec = 0;  // percent of free cycles with a new request
+  int dec_rdy_pct = 70;
+  bit dec_taken = 1'b0;
+  dec_exp_t dec_next;
+  dec_exp_t dec_exp_q[$];
+  logic [2:0] dec_tag_count = '0;
+  longint n_dec_req = 0;
+  longint n_dec_res = 0;
+  longint n_dec_state[4] = '{0, 0, 0, 0};
+  longint n_dec_with_fill = 0;
+
+  function automatic void make_decode();
+    cz_ddpcm_model::value_t block  [];
+    cz_ddpcm_model::value_t decoded[];
+    cz_ddpcm_model::image_t image;
+    cz_ddpcm_model::value_t lo, hi;
+    int unsigned lo_index, hi_index;
+    blk_state_e state;
+    logic [31:0] base, base2;
+    int dx, dy, kind;
+    block = new[64];
+    kind = $urandom_range(0, 2);
+    base = 32'($urandom);
+    base2 = base + 32'($urandom_range(0, 32'h8_0000));
+    dx = $urandom_range(0, 4000) - 2000;
+    dy = $urandom_range(0, 4000) - 2000;
+    for (int i = 0; i < n64; i++) begin
+      int x, y;
+      x = i % 8;
+      y = i / 8;
+      if (kind == 2) block[i] = 32'($urandom);
+      else if (kind == 1 && x + y > 6) block[i] = base2 + 32'(dx * y - dy * x);
+      else block[i] = base + 32'(dx * x + dy * y);
+    end
+    codec.encode(block, state, image, lo, hi);
+    codec.decode(state, image, decoded);
+    codec.min_max(decoded, lo, hi, lo_index, hi_index);
+    n_dec_state[state]++;
+    dec_req_state = state;
+    dec_req_data  = image[BlockSamples*DepthWidth-1:0];
+    dec_req_tag   = dec_tag_count;
+    dec_tag_count = dec_tag_count + 3'd1;
+    for (int i = 0; i < n64; i++) dec_next.block[i] = decoded[i];
+    dec_next.lo  = lo;
+    dec_next.hi  = hi;
+    dec_next.tag = dec_req_tag;
+  endfunction
+
+  function automatic void drive_decode();
+    if (dec_taken) begin
+      dec_req_valid = 1'b0;
+      dec_taken = 1'b0;
+    end
+    if (!dec_req_valid && p_dec > 0 && $urandom_range(0, 99) < p_dec) begin
+      make_decode();
+      dec_req_valid = 1'b1;
+    end
+    dec_res_ready = ($urandom_range(0, 99) < dec_rdy_pct);
+  endfunction
+
+  function automatic bit sample_decode();
+    bit progress;
+    progress = 1'b0;
+    if (dec_req_valid && dec_req_ready) begin
+      dec_exp_q.push_back(dec_next);
+      dec_taken = 1'b1;
+      n_dec_req++;
+      if (dut.u_fill.dec_count_q != 0) n_dec_with_fill++;
+      progress = 1'b1;
+    end
+    if (dec_res_valid && dec_res_ready) begin
+      dec_exp_t e;
+      if (dec_exp_q.size() == 0) fail("decode result without a request");
+      e = dec_exp_q.pop_front();
+      checks++;
+      if (dec_res_tag !== e.tag)
+        fail($sformatf("decode result tag %0d, expected %0d", dec_res_tag, e.tag));
+      if (dec_res_block !== e.block) fail($sformatf("decode result %0d: samples differ", e.tag));
+      if (dec_res_min !== e.lo || dec_res_max !== e.hi)
+        fail($sformatf(
+             "decode result %0d: bounds %h..%h, expected %h..%h",
+             e.tag,
+             dec_res_min,
+             dec_res_max,
+             e.lo,
+             e.hi
+             ));
+      n_dec_res++;
+      progress = 1'b1;
+    end
+    return progress;
+  endfunction
+
   function automatic void drive();
+    drive_decode();
     // Datapath write from the read returned last cycle
     wr_valid = 1'b0;
     wr_addr = '0;
@@ -962,7 +1087,7 @@ module tb_cz_tile_cache;
 
   function automatic void sample ();
     bit progress;
-    progress = 1'b0;
+    progress = sample_decode();
     if (trace_until > cyc)
       $display(
           "[%0d] rst %b rsv %b/%b r %b ph %b wait %b o %b rsvd %b/%b rd %b/%b memrq %b/%b beat %b/%b",
@@ -1342,6 +1467,11 @@ module tb_cz_tile_cache;
     mem_wr_rsp_valid = 1'b0;
     mem_wr_rsp = '0;
     rsvd_ready = 1'b0;
+    dec_req_valid = 1'b0;
+    dec_req_state = BLK_RAW;
+    dec_req_data = '0;
+    dec_req_tag = '0;
+    dec_res_ready = 1'b0;
     setup_surface(4, 1'b1, 80, 0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1351,6 +1481,7 @@ module tb_cz_tile_cache;
     hot = 12;
     pk_min = 1;
     pk_extra = 3;
+    p_dec = 30;
     random_phase(4, 1'b1, 80, 1, 6);
     hot = 20;
     p_stencil = 0;
@@ -1366,6 +1497,10 @@ module tb_cz_tile_cache;
     p_nowrite = 25;
     thrash_phase(4, 66, 5);
     thrash_phase(1, 258, 6);
+
+    // Decoder requests stop before the rate measurements
+    p_dec = 0;
+    while (dec_req_valid || dec_exp_q.size() > 0) step();
 
     rate_resident(1'b0, r0);
     rate_resident(1'b1, r1);
@@ -1384,6 +1519,9 @@ module tb_cz_tile_cache;
     $display("blocks stored at setup: QUARTER %0d HALF %0d RAW %0d", n_setup[1], n_setup[2],
              n_setup[3]);
     $display(
+        "clear-engine decodes: %0d requests, %0d results, %0d taken with fill blocks in the decoder, QUARTER %0d HALF %0d RAW %0d",
+        n_dec_req, n_dec_res, n_dec_with_fill, n_dec_state[1], n_dec_state[2], n_dec_state[3]);
+    $display(
         "events: hits %0d dirty victims %0d evicting waits %0d history fills %0d second chances %0d",
         ev_hit, ev_dirty_victim, ev_wait, ev_history, ev_second);
     $display(
@@ -1394,6 +1532,9 @@ module tb_cz_tile_cache;
         n_state[2] == 0 || ev_hit == 0 || ev_dirty_victim == 0 || ev_wait == 0 || ev_history == 0 ||
         ev_upgrade == 0 || ev_fwd == 0 || ev_partial == 0 || ev_gather_wait == 0 || n_errs == 0 || n_nofill == 0)
       $fatal(1, "a required corner was never reached");
+    if (n_dec_res != n_dec_req || dec_exp_q.size() != 0 || n_dec_with_fill == 0 ||
+        n_dec_state[1] == 0 || n_dec_state[2] == 0 || n_dec_state[3] == 0)
+      $fatal(1, "clear-engine decodes incomplete or never interleaved with fills");
     if (r0 < 0.95 || r1 < 0.95) $fatal(1, "resident read rate below 0.95 words per clock");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
