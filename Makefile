@@ -225,7 +225,7 @@ POWER_SAIF := $(POWER_WORK)/scene_small.saif
 POWER_UNITS ?= cmd meta hiz ds axi sb
 POWER_ABSENT ?= "tile=no netlist, the slot table does not finish synthesis" \
 	"clear=no netlist, synthesis stops on an inferred 8,192-bit memory" \
-	"codec=its instances sit in the tile cache and the clear engine" \
+	"codec=its one instance of each sits in the tile cache" \
 	"pkt_join=not synthesized on its own" "ds_export=not synthesized on its own" \
 	"pwr=not synthesized on its own"
 POWER_VERILATOR_FLAGS := $(PERF_VERILATOR_FLAGS) --trace-saif --trace-underscore

@@ -5,8 +5,8 @@ The clear engine (``cz_clear``) runs the whole-surface commands. A small
 sequencer takes one command, runs the cache maintenance the command needs,
 then runs one of three workers and pulses ``done_o`` when the worker and every
 write response are finished. DECOMPRESS and RESUMMARIZE share the layer walk,
-which hands every tile whose stored blocks must be read to a tile worker with
-its own DDPCM decoder.
+which hands every tile whose stored blocks must be read to a tile worker. The
+worker decodes through the tile cache's DDPCM decoder.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,7 @@ its own DDPCM decoder.
    * - ``cz_clear_walk``
      - layer walk: metadata reads, beat buffer, per-beat tile and write work
    * - ``cz_clear_tile``
-     - tile worker: chunk reads, staging, decoder, RAW chunk writes, bounds
+     - tile worker: chunk reads, staging, decode requests, RAW chunk writes, bounds
    * - ``cz_clear_wr``
      - write requests, data beats from a pattern, response count
    * - ``cz_clear_mul``
@@ -116,8 +116,8 @@ an adder.
 The tile worker takes one tile at a time. It reads the chunks of the blocks
 it is given with the burst plan of the tile cache fills (leading full rows as
 one run, then one span per row), stages them in a buffer of one tile, and
-sends the blocks to ``cz_ddpcm_dec`` one per clock, RAW blocks as orders. A
-decoded block that must become RAW is converted to stored words and written
+sends the blocks to the decoder port of the tile cache in block order, RAW
+blocks as orders. A decoded block that must become RAW is converted to stored words and written
 as four two-beat chunk commands. The minimum and maximum orders of the
 decoded blocks, and the clear value when the entry has a CLEARED block, give
 the tile's bounds, rounded as the metadata surface requires. The worker's
@@ -125,6 +125,46 @@ reads share the CLEAR read stream with the metadata reads. A one-bit FIFO of
 32 entries records the owner of every burst, and beats return in request
 order, so each beat goes to its owner. The worker's requests go first unless
 a walk request is already on the port.
+
+Decoder port
+------------
+
+The clear engine has no decoder of its own. ``cz_clear`` passes the tile
+worker's decoder port through to ``cz_tile_cache``, where the fill engine's
+decoder serves it between fill blocks (tile cache notes, Decoder sharing).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Content
+   * - ``dec_req_valid_o``, ``dec_req_ready_i``
+     - out, in
+     - request handshake
+   * - ``dec_req_state_o``, ``dec_req_data_o``
+     - out
+     - block state and chunk image, RAW blocks as orders
+   * - ``dec_req_tag_o``
+     - out
+     - block number and last flag
+   * - ``dec_res_valid_i``, ``dec_res_ready_o``
+     - in, out
+     - result handshake
+   * - ``dec_res_block_i``, ``dec_res_min_i``, ``dec_res_max_i``
+     - in
+     - decoded orders with their exact minimum and maximum
+   * - ``dec_res_tag_i``
+     - in
+     - tag of the request
+
+The worker keeps the request valid and stable until it is taken. Results
+return in request order, and the worker takes one only when its RAW write
+register is free. It records the blocks whose results have returned, and an
+assertion checks that each result is the lowest block still owed and that the
+last flag comes with the final one. A result that arrives while the worker is
+not decoding is taken and dropped, because it can only be left from before a
+reset of the clear engine alone.
 
 The write engine queues commands and pushes a job per accepted request. A
 command carries 512 bits of data, which is a repeated pattern for the clear
@@ -156,7 +196,9 @@ Decisions
   specification, Errors). Its entry gets the bounds 000000 to FFFFFF, in
   DECOMPRESS too, so the bounds still bracket whatever was written.
 * The tile worker runs one tile at a time, so a layer of compressed tiles
-  takes about one read latency per tile. No rate is required for DECOMPRESS
+  takes about one read latency per tile. The tile cache accepts at most two
+  of its blocks at a time, which adds about one decoder latency for a tile of
+  four blocks. No rate is required for DECOMPRESS
   or RESUMMARIZE, and overlapping the reads of consecutive tiles needs a
   second staging buffer.
 
@@ -171,13 +213,18 @@ runs FLUSH, SURFACE, RESUMMARIZE, DECOMPRESS with one failed metadata beat,
 CLEAR of both planes, DECOMPRESS of the cleared layer and both plane clears.
 The surfaces start with random entries, so every block state occurs, and the
 expected RAW words and bounds of QUARTER and HALF blocks come from the decoder
-of the DDPCM reference model. It checks the maintenance sequence, the update
-stream, and every byte of the metadata, depth and stencil surfaces against
-its own model of the layouts. On a free-running memory (latency up to 60
-clocks, ``make test``, unit ``clear``) the decompress of a cleared 256x256 4x
-layer wrote 41,216 beats in 41,290 clocks, the clear of 2,048 entries took 560
-clocks including maintenance, and the resummarize of that layer with random
-block states read 16,300 tile beats in 79,709 clocks, about one read latency
-per tile, as expected from a worker that takes one tile at a time. The testbench also checks that
-every write beat has full strobes except the one holding the surface's last
-metadata entry.
+of the DDPCM reference model. The testbench places a ``cz_ddpcm_dec`` behind
+the decoder port, with random gaps on its input and output that keep an
+offered block or result offered until it is taken.
+
+It checks the maintenance sequence, the update stream, and every byte of the
+metadata, depth and stencil surfaces against its own model of the layouts.
+It also checks that every write beat has full strobes except the one holding
+the surface's last metadata entry.
+
+On a free-running memory and decoder (latency up to 60 clocks, ``make test``,
+unit ``clear``) the decompress of a cleared 256x256 4x layer wrote 41,216
+beats in 41,317 clocks, and the clear of 2,048 entries took 584 clocks
+including maintenance. The resummarize of that layer with random block states
+read 16,612 tile beats in 80,821 clocks, about one read latency per tile, as
+expected from a worker that takes one tile at a time.

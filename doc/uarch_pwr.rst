@@ -73,16 +73,25 @@ its hold had run out while other units finished.
      - lookup result, reservation done
    * - ``cz_tile_cache``
      - reservation, datapath read and write, release, maintenance, TILE read
-       data and write response
+       data and write response, decode request of the clear engine
    * - ``cz_pkt_join``, ``cz_sb``, ``cz_ds_export``
      - tile job, packet valid, shader return valid
    * - ``cz_ds``
      - request, tile-cache read data, context count clear
    * - ``cz_clear``
      - command, maintenance done from either cache, CLEAR read data and write
-       response
+       response, decode result from the tile cache
    * - ``cz_axi_mst``
      - read and write requests and data of any stream, R and B valid
+
+The clear engine decodes through the tile cache's decoder. Its request
+wakes the tile cache, and the tile cache reports busy from the accepted
+request until the clear engine has taken the result, so the clock stays on
+for the whole decode. The clear engine is busy for its whole walk, and the
+result valid is in its wake terms as well. ``top_decode_clocked`` asserts
+that the tile cache's enable is high whenever a request or a result is
+offered. The drain's flush is a FLUSH, which decodes nothing, so the drain is
+unchanged.
 
 Shared state (``surface_o``, ``ctx_o``) is a level from the command front end.
 No unit copies it into a register outside a valid transfer, so a unit that is

@@ -182,6 +182,9 @@ the slot in one scatter operation. A chunk takes at least two beats and the
 decoder takes a block per clock, so the decoder never limits a fill. The
 scatter port also takes the stencil words, which go first when both wait.
 
+The decoder also serves the clear engine, which has none of its own (see
+Decoder sharing below).
+
 Blocks with ``no_fill`` set are not filled at all. A slot counts its
 outstanding fill parts (depth read, stencil read and clear part, and a
 stencil part when a hit adds a stencil line) and datapath reads of that slot
@@ -195,6 +198,91 @@ value of order ``hiz_lo(zmax)``, clamped between the orders of -inf and
 +inf. The upper clamp keeps a ``zmax`` of 24'hFFFFFF (the whole range after a
 failed metadata fill) from producing a NaN. A failed stencil fill installs
 the stencil clear value and marks the stencil dirty.
+
+Decoder sharing
+---------------
+
+DECOMPRESS and RESUMMARIZE decode stored blocks in the clear engine's tile
+worker, which sends them to the fill decoder through a second input of
+``cz_tile_fill``. A request carries the block's state, its chunk image (RAW
+blocks as orders) and a 3-bit tag, and the result carries the decoded orders,
+their exact minimum and maximum and the same tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Content
+   * - ``dec_req_valid_i``, ``dec_req_ready_o``
+     - in, out
+     - request handshake
+   * - ``dec_req_state_i``
+     - in
+     - QUARTER, HALF or RAW
+   * - ``dec_req_data_i``
+     - in
+     - chunk image, 64 x 32 bits
+   * - ``dec_req_tag_i``
+     - in
+     - block number and last flag of the clear engine, returned unchanged
+   * - ``dec_res_valid_o``, ``dec_res_ready_i``
+     - out, in
+     - result handshake
+   * - ``dec_res_block_o``
+     - out
+     - decoded orders in raster order
+   * - ``dec_res_min_o``, ``dec_res_max_o``
+     - out
+     - exact minimum and maximum order of the block
+   * - ``dec_res_tag_o``
+     - out
+     - tag of the request
+
+Fills go first, so the decoder still takes a fill block every clock. The
+clear engine takes the clocks in which no staged fill block is waiting. A
+fill stage holds at most four blocks and needs at least two beats per block
+to fill again, so fills cannot offer more than eight blocks in a row. A
+request that has been passed over eight times wins the next clock anyway,
+so it waits a bounded time whatever the fill traffic. A block offered to a
+stalled decoder stays offered until it is taken, because the decoder's input
+must not change under a low ready. The decoder's user bits carry a client bit
+beside the tag, so results leave in request order and each goes to the
+client that sent it.
+
+A request is accepted only with a free place in a result buffer of
+``DecResultDepth`` = 2 entries (``cz_fifo``). A result of the clear engine
+therefore never stalls the decoder output, and fill results never wait for
+the clear engine to take one. The other way round, a clear result queued
+behind a fill result waits for the scatter port, which depends only on the
+banks and the write-back, never on the clear engine. Neither side can wait
+for the other, so the sharing cannot deadlock. Two entries let the clear
+engine have two blocks in the decoder, so a tile of four blocks takes about
+two decoder latencies.
+
+In the block the two clients never meet. DECOMPRESS and RESUMMARIZE wait
+until every earlier draw has retired, flush and invalidate the tile cache
+first, and hold back every later command, so no fill runs during a walk.
+
+The unit counts the clear engine's blocks from request to result pop, and
+``empty_o`` of ``cz_tile_fill`` is low while any is outstanding. The tile
+cache is therefore not idle and keeps its clock until the last result has
+been taken, and the request valid wakes it (see the power controller notes).
+A maintenance operation waits for the same empty flag, so it also waits for
+outstanding clear results.
+
+Both units take the same synchronized reset in ``cz_top``. A reset of the
+tile cache clears the decoder's valid bits and the result buffer, so no result
+survives it. The clear engine drops any result that arrives while its worker
+is not decoding, which is the only way a result from before a reset of the
+clear engine alone could appear. Its next walk starts only after tile cache
+maintenance, which waits for the result buffer to empty.
+
+Assertions in ``cz_tile_fill`` check the request and result handshakes, that
+a clear result always finds room, and that the result count stays within the
+buffer. A simulation shadow of the decoder contents checks that every result
+leaves once, in request order, with the client and tag it entered with, and
+that the clear engine's results pop in the order of its requests.
 
 Write-back
 ----------
@@ -362,8 +450,8 @@ Limits
   a lookup window of up to 32 tiles between the metadata cache's read and the
   reservation stage. A longer window could refill a tile with stale block
   states. The simulation check of this bound assumes the window of 22 tiles.
-- The unit holds one DDPCM encoder and one decoder, and the clear engine a
-  second decoder. Each is a large block of logic (64 samples per clock).
+- The unit holds one DDPCM encoder and one decoder, which the clear engine
+  shares. Each is a large block of logic (64 samples per clock).
 - ``rd_ready_o`` still depends combinationally on the read address, through
   a one-bit select of the registered readable bits and the bank buffer
   occupancy. Removing it needs the slot a clock earlier from the datapath or
@@ -380,7 +468,12 @@ written to memory in the state that the DDPCM reference model picks, so fills
 read QUARTER, HALF and RAW blocks. Written blocks are decoded with the same
 model before they are compared, and every update's bounds are checked
 against the exact minimum and maximum of the reference image (a bracket when
-a failed fill left samples undefined). A datapath model reads
+a failed fill left samples undefined). During the random and sweep
+phases a clear-engine model offers random blocks of every state on the
+decoder's second input and takes results with random backpressure. Each
+result is compared with the reference decoder's samples and bounds and with
+the tag of the request, and the run fails unless every request has returned
+and some were accepted while fill blocks were in the decoder. A datapath model reads
 and writes reserved slots and releases them. The memory model has random
 latency, backpressure and errors, and the metadata model accepts updates with
 random delays. Every read word is checked against a reference image, every

@@ -9,7 +9,7 @@ one 450 MHz clock on ASAP7.
 
 ```
  APB ──────► cz_cmd ──── contexts, surface ────► every unit
- tiles ────► │    └───── whole-surface commands ──► cz_clear (DDPCM decoder)
+ tiles ────► │    └───── whole-surface commands ──► cz_clear (decodes in the tile cache)
              ▼
        cz_meta_cache ──► cz_hiz ──► cz_tile_cache ──► cz_hiz commit ──► HiZ answers
                                     (DDPCM encoder    │ tile jobs
