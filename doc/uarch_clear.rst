@@ -198,7 +198,8 @@ Decisions
 * The tile worker runs one tile at a time, so a layer of compressed tiles
   takes about one read latency per tile. The tile cache accepts at most two
   of its blocks at a time, which adds about one decoder latency for a tile of
-  four blocks. No rate is required for DECOMPRESS
+  four blocks. A result buffer of four entries in the tile cache would remove
+  that, at about 4,200 more flip-flops. No rate is required for DECOMPRESS
   or RESUMMARIZE, and overlapping the reads of consecutive tiles needs a
   second staging buffer.
 
@@ -224,7 +225,8 @@ the surface's last metadata entry.
 
 On a free-running memory and decoder (latency up to 60 clocks, ``make test``,
 unit ``clear``) the decompress of a cleared 256x256 4x layer wrote 41,216
-beats in 41,317 clocks, and the clear of 2,048 entries took 584 clocks
+beats in 41,332 clocks, and the clear of 2,048 entries took 603 clocks
 including maintenance. The resummarize of that layer with random block states
-read 16,612 tile beats in 80,821 clocks, about one read latency per tile, as
-expected from a worker that takes one tile at a time.
+read 16,574 tile beats in 92,116 clocks, about one read latency and one
+decoder latency per tile, as expected from a worker that takes one tile at a
+time and two blocks in the decoder at a time.
