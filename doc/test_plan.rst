@@ -836,9 +836,10 @@ finishing, because its two copies see different operands.
 Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
 ``it_fresh_q`` left unmatched and ``abc pdr`` on every piece, and the same
 config failed when the reset value of ``it_fresh_q`` was changed. The fill
-engine now holds a DDPCM decoder, so the config reads the codec files too,
-and pdr no longer decides the decoder's wide delay-line pieces within the
-limit. The row is a known survivor until the proof is cut down.
+engine then gained a DDPCM decoder, and pdr no longer decided the decoder's
+wide delay-line pieces within the limit. The decoder now sits in
+``cz_tile_decoder``, which the config cuts out with its ports exposed, but
+the row has not been run again since and remains a known survivor.
 
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).

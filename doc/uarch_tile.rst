@@ -13,7 +13,7 @@ one row of two banks, so there are 64, 128 or 256 slots. The stencil of a slot
 sits at the same row and banks of the stencil array, with lane i of the
 256-bit word holding packet sample i.
 
-The unit is split into six modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,9 @@ The unit is split into six modules.
    * - ``cz_tile_lru``
      - replacement order, a FIFO of slot numbers in a ``cz_ram_1r1w`` of 256 x 8
    * - ``cz_tile_fill``
-     - miss queue (32 jobs), read requests, depth staging (two tiles), decoder, block and stencil scatter, clear-value fills
+     - miss queue (32 jobs), read requests, depth staging (two tiles), block and stencil scatter, clear-value fills
+   * - ``cz_tile_decoder``
+     - the DDPCM decoder, its arbiter between fills and the clear engine, the clear engine's result buffer
    * - ``cz_tile_evict``
      - write-back table (32 jobs), state history, bank gather, encoder, encoded tile buffers, write bursts, responses, metadata updates
    * - ``cz_tile_banks``
@@ -203,7 +205,8 @@ Decoder sharing
 ---------------
 
 DECOMPRESS and RESUMMARIZE decode stored blocks in the clear engine's tile
-worker, which sends them to the fill decoder through a second input of
+worker, which sends them to the fill decoder through a second input. The
+decoder, its arbiter and the result buffer form ``cz_tile_decoder`` inside
 ``cz_tile_fill``. A request carries the block's state, its chunk image (RAW
 blocks as orders) and a 3-bit tag, and the result carries the decoded orders,
 their exact minimum and maximum and the same tag.
@@ -264,8 +267,8 @@ In the block the two clients never meet. DECOMPRESS and RESUMMARIZE wait
 until every earlier draw has retired, flush and invalidate the tile cache
 first, and hold back every later command, so no fill runs during a walk.
 
-The unit counts the clear engine's blocks from request to result pop, and
-``empty_o`` of ``cz_tile_fill`` is low while any is outstanding. The tile
+``cz_tile_decoder`` counts the clear engine's blocks from request to result
+pop, and ``empty_o`` of ``cz_tile_fill`` is low while any is outstanding. The tile
 cache is therefore not idle and keeps its clock until the last result has
 been taken, and the request valid wakes it (see the power controller notes).
 A maintenance operation waits for the same empty flag, so it also waits for
@@ -278,7 +281,7 @@ is not decoding, which is the only way a result from before a reset of the
 clear engine alone could appear. Its next walk starts only after tile cache
 maintenance, which waits for the result buffer to empty.
 
-Assertions in ``cz_tile_fill`` check the request and result handshakes, that
+Assertions in ``cz_tile_decoder`` check the request and result handshakes, that
 a clear result always finds room, and that the result count stays within the
 buffer. A simulation shadow of the decoder contents checks that every result
 leaves once, in request order, with the client and tag it entered with, and

@@ -378,26 +378,8 @@ module cz_tile_fill
     logic last;
   } dec_user_t;
 
-  // The decoder's user bits carry the client and its own tag
-  localparam int unsigned FillTagWidth = $bits(dec_user_t);
-  localparam int unsigned ArbTagWidth = (FillTagWidth > DecTagWidth) ? FillTagWidth : DecTagWidth;
-  localparam int unsigned WaitLimit = 8;
-  localparam int unsigned WaitWidth = $clog2(WaitLimit + 1);
-  localparam int unsigned ResultCountWidth = $clog2(DecResultDepth + 1);
-
-  typedef struct packed {
-    logic ext;  // request of the clear engine
-    logic [ArbTagWidth-1:0] tag;
-  } arb_user_t;
-
-  typedef struct packed {
-    logic [BlockSamples-1:0][DepthWidth-1:0] block;
-    depth_t min;
-    depth_t max;
-    dec_tag_t tag;
-  } ext_result_t;
-
-  logic arb_fill_ready;
+  logic dec_fill_ready;
+  logic dec_ext_busy;
 
   logic dec_buf_q;
   logic dec_fresh_q;
@@ -407,7 +389,6 @@ module cz_tile_fill
   logic dec_last;
   stage_info_t dec_info;
   logic dec_in_valid;
-  logic dec_in_ready;
   blk_state_e dec_state;
   logic [BlockSamples-1:0][DepthWidth-1:0] dec_data;
   dec_user_t dec_in_user;
@@ -419,15 +400,13 @@ module cz_tile_fill
   logic dec_out_ready;
   logic [BlockSamples-1:0][DepthWidth-1:0] dec_out_block;
   dec_user_t dec_out_user;
-  depth_t dec_out_min;
-  depth_t dec_out_max;
 
   assign dec_info = stage_info_q[dec_buf_q];
   assign dec_left = dec_fresh_q ? dec_info.blocks : dec_left_q;
   assign dec_s = low_block(dec_left);
   assign dec_last = ((dec_left & ~(block_mask_t'(1) << dec_s)) == '0);
   assign dec_in_valid = stage_full_q[dec_buf_q];
-  assign dec_push = dec_in_valid && arb_fill_ready;
+  assign dec_push = dec_in_valid && dec_fill_ready;
 
   // A RAW chunk that failed takes the in-bounds value. A compressed block
   // with a failed chunk cannot be decoded, so the whole block takes it.
@@ -484,141 +463,33 @@ module cz_tile_fill
   assign ferr_blocks_o = (dec_push && (dec_fail != '0)) ? (block_mask_t'(1) << dec_s) : '0;
   assign ferr_sten_o   = sten_load && sten_fail_q;
 
-  // ===========================================================================
-  // DECODER ARBITER
-  // ===========================================================================
-  // Fills go first, so they keep one block per clock. A fill stage holds at
-  // most four blocks and is refilled at two beats per block, so fills never
-  // offer more than eight blocks in a row. A clear-engine request passed over
-  // WaitLimit times wins the next slot anyway.
-  //
-  // A clear-engine block enters only with a free place in the result buffer,
-  // so its result never stalls the decoder output, and fills never wait for
-  // the clear engine to take a result.
-  logic arb_valid;
-  logic arb_ext;
-  logic arb_ext_turn;
-  logic arb_lock_q;
-  logic arb_lock_ext_q;
-  blk_state_e arb_state;
-  logic [BlockSamples-1:0][DepthWidth-1:0] arb_data;
-  arb_user_t arb_in_user;
-  arb_user_t arb_out_user;
-  logic arb_out_valid;
-  logic arb_out_ready;
-  logic ext_push;
-  logic ext_credit;
-  logic ext_first;
-  logic [WaitWidth-1:0] ext_wait_q;
-  logic [ResultCountWidth-1:0] ext_count_q;
-  logic res_push;
-  logic res_push_ready;
-  logic res_pop;
-  ext_result_t res_in;
-  ext_result_t res_out;
-  // Fill level is counted on the request side
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ResultCountWidth-1:0] res_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ext_credit = (ext_count_q != ResultCountWidth'(DecResultDepth));
-  assign ext_first  = (ext_wait_q == WaitWidth'(WaitLimit));
-
-  // A block offered to a stalled decoder stays offered until it is taken
-  always_comb begin
-    if (arb_lock_q) arb_ext_turn = arb_lock_ext_q;
-    else arb_ext_turn = ext_credit && (!dec_in_valid || ext_first);
-  end
-
-  assign arb_ext = arb_ext_turn && dec_req_valid_i;
-  assign arb_valid = arb_ext || dec_in_valid;
-  assign dec_req_ready_o = dec_in_ready && arb_ext_turn;
-  assign arb_fill_ready = dec_in_ready && !arb_ext;
-  assign ext_push = dec_req_valid_i && dec_req_ready_o;
-
-  always_comb begin
-    arb_in_user = '0;
-    if (arb_ext) begin
-      arb_state = dec_req_state_i;
-      arb_data = dec_req_data_i;
-      arb_in_user.ext = 1'b1;
-      arb_in_user.tag = ArbTagWidth'(dec_req_tag_i);
-    end else begin
-      arb_state = dec_state;
-      arb_data = dec_data;
-      arb_in_user.tag = ArbTagWidth'(dec_in_user);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arb_lock_q <= 1'b0;
-      arb_lock_ext_q <= 1'b0;
-      ext_wait_q <= '0;
-      ext_count_q <= '0;
-    end else begin
-      arb_lock_q <= arb_valid && !dec_in_ready;
-      arb_lock_ext_q <= arb_ext;
-      if (ext_push) ext_wait_q <= '0;
-      else if (dec_req_valid_i && ext_credit && dec_push && !ext_first)
-        ext_wait_q <= ext_wait_q + 1'b1;
-      ext_count_q <= ext_count_q + ResultCountWidth'(ext_push) - ResultCountWidth'(res_pop);
-    end
-  end
-
-  cz_ddpcm_dec #(
-      .Side     (TileDim),
-      .Width    (DepthWidth),
-      .UserWidth($bits(arb_user_t))
-  ) u_dec (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (arb_valid),
-      .in_ready_o (dec_in_ready),
-      .in_state_i (arb_state),
-      .in_data_i  (arb_data),
-      .in_user_i  (arb_in_user),
-      .out_valid_o(arb_out_valid),
-      .out_ready_i(arb_out_ready),
-      .out_block_o(dec_out_block),
-      .out_min_o  (dec_out_min),
-      .out_max_o  (dec_out_max),
-      .out_user_o (arb_out_user)
+  cz_tile_decoder #(
+      .FillUserWidth($bits(dec_user_t))
+  ) u_decoder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fill_valid_i    (dec_in_valid),
+      .fill_ready_o    (dec_fill_ready),
+      .fill_state_i    (dec_state),
+      .fill_data_i     (dec_data),
+      .fill_user_i     (dec_in_user),
+      .fill_out_valid_o(dec_out_valid),
+      .fill_out_ready_i(dec_out_ready),
+      .fill_out_block_o(dec_out_block),
+      .fill_out_user_o (dec_out_user),
+      .dec_req_valid_i (dec_req_valid_i),
+      .dec_req_ready_o (dec_req_ready_o),
+      .dec_req_state_i (dec_req_state_i),
+      .dec_req_data_i  (dec_req_data_i),
+      .dec_req_tag_i   (dec_req_tag_i),
+      .dec_res_valid_o (dec_res_valid_o),
+      .dec_res_ready_i (dec_res_ready_i),
+      .dec_res_block_o (dec_res_block_o),
+      .dec_res_min_o   (dec_res_min_o),
+      .dec_res_max_o   (dec_res_max_o),
+      .dec_res_tag_o   (dec_res_tag_o),
+      .ext_busy_o      (dec_ext_busy)
   );
-
-  // Results go back to their client
-  assign dec_out_user = dec_user_t'(arb_out_user.tag[FillTagWidth-1:0]);
-  assign dec_out_valid = arb_out_valid && !arb_out_user.ext;
-  assign res_push = arb_out_valid && arb_out_user.ext;
-  assign arb_out_ready = arb_out_user.ext ? res_push_ready : dec_out_ready;
-  assign res_in = '{
-          block: dec_out_block,
-          min: dec_out_min,
-          max: dec_out_max,
-          tag: dec_tag_t'(arb_out_user.tag[DecTagWidth-1:0])
-      };
-
-  cz_fifo #(
-      .Width($bits(ext_result_t)),
-      .Depth(DecResultDepth)
-  ) u_result (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(res_push),
-      .push_ready_o(res_push_ready),
-      .push_data_i (res_in),
-      .pop_valid_o (dec_res_valid_o),
-      .pop_ready_i (dec_res_ready_i),
-      .pop_data_o  (res_out),
-      .count_o     (res_count)
-  );
-
-  assign res_pop = dec_res_valid_o && dec_res_ready_i;
-  assign dec_res_block_o = res_out.block;
-  assign dec_res_min_o = res_out.min;
-  assign dec_res_max_o = res_out.max;
-  assign dec_res_tag_o = res_out.tag;
 
   // ===========================================================================
   // SCATTER PORT
@@ -778,7 +649,7 @@ module cz_tile_fill
 
   assign empty_o = (wr_ptr_q == iss_ptr_q) && (wr_ptr_q == dat_ptr_q) &&
       (wr_ptr_q == clr_ptr_q) && !op_valid_q && !cop_active_q && !rq_valid_q &&
-      (stage_full_q == '0) && (dec_count_q == '0) && !sten_pend_q && (ext_count_q == '0);
+      (stage_full_q == '0) && (dec_count_q == '0) && !sten_pend_q && !dec_ext_busy;
 
   // ===========================================================================
   // CHECKS
@@ -798,62 +669,5 @@ module cz_tile_fill
   `CZ_COVER(fill_compressed_block, dec_push && dec_state != BLK_RAW)
   `CZ_COVER(fill_stage_wait, mem_rd_valid_i && dat_has && !cur_sten && stage_full_q[dat_buf_q])
   `CZ_COVER(fill_wait_gather, op_valid_q && gather_pending_i[op_slot_q])
-
-  // Decoder sharing
-  `CZ_ASSERT_HANDSHAKE(dec_req_hs, dec_req_valid_i, dec_req_ready_o, {
-                       dec_req_state_i, dec_req_tag_i, dec_req_data_i})
-  `CZ_ASSERT_HANDSHAKE(dec_res_hs, dec_res_valid_o, dec_res_ready_i, res_out)
-  `CZ_ASSERT_HANDSHAKE(dec_arb_hs, arb_valid, dec_in_ready, {arb_state, arb_in_user, arb_data})
-  `CZ_ASSERT_KNOWN(dec_req_ready_known, dec_req_ready_o)
-  `CZ_ASSERT_KNOWN(dec_res_valid_known, dec_res_valid_o)
-  `CZ_ASSERT(dec_result_room, res_push |-> res_push_ready)
-  `CZ_ASSERT(dec_result_count, ext_count_q <= ResultCountWidth'(DecResultDepth))
-  `CZ_ASSERT(dec_one_client, !(dec_push && ext_push))
-  `CZ_COVER(dec_ext_with_fill, ext_push && dec_in_valid)
-  `CZ_COVER(dec_ext_passed_over, ext_first && dec_req_valid_i)
-  `CZ_COVER(dec_ext_result_waits, dec_res_valid_o && !dec_res_ready_i && dec_out_valid)
-
-`ifndef SYNTHESIS
-  // Shadow of the blocks in the decoder and of the clear engine's results:
-  // each leaves exactly once, in request order, to the client that sent it
-  localparam int unsigned ShadowDepth = 32;
-
-  arb_user_t shadow_q[ShadowDepth];
-  dec_tag_t ext_shadow_q[ShadowDepth];
-  int unsigned shadow_in_q, shadow_out_q;
-  int unsigned ext_in_q, ext_out_q;
-  logic arb_take;
-  logic arb_give;
-
-  assign arb_take = arb_valid && dec_in_ready;
-  assign arb_give = arb_out_valid && arb_out_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_in_q <= 0;
-      shadow_out_q <= 0;
-      ext_in_q <= 0;
-      ext_out_q <= 0;
-    end else begin
-      if (arb_take) begin
-        shadow_q[shadow_in_q%ShadowDepth] <= arb_in_user;
-        shadow_in_q <= shadow_in_q + 1;
-      end
-      if (arb_give) shadow_out_q <= shadow_out_q + 1;
-      if (ext_push) begin
-        ext_shadow_q[ext_in_q%ShadowDepth] <= dec_req_tag_i;
-        ext_in_q <= ext_in_q + 1;
-      end
-      if (res_pop) ext_out_q <= ext_out_q + 1;
-    end
-  end
-
-  `CZ_ASSERT(dec_result_expected, arb_give |-> shadow_out_q < shadow_in_q)
-  `CZ_ASSERT(dec_result_in_order, arb_give |-> arb_out_user == shadow_q[shadow_out_q%ShadowDepth])
-  `CZ_ASSERT(dec_shadow_bound, shadow_in_q - shadow_out_q <= ShadowDepth)
-  `CZ_ASSERT(dec_ext_expected, res_pop |-> ext_out_q < ext_in_q)
-  `CZ_ASSERT(dec_ext_in_order, res_pop |-> dec_res_tag_o == ext_shadow_q[ext_out_q%ShadowDepth])
-  `CZ_ASSERT(dec_ext_count, ext_count_q == ResultCountWidth'(ext_in_q - ext_out_q))
-`endif
 
 endmodule

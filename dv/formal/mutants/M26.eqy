@@ -1,10 +1,10 @@
 [gold]
-read_slang -D CZ_NO_ASSERT --blackboxed-module cz_ddpcm_dec -I gold/rtl/common gold/rtl/pkg/cz_pkg.sv gold/rtl/common/cz_fifo.sv gold/rtl/codec/cz_ddpcm_pkg.sv gold/rtl/codec/cz_ddpcm_delay.sv gold/rtl/codec/cz_ddpcm_flow.sv gold/rtl/codec/cz_ddpcm_minmax.sv gold/rtl/codec/cz_ddpcm_prefix.sv gold/rtl/codec/cz_ddpcm_dec_corr.sv gold/rtl/codec/cz_ddpcm_dec.sv gold/rtl/tile/cz_tile_pkg.sv gold/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
+read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gold/rtl/common gold/rtl/pkg/cz_pkg.sv gold/rtl/common/cz_fifo.sv gold/rtl/codec/cz_ddpcm_pkg.sv gold/rtl/codec/cz_ddpcm_delay.sv gold/rtl/codec/cz_ddpcm_flow.sv gold/rtl/codec/cz_ddpcm_minmax.sv gold/rtl/codec/cz_ddpcm_prefix.sv gold/rtl/codec/cz_ddpcm_dec_corr.sv gold/rtl/codec/cz_ddpcm_dec.sv gold/rtl/tile/cz_tile_pkg.sv gold/rtl/tile/cz_tile_decoder.sv gold/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
 hierarchy -top cz_tile_fill
 proc
-expose -input w:dec_in_ready w:dec_out_valid w:dec_out_block w:dec_out_min w:dec_out_max w:dec_out_user
+expose -input w:dec_fill_ready w:dec_out_valid w:dec_out_block w:dec_out_user w:dec_ext_busy
 expose w:dec_in_valid w:dec_state w:dec_data w:dec_in_user w:dec_out_ready
-delete t:cz_ddpcm_dec
+delete t:cz_tile_decoder
 hierarchy -top cz_tile_fill -purge_lib
 prep -top cz_tile_fill
 opt_dff -nodffe -nosdff
@@ -13,12 +13,12 @@ setundef -init -zero
 async2sync
 
 [gate]
-read_slang -D CZ_NO_ASSERT --blackboxed-module cz_ddpcm_dec -I gate/rtl/common gate/rtl/pkg/cz_pkg.sv gate/rtl/common/cz_fifo.sv gate/rtl/codec/cz_ddpcm_pkg.sv gate/rtl/codec/cz_ddpcm_delay.sv gate/rtl/codec/cz_ddpcm_flow.sv gate/rtl/codec/cz_ddpcm_minmax.sv gate/rtl/codec/cz_ddpcm_prefix.sv gate/rtl/codec/cz_ddpcm_dec_corr.sv gate/rtl/codec/cz_ddpcm_dec.sv gate/rtl/tile/cz_tile_pkg.sv gate/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
+read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gate/rtl/common gate/rtl/pkg/cz_pkg.sv gate/rtl/common/cz_fifo.sv gate/rtl/codec/cz_ddpcm_pkg.sv gate/rtl/codec/cz_ddpcm_delay.sv gate/rtl/codec/cz_ddpcm_flow.sv gate/rtl/codec/cz_ddpcm_minmax.sv gate/rtl/codec/cz_ddpcm_prefix.sv gate/rtl/codec/cz_ddpcm_dec_corr.sv gate/rtl/codec/cz_ddpcm_dec.sv gate/rtl/tile/cz_tile_pkg.sv gate/rtl/tile/cz_tile_decoder.sv gate/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
 hierarchy -top cz_tile_fill
 proc
-expose -input w:dec_in_ready w:dec_out_valid w:dec_out_block w:dec_out_min w:dec_out_max w:dec_out_user
+expose -input w:dec_fill_ready w:dec_out_valid w:dec_out_block w:dec_out_user w:dec_ext_busy
 expose w:dec_in_valid w:dec_state w:dec_data w:dec_in_user w:dec_out_ready
-delete t:cz_ddpcm_dec
+delete t:cz_tile_decoder
 hierarchy -top cz_tile_fill -purge_lib
 prep -top cz_tile_fill
 opt_dff -nodffe -nosdff
@@ -31,7 +31,7 @@ nodefault
 gold-nomatch it_fresh_q
 gold-nomatch it_s_q
 gold-match rst_ni
-gold-match /dec_(in_valid|in_ready|state|data|in_user|out_valid|out_ready|out_block|out_min|out_max|out_user)/
+gold-match /dec_(in_valid|fill_ready|state|data|in_user|out_valid|out_ready|out_block|out_user|ext_busy)/
 gold-match /[a-z0-9_]+_[io]/
 gold-match /[a-z0-9_.]*_q/
 
