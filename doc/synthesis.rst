@@ -346,11 +346,19 @@ the macros.
      - none
      - +398.9
      - 0.0 (0)
-   * - ``clear``
+   * - ``clear``, own decoder
      - 18 min
      - 419,110
      - 61,451
      - 78,989
+     - none
+     - +121.5
+     - 0.0 (0)
+   * - ``clear``, decoding in the tile cache
+     - 9 min
+     - 130,968
+     - 18,128
+     - 23,351
      - none
      - +121.5
      - 0.0 (0)
@@ -376,8 +384,9 @@ the second the RTL after.
 The first metadata row has the tag rows but not yet the tag input buffer, and
 its two failing endpoints are ``evict_ready_o`` and ``widen_ready_o``.
 The codec rows are the encoder and the decoder of ``make synth UNIT=codec``,
-which runs them in turn, and the clear row includes the clear engine's own
-DDPCM decoder. These three ran with ``SYN_CORES=1`` on a loaded machine, which
+which runs them in turn. The first clear row includes the clear engine's own
+DDPCM decoder, and the second is the RTL in which the clear engine sends its
+blocks to the tile cache's decoder instead. These three ran with ``SYN_CORES=1`` on a loaded machine, which
 is why their run times are long.
 
 Every unit run meets the clock. The worst paths are listed below. Paths

@@ -116,7 +116,7 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +347, +669, +565, +496, +399 ps | `make synth UNIT=...` |
 | Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163 | `make synth UNIT=...` |
 | Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 145,285, 25,189, +320 ps | `make synth UNIT=sb` |
-| Clear engine alone (`clear`, with its DDPCM decoder): cells, register bits, worst setup slack | slack 0 or more | 419,110, 78,989, +122 ps | `make synth UNIT=clear` |
+| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 130,968, 23,351, +122 ps | `make synth UNIT=clear` |
 | Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
 | DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 329,064, 47,125, +964 ps | `make synth UNIT=codec` |
 | DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 289,622, 55,723, +910 ps | `make synth UNIT=codec` |
@@ -161,10 +161,10 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   records.
 - The design is far above the planned size of about 100,000 cells. Units
   synthesized alone give 329,064 cells for the encoder, 289,622 for the
-  decoder (the tile cache holds one of each), 419,110 for the clear engine
-  with its own decoder and 145,285 for the scoreboard, mostly samples and
-  packets in pipeline registers and the clear engine's chunk staging in
-  flops.
+  decoder (the tile cache holds one of each, and the clear engine uses the
+  tile cache's decoder), 130,968 for the clear engine and 145,285 for the
+  scoreboard, mostly samples and packets in pipeline registers and the clear
+  engine's chunk staging in flops.
 - The power figure (`make power`) covers `cmd`, `hiz`, `ds`, `sb` and `axi`
   only, and the simulation activity annotates 1 to 4 % of their pins, so it
   mostly reflects OpenSTA's default activity. The tile cache, the metadata
