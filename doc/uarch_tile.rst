@@ -268,10 +268,10 @@ until every earlier draw has retired, flush and invalidate the tile cache
 first, and hold back every later command, so no fill runs during a walk.
 
 ``cz_tile_decoder`` counts the clear engine's blocks from request to result
-pop, and ``empty_o`` of ``cz_tile_fill`` is low while any is outstanding. The tile
-cache is therefore not idle and keeps its clock until the last result has
-been taken, and the request valid wakes it (see the power controller notes).
-A maintenance operation waits for the same empty flag, so it also waits for
+pop, and ``empty_o`` of ``cz_tile_fill`` is low while any is outstanding. The
+tile cache is therefore not idle and keeps its clock until the last result has
+been taken, and the request valid wakes it (see the power controller notes). A
+maintenance operation waits for the same empty flag, so it also waits for
 outstanding clear results.
 
 Both units take the same synchronized reset in ``cz_top``. A reset of the
@@ -281,11 +281,11 @@ is not decoding, which is the only way a result from before a reset of the
 clear engine alone could appear. Its next walk starts only after tile cache
 maintenance, which waits for the result buffer to empty.
 
-Assertions in ``cz_tile_decoder`` check the request and result handshakes, that
-a clear result always finds room, and that the result count stays within the
-buffer. A simulation shadow of the decoder contents checks that every result
-leaves once, in request order, with the client and tag it entered with, and
-that the clear engine's results pop in the order of its requests.
+Assertions in ``cz_tile_decoder`` check the request and result handshakes,
+that a clear result always finds room, and that the result count stays within
+the buffer. A simulation shadow of the decoder contents checks that every
+result leaves once, in request order, with the client and tag it entered with,
+and that the clear engine's results pop in the order of its requests.
 
 Write-back
 ----------
