@@ -98,8 +98,12 @@ clean:
 # The stock flow runs from $(FLOW_HOME) on ASAP7. Timing is reported, not gated.
 # UNIT=<name> synthesizes one unit on its own, with its own SDC written from
 # syn/constraints.sdc. A unit of two modules (codec) runs them in turn.
+# Without UNIT the chip is built from its units: each unit of SYN_CHIP_UNITS is
+# synthesized on its own, SYN_JOBS at a time, the top is synthesized with those
+# units as black boxes, and the joined netlist is timed against the chip's SDC.
 SYN_WORK := $(abspath $(BUILD)/syn)
 SYN_CORES ?= 2
+SYN_JOBS ?= 2
 SYN_TOP_cmd := cz_cmd
 SYN_TOP_meta := cz_meta_cache
 SYN_TOP_hiz := cz_hiz
@@ -110,26 +114,43 @@ SYN_TOP_axi := cz_axi_mst
 SYN_TOP_clear := cz_clear
 SYN_TOP_sb := cz_sb
 SYN_TOP_codec := cz_ddpcm_enc cz_ddpcm_dec
+SYN_CHIP_UNITS := tile clear sb meta ds axi cmd hiz export
+SYN_INST_cmd := u_cmd
+SYN_INST_meta := u_meta_cache
+SYN_INST_hiz := u_hiz
+SYN_INST_tile := u_tile_cache
+SYN_INST_ds := u_ds
+SYN_INST_export := u_ds_export
+SYN_INST_axi := u_axi_mst
+SYN_INST_clear := u_clear
+SYN_INST_sb := u_sb
+SYN_CHIP_BLACKBOXES := $(foreach unit,$(SYN_CHIP_UNITS),$(SYN_TOP_$(unit)))
 SYN_TOPS := $(if $(UNIT),$(SYN_TOP_$(UNIT)),cz_top)
 SYN_TOP ?= $(firstword $(SYN_TOPS))
 SYN_SDC = $(if $(filter cz_top,$(SYN_TOP)),$(abspath syn/constraints.sdc),$(SYN_WORK)/$(SYN_TOP).sdc)
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
-	CZ_SYN_TOP=$(SYN_TOP) CZ_SYN_UNIT_SDC=$(filter-out $(abspath syn/constraints.sdc),$(SYN_SDC))
+	CZ_SYN_TOP=$(SYN_TOP) CZ_SYN_UNIT_SDC=$(filter-out $(abspath syn/constraints.sdc),$(SYN_SDC)) \
+	CZ_SYN_BLACKBOXES="$(if $(filter cz_top,$(SYN_TOP)),$(SYN_CHIP_BLACKBOXES))"
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_TIMING = $(SYN_WORK)/$(SYN_TOP)_timing.rpt
+SYN_NETLIST = $(if $(filter cz_top,$(SYN_TOP)),$(SYN_WORK)/cz_top_chip.v,$(SYN_RESULTS)/1_2_yosys.v)
 SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_128x64.sv
 STA ?= sta
 
-.PHONY: synth synth-one synth-timing synth-sdc lint-macros
+.PHONY: synth synth-chip synth-chip-units synth-one synth-timing synth-sdc lint-macros
 
 synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
 	@test -n "$(SYN_TOPS)" || { echo "unknown UNIT '$(UNIT)'"; exit 1; }
-	@for top in $(SYN_TOPS); do \
-	  $(MAKE) --no-print-directory synth-one SYN_TOP=$$top || exit 1; \
-	done
+	@if [ -z "$(UNIT)" ]; then \
+	  $(MAKE) --no-print-directory synth-chip || exit 1; \
+	else \
+	  for top in $(SYN_TOPS); do \
+	    $(MAKE) --no-print-directory synth-one SYN_TOP=$$top || exit 1; \
+	  done; \
+	fi
 
 synth-one: synth-sdc
 	@mkdir -p $(SYN_WORK)
@@ -137,6 +158,29 @@ synth-one: synth-sdc
 	$(SYN_FLOW) synth || exit 1; \
 	echo "$(SYN_TOP) synthesis took $$(( ($$(date +%s) - start + 30) / 60 )) min" | tee $(SYN_WORK)/$(SYN_TOP)_time.txt
 	@$(MAKE) --no-print-directory synth-timing SYN_TOP=$(SYN_TOP)
+
+# CHIP
+# Unit module names are unique in the joined netlist, because the front end
+# names every kept submodule after its instance path below the unit's top.
+synth-chip-units: $(addprefix synth-unit-,$(SYN_CHIP_UNITS))
+
+synth-unit-%:
+	@$(MAKE) --no-print-directory synth-one SYN_TOP=$(SYN_TOP_$*)
+
+synth-chip:
+	@mkdir -p $(SYN_WORK)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-chip-units || exit 1; \
+	$(MAKE) --no-print-directory SYN_TOP=cz_top synth-sdc || exit 1; \
+	$(MAKE) --no-print-directory SYN_TOP=cz_top synth-glue || exit 1; \
+	echo "cz_top synthesis took $$(( ($$(date +%s) - start + 30) / 60 )) min" | tee $(SYN_WORK)/cz_top_time.txt
+	$(PYTHON) syn/join_netlists.py --out $(SYN_WORK)/cz_top_chip.v \
+	  $(SYN_WORK)/results/asap7/cz_top/base/1_2_yosys.v \
+	  $(foreach unit,$(SYN_CHIP_UNITS),$(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v)
+	@$(MAKE) --no-print-directory synth-timing SYN_TOP=cz_top
+
+synth-glue:
+	$(SYN_FLOW) synth
 
 # A unit's ports get the same budgets as the chip's, and its exceptions are
 # the chip's exceptions for the ports it has.
@@ -148,16 +192,17 @@ synth-sdc:
 	fi
 
 synth-timing: synth-sdc
-	@test -s $(SYN_RESULTS)/1_2_yosys.v || { echo "no synthesized netlist"; exit 1; }
+	@test -s $(SYN_NETLIST) || { echo "no synthesized netlist"; exit 1; }
 	@test -s $(SYN_REPORTS)/synth_stat.txt || { echo "no synthesis statistics"; exit 1; }
 	CZ_SYN_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://')" \
-	CZ_SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v CZ_SYN_SDC=$(SYN_SDC) CZ_SYN_TOP=$(SYN_TOP) \
+	CZ_SYN_NETLIST=$(SYN_NETLIST) CZ_SYN_SDC=$(SYN_SDC) CZ_SYN_TOP=$(SYN_TOP) \
 	  $(STA) -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_TIMING) 2>&1
 	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== WORST REGISTER PATH" "== SUMMARY" "== UNITS" "Startpoint:" "^tns " "^wns " "^worst slack "; do \
 	  grep -q "$$section" $(SYN_TIMING) || { echo "timing report lacks '$$section'"; exit 1; }; \
 	done
 	@! grep -E "^(Error|\[ERROR)|^Warning: .*(not found|unknown)" $(SYN_TIMING)
 	set -o pipefail; $(PYTHON) syn/synth_summary.py --top $(SYN_TOP) --stat $(SYN_REPORTS)/synth_stat.txt \
+	  $(if $(filter cz_top,$(SYN_TOP)),$(foreach unit,$(SYN_CHIP_UNITS),--unit $(SYN_INST_$(unit))=$(SYN_TOP_$(unit))=$(SYN_WORK)/reports/asap7/$(SYN_TOP_$(unit))/base/synth_stat.txt)) \
 	  --timing $(SYN_TIMING) --time $(SYN_WORK)/$(SYN_TOP)_time.txt \
 	  | tee $(SYN_WORK)/$(SYN_TOP)_summary.txt
 	@echo "timing report in $(SYN_TIMING)"

@@ -28,6 +28,9 @@ export SYNTH_ARGS = -noabc
 # which did not end. Modules below the platform's keep size are flattened
 # into their parents.
 export SYNTH_HIERARCHICAL = 1
+# The chip run synthesizes its units on their own and reads them here as
+# black boxes.
+export SYNTH_BLACKBOXES = $(CZ_SYN_BLACKBOXES)
 export ADDER_MAP_FILE :=
 
 # MACROS

@@ -63,6 +63,18 @@ def parse_stat(path, top):
     return cells, area, flops, macros
 
 
+def count_instances(path, modules):
+    """Count the cells of the given module types in the hierarchy totals."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    count = 0
+    for line in hierarchy_section(text, "").splitlines():
+        match = re.match(r"^\s*(\d+)\s+(?:[\d.E+-]+\s+)?(\S+)\s*$", line)
+        if match and match.group(2) in modules:
+            count += int(match.group(1))
+    return count
+
+
 def parse_units(path, top):
     """Sum the local figures of every module below each instance of the top."""
     with open(path, encoding="utf-8") as handle:
@@ -130,9 +142,29 @@ def main():
     parser.add_argument("--stat", required=True)
     parser.add_argument("--timing", required=True)
     parser.add_argument("--time", required=True)
+    parser.add_argument("--unit", action="append", default=[], metavar="INSTANCE=MODULE=STAT",
+                        help="a unit synthesized on its own and read as a black box by the top")
     args = parser.parse_args()
 
     cells, area, flops, macros = parse_stat(args.stat, args.top)
+    units = parse_units(args.stat, args.top)
+    separate = {}
+    for entry in args.unit:
+        parts = entry.split("=", 2)
+        if len(parts) != 3:
+            fail(f"bad --unit {entry}")
+        separate[parts[1]] = (parts[0], parts[2])
+    if separate:
+        cells -= count_instances(args.stat, separate)
+    for module, (instance, path) in sorted(separate.items()):
+        unit_cells, unit_area, unit_flops, unit_macros = parse_stat(path, module)
+        cells += unit_cells
+        area += unit_area
+        flops += unit_flops
+        for name, count in unit_macros.items():
+            macros[name] = macros.get(name, 0) + count
+        units[instance] = {"cells": unit_cells, "area": unit_area, "flops": unit_flops,
+                           "macros": sum(unit_macros.values())}
     wns, tns, violating, worst = parse_timing(args.timing)
     minutes = parse_runtime(args.time)
     macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
@@ -147,7 +179,6 @@ def main():
     print(f"tns              {tns:.1f} ps")
     print(f"violating        {violating}")
 
-    units = parse_units(args.stat, args.top)
     timing = parse_unit_timing(args.timing)
     if len(units) > 1:
         print()
