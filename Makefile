@@ -179,8 +179,10 @@ synth-chip:
 	  $(foreach unit,$(SYN_CHIP_UNITS),$(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v)
 	@$(MAKE) --no-print-directory synth-timing SYN_TOP=cz_top
 
+# The flow's next step reads the netlist into OpenROAD, which has no view of
+# the black boxes, so the top's run stops at the synthesized netlist.
 synth-glue:
-	$(SYN_FLOW) synth
+	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
 
 # A unit's ports get the same budgets as the chip's, and its exceptions are
 # the chip's exceptions for the ports it has.

@@ -61,10 +61,34 @@ Results).
 Running make synth
 ------------------
 
-``make synth`` runs the flow's synthesis step for ``cz_top`` into
-``build/syn`` on two cores (``SYN_CORES``) and then times the netlist with
-``syn/synth_timing.tcl``. ``make synth UNIT=<unit>`` does the same for one
-unit as the top.
+``make synth UNIT=<unit>`` runs the flow's synthesis step for one unit as the
+top into ``build/syn`` on two cores (``SYN_CORES``) and then times the netlist
+with ``syn/synth_timing.tcl`` against the unit's SDC.
+
+``make synth`` without ``UNIT`` builds the chip from its units, because one
+Yosys process for the whole chip maps module after module on one core and
+held about 10 GB. The steps are:
+
+- Every unit of the table below except ``codec`` is synthesized as a unit
+  run, ``SYN_JOBS`` runs at a time (two by default). Each one leaves its own
+  netlist, statistics and unit timing report.
+- ``cz_top`` is synthesized with those units as black boxes, so its run maps
+  only the reset synchronizer, the packet join, the power controller and the
+  wiring. The keep-size pass cannot size a black box, so this run keeps every
+  module. It stops at the netlist, because OpenROAD has no view of the black
+  boxes.
+- ``syn/join_netlists.py`` joins the top's netlist and the unit netlists into
+  ``build/syn/cz_top_chip.v``. It fails if two files define the same module.
+  The front end names every submodule after its instance path below the run's
+  top, so the units never share a module name. The black-box instances carry
+  the units' default parameters, which the timer does not read, and the script
+  drops them. Every unit is instantiated with its defaults, so nothing is lost.
+- The joined netlist is timed against ``syn/constraints.sdc``, and the summary
+  adds the units' statistics to the top's.
+
+A unit run inside the chip run is the same run as ``make synth UNIT=<unit>``,
+and its summary is written too. Optimization never crosses a unit boundary in
+either case, because synthesis is hierarchical.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +147,9 @@ reported but not gated at this stage.
    * - File
      - Content
    * - ``build/syn/results/asap7/<top>/base/1_2_yosys.v``
-     - synthesized netlist
+     - synthesized netlist (for ``cz_top``, without its units)
+   * - ``build/syn/cz_top_chip.v``
+     - joined netlist of the chip
    * - ``build/syn/reports/asap7/<top>/base/synth_stat.txt``
      - cell count and area by module and cell type
    * - ``build/syn/logs/asap7/<top>/base/1_2_yosys.log``

@@ -29,8 +29,12 @@ export SYNTH_ARGS = -noabc
 # into their parents.
 export SYNTH_HIERARCHICAL = 1
 # The chip run synthesizes its units on their own and reads them here as
-# black boxes.
+# black boxes. The keep-size pass has no area for a black box and stops, so
+# the top's run keeps every module instead.
 export SYNTH_BLACKBOXES = $(CZ_SYN_BLACKBOXES)
+ifneq ($(strip $(CZ_SYN_BLACKBOXES)),)
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 export ADDER_MAP_FILE :=
 
 # MACROS

@@ -5,6 +5,9 @@ import re
 import sys
 
 MODULE_RE = re.compile(r"^\s*module\s+(\\\S+|\w+)", re.M)
+# A black-box instance keeps the unit's default parameters, which the timer's
+# netlist reader does not take. Mapped cells carry none.
+PARAMS_RE = re.compile(r"^(\s*\w+)\s*#\((?:\s*\.\w+\([^()]*\)\s*,?)*\s*\)", re.M)
 
 
 def fail(message):
@@ -34,6 +37,9 @@ def main():
             if name in owner:
                 fail(f"module {name} is defined in {owner[name]} and in {path}")
             owner[name] = path
+        if not texts:
+            text, count = PARAMS_RE.subn(r"\1", text)
+            print(f"dropped the parameters of {count} black-box instances in {path}")
         texts.append(text)
 
     with open(args.out, "w", encoding="utf-8") as handle:
