@@ -97,6 +97,12 @@ younger request reaches the test stage.
 * The matches are computed one stage early, against the stages that become the
   sources, so the forward stage is a one-hot mux.
 
+The history stays in flops. Its five addresses are compared with the read
+address in every clock, and its data is a five-deep delay line of 1,280-bit
+words. No register file is that shallow, and a ``cz_ram_1r1w`` in its place
+would add a read register as wide as an entry and a bypass for the result
+written in the same clock, which is more than the history it replaces.
+
 Depth and stencil are selected separately. A request without ``use_stencil``
 does not write stencil, so its stencil is never a forwarding source, and the
 stencil of a younger request comes from an older source or from the read data.
