@@ -83,6 +83,10 @@ Knobs
      - 80
      - Chance in percent that AR, AW and W ready are high in a cycle, and that
        a due R beat or B response is offered
+   * - ``axi_write_ready_own``, ``axi_write_ready_pct``
+     - 0, 80
+     - When set, AW and W ready take their chance from ``axi_write_ready_pct``
+       instead, so a test can stall the write channel alone
    * - ``hiz_ready_pct``, ``result_ready_pct``
      - 80, 80
      - Chance that ``hiz_ready_i`` and ``res_ready_i`` are high

@@ -252,8 +252,8 @@ class cz_axi_mem;
       match_write_data();
 
       ar_ready_q = rng.chance(cfg.axi_ready_pct);
-      aw_ready_q = rng.chance(cfg.axi_ready_pct);
-      w_ready_q  = rng.chance(cfg.axi_ready_pct);
+      aw_ready_q = rng.chance(write_ready_pct());
+      w_ready_q  = rng.chance(write_ready_pct());
       if (!r_valid_q) pick_read_beat();
       if (!b_valid_q) pick_response();
       vif.cb.ar_ready <= ar_ready_q;
@@ -265,6 +265,10 @@ class cz_axi_mem;
       vif.cb.b <= b_q;
     end
   endtask
+
+  local function int unsigned write_ready_pct();
+    return cfg.axi_write_ready_own ? cfg.axi_write_ready_pct : cfg.axi_ready_pct;
+  endfunction
 
   local task drive_idle();
     ar_ready_q = 1'b0;

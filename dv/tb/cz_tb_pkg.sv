@@ -85,6 +85,8 @@ package cz_tb_pkg;
     bit axi_write_latency_own = 1'b0;  // write responses use the two knobs below
     int unsigned axi_write_min_latency = 4;
     int unsigned axi_write_max_latency = 40;
+    bit axi_write_ready_own = 1'b0;  // AW and W ready use the knob below
+    int unsigned axi_write_ready_pct = 80;
 
     // Shader
     int unsigned shader_ready_pct = 80;  // sh_req_ready_i high in a cycle
