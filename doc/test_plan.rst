@@ -368,6 +368,59 @@ Tests
        (8 %). Pass masks throughout, the compressed image and the image after
        DECOMPRESS at the end. Seeds 1, 2 and 3
      - Commands between draws on cached, compressed tiles, RESUMMARIZE bounds
+   * - ``decompress_interleaved``
+     - Three layers at 2x D24 (128 x 64) and 4x D32F (96 x 48), every tile
+       drawn with planes (QUARTER), edges (HALF), noise (RAW) and single
+       blocks, under random AXI latency and backpressure. DECOMPRESS of one
+       layer and RESUMMARIZE of another, then the exact image of the first,
+       the exact bounds of the second and the compressed image of the rest.
+       Then three rounds of a draw in flight, DECOMPRESS and RESUMMARIZE of
+       two other layers and three draws behind them on random tiles of every
+       layer (far tiles among them for HiZ to reject), which miss in the
+       emptied tile cache. Whole-layer commands wait for earlier draws and
+       hold later commands, so fills cannot overlap the layer walk. The test
+       checks that order from the AXI log: no tile-stream burst may be
+       addressed between the first and last clear-stream burst of a round, and
+       tile fills must follow. Pass masks, HiZ answers, one query count per
+       pass, the compressed image after every round and the image after
+       DECOMPRESS are checked
+     - Decoder shared by the layer walk and tile fills, fills right behind
+       DECOMPRESS and RESUMMARIZE
+   * - ``meta_thrash``
+     - 12 layers of 256 x 256 at 1x D24 and six layers of 512 x 128 at 2x
+       D32F. A layer is 1,024 tiles, so one tile position falls into the same
+       metadata set in every layer. Rounds draw 32 (24) positions in every
+       layer, layers in a new order each round, so each used set cycles more
+       lines than it has ways and every visit finds its line evicted, followed
+       by random tiles over the whole surface. Write responses take 50 to 300
+       cycles and AW and W ready stall for 100 to 800 cycles at a time. Pass
+       masks, HiZ answers, the compressed image of every layer, the exact
+       bounds after RESUMMARIZE and the image of two layers after DECOMPRESS
+       are checked, and at least one metadata line must be filled twice
+     - Metadata misses and dirty line write-backs under write backpressure
+   * - ``writeback_backpressure``
+     - Two layers of 512 x 64 at 4x D32F and of 1,024 x 32 at 1x D24, two
+       sweeps each over every tile in random order, mostly planes and edges,
+       so nearly every new tile evicts a dirty compressible tile. Reads take
+       150 to 400 cycles, write responses 100 to 400, and AW and W ready stall
+       for 300 to 1,500 cycles between phases at 25 %. Pass masks, more than
+       200 write-back jobs, the compressed image with QUARTER and HALF blocks
+       present, and the image after DECOMPRESS are checked
+     - Write-back staging with the write channel throttled
+   * - ``decompress_reset``
+     - The setup of ``decompress_interleaved``, then DECOMPRESS, RESUMMARIZE and
+       FLUSH, and a reset after the twelfth clear-stream burst while the fence
+       is not yet posted and AXI transactions are outstanding. An APB read
+       starts on the edge where reset ends, registers read their reset values,
+       and a checked frame and the whole command sequence on a new surface
+       follow, with the image after DECOMPRESS
+     - Reset in the layer walk
+   * - ``writeback_reset``
+     - One sweep of the ``writeback_backpressure`` storm, reset once 40 tile
+       writes are through and a write is outstanding, with tiles still owed.
+       Then the same first access and register checks, a checked frame, and a
+       full storm with the compressed image and the image after DECOMPRESS
+     - Reset with the write-back path full
 
 Metrics
 -------
