@@ -399,13 +399,14 @@ Tests
        are checked, and at least one metadata line must be filled twice
      - Metadata misses and dirty line write-backs under write backpressure
    * - ``writeback_backpressure``
-     - Two layers of 512 x 64 at 4x D32F and of 1,024 x 32 at 1x D24, two
+     - Two layers of 256 x 64 at 4x D32F and of 1,024 x 16 at 1x D24, two
        sweeps each over every tile in random order, mostly planes and edges,
        so nearly every new tile evicts a dirty compressible tile. Reads take
        150 to 400 cycles, write responses 100 to 400, and AW and W ready stall
-       for 300 to 1,500 cycles between phases at 25 %. Pass masks, more than
-       200 write-back jobs, the compressed image with QUARTER and HALF blocks
-       present, and the image after DECOMPRESS are checked
+       for 300 to 1,200 cycles between phases of 200 to 600 cycles at 40 %.
+       Pass masks, more than 200 write-back jobs, the compressed image with
+       QUARTER and HALF blocks present, and the image after DECOMPRESS are
+       checked
      - Write-back staging with the write channel throttled
    * - ``decompress_reset``
      - The setup of ``decompress_interleaved``, then DECOMPRESS, RESUMMARIZE and
@@ -416,10 +417,11 @@ Tests
        follow, with the image after DECOMPRESS
      - Reset in the layer walk
    * - ``writeback_reset``
-     - One sweep of the ``writeback_backpressure`` storm, reset once 40 tile
-       writes are through and a write is outstanding, with tiles still owed.
-       Then the same first access and register checks, a checked frame, and a
-       full storm with the compressed image and the image after DECOMPRESS
+     - One sweep of the ``writeback_backpressure`` storm at 4x D32F, reset
+       once 40 tile writes are through and a write is outstanding, with tiles
+       still owed. Then the same first access and register checks, a checked
+       frame, and a full 1x D24 storm with the compressed image and the image
+       after DECOMPRESS
      - Reset with the write-back path full
 
 Metrics

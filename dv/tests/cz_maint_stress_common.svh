@@ -30,9 +30,9 @@ class cz_maint_stress;
     draw_id = (draw_id + 1) % 256;
     flow.draw_begin(draw_id);
     for (int unsigned layer = first_layer; layer < first_layer + layer_count; layer++)
-    for (int unsigned tile_y = 0; tile_y < (flow.raster.height + 7) / 8; tile_y++)
-    for (int unsigned tile_x = 0; tile_x < (flow.raster.width + 7) / 8; tile_x++)
-    stress.draw_tile(draw_id, layer, tile_x, tile_y, $urandom_range(kinds));
+      for (int unsigned tile_y = 0; tile_y < (flow.raster.height + 7) / 8; tile_y++)
+        for (int unsigned tile_x = 0; tile_x < (flow.raster.width + 7) / 8; tile_x++)
+          stress.draw_tile(draw_id, layer, tile_x, tile_y, $urandom_range(kinds));
     flow.raster.end_draw(draw_id);
     flow.send();
   endtask
@@ -71,8 +71,9 @@ class cz_maint_stress;
   // ===========================================================================
   // WRITE-CHANNEL STALLS
   // ===========================================================================
-  // AW and W ready drop to zero for long phases, with short phases at a low rate in between
-  task start_write_stalls(int unsigned open_pct, int unsigned stall_min, int unsigned stall_max);
+  // AW and W ready drop to zero for long phases, with phases at a low rate in between
+  task start_write_stalls(int unsigned open_pct, int unsigned stall_min, int unsigned stall_max,
+                          int unsigned open_min, int unsigned open_max);
     if (stalls_running) return;
     stalls_running = 1;
     stop_stalls = 0;
@@ -84,7 +85,7 @@ class cz_maint_stress;
           env.wait_cycles($urandom_range(stall_min, stall_max));
           if (stop_stalls) break;
           env.cfg.axi_write_ready_pct = open_pct;
-          env.wait_cycles($urandom_range(40, 300));
+          env.wait_cycles($urandom_range(open_min, open_max));
         end
         env.cfg.axi_write_ready_own = 0;
         stalls_running = 0;
@@ -129,8 +130,14 @@ class cz_maint_stress;
         if (tile_bursts_inside <= 4)
           $display(
               "%s: %s tile %s burst at %010h addressed in cycle %0d, inside the clear window %0d..%0d",
-              flow.model.name, label, entry.write ? "write" : "read", entry.addr,
-              entry.start_cycle, first_start, last_end);
+              flow.model.name,
+              label,
+              entry.write ? "write" : "read",
+              entry.addr,
+              entry.start_cycle,
+              first_start,
+              last_end
+          );
       end
       if (!entry.write && entry.start_cycle > last_end) tile_reads_after++;
     end

@@ -37,9 +37,9 @@ task automatic test_decompress_interleaved(cz_env env);
     check.clear_counts();
     for (int unsigned layer = 0; layer < 3; layer++) check.check_layer(layer);
     check.report(pass == 0 ? "2x D24 drawn" : "4x D32F drawn");
-    env.check(check.wanted[BLK_QUARTER] != 0 && check.wanted[BLK_HALF] != 0 &&
-                  check.wanted[BLK_RAW] != 0,
-              "decompress_interleaved: the stimulus does not give every compressed state");
+    env.check(
+        check.wanted[BLK_QUARTER] != 0 && check.wanted[BLK_HALF] != 0 && check.wanted[BLK_RAW] != 0,
+        "decompress_interleaved: the stimulus does not give every compressed state");
 
     // DECOMPRESS AND RESUMMARIZE ALONE
     // Layer 0 must be the exact image with every block RAW, layer 1 keeps its block states and
@@ -49,8 +49,9 @@ task automatic test_decompress_interleaved(cz_env env);
     flow.flush_and_wait(1_000_000);
     flow.check_image(0);
     wrong = maint.stress.bounds_mismatches(1);
-    $display("decompress_interleaved: pass %0d, layer 1 summarized, %0d tiles with bounds not exact",
-             pass, wrong);
+    $display(
+        "decompress_interleaved: pass %0d, layer 1 summarized, %0d tiles with bounds not exact",
+        pass, wrong);
     wrong_total += wrong;
     check.check_layer(1);
     check.check_layer(2);
@@ -83,10 +84,10 @@ task automatic test_decompress_interleaved(cz_env env);
   end
   check.finish();
   env.check(orders_checked == 6, "decompress_interleaved: order not checked in every round");
-  env.check(wrong_total == 0, $sformatf(
-            "decompress_interleaved: %0d tiles with bounds other than their exact contents",
-            wrong_total
-            ));
+  env.check(
+      wrong_total == 0, $sformatf(
+      "decompress_interleaved: %0d tiles with bounds other than their exact contents", wrong_total
+      ));
   flow.finish();
 endtask
 `CZ_TEST(decompress_interleaved)

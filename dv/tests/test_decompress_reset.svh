@@ -9,7 +9,7 @@ task automatic test_decompress_reset(cz_env env);
   env.cfg.watchdog_cycles = 8_000_000;
   void'($urandom(env.cfg.seed + 4343));
   flow.start_checker();
-  maint = new(env, flow);
+  maint   = new(env, flow);
   traffic = new(env);
   traffic.run();
   repeat (16) values.push_back(flow.raster.encode_depth(0.1 + real'($urandom_range(800)) / 1000.0));
@@ -24,7 +24,8 @@ task automatic test_decompress_reset(cz_env env);
   env.cmd_flush(flow.fence_value);
   wait_traffic(env, traffic, 1 << STR_CLEAR, 12, "decompress");
   env.read_reg(RegFence, fence);
-  env.check(fence != flow.fence_value, "decompress: DECOMPRESS and RESUMMARIZE done before the reset");
+  env.check(fence != flow.fence_value,
+            "decompress: DECOMPRESS and RESUMMARIZE done before the reset");
   env.check(env.mem.outstanding_reads() + env.mem.outstanding_writes() != 0,
             "decompress: no AXI transaction outstanding at the reset");
   reset_and_check(env, flow, "decompress");

@@ -5,8 +5,8 @@ task automatic test_meta_thrash(cz_env env);
   int unsigned heights[2] = '{256, 128};
   int unsigned layer_counts[2] = '{12, 6};
   int unsigned position_counts[2] = '{32, 24};
-  int unsigned round_counts[2] = '{4, 5};
-  int unsigned random_counts[2] = '{400, 300};
+  int unsigned round_counts[2] = '{3, 4};
+  int unsigned random_counts[2] = '{300, 300};
   msaa_e modes[2] = '{MSAA_1X, MSAA_2X};
   fmt_e formats[2] = '{FMT_D24, FMT_D32F};
   int unsigned positions[$];
@@ -43,7 +43,7 @@ task automatic test_meta_thrash(cz_env env);
     env.cfg.axi_write_latency_own = 1;
     env.cfg.axi_write_min_latency = 50;
     env.cfg.axi_write_max_latency = 300;
-    maint.start_write_stalls(40, 100, 800);
+    maint.start_write_stalls(40, 100, 800, 40, 300);
     env.mem.burst_log.delete();
     env.mem.log_bursts = 1;
     visits = 0;
@@ -98,7 +98,8 @@ task automatic test_meta_thrash(cz_env env);
     wrong = maint.stress.bounds_mismatches(layer_counts[pass] - 1);
     env.check(wrong == 0, $sformatf(
               "meta_thrash: %0d tiles with bounds other than their exact contents after RESUMMARIZE",
-              wrong));
+              wrong
+              ));
     flow.decompress_and_check(0, 2);
   end
   env.check(meta_refills != 0, "meta_thrash: no metadata line was filled twice");

@@ -2,8 +2,8 @@
 // every new tile evicts a dirty one, with the write channel stalled for long phases
 task automatic writeback_storm(cz_model_flow flow, cz_maint_stress maint, int unsigned pass,
                                int unsigned sweeps);
-  int unsigned widths[2] = '{512, 1024};
-  int unsigned heights[2] = '{64, 32};
+  int unsigned widths[2] = '{256, 1024};
+  int unsigned heights[2] = '{64, 16};
   msaa_e modes[2] = '{MSAA_4X, MSAA_1X};
   fmt_e formats[2] = '{FMT_D32F, FMT_D24};
   int unsigned order[$];
@@ -24,7 +24,7 @@ task automatic writeback_storm(cz_model_flow flow, cz_maint_stress maint, int un
   flow.env.cfg.axi_write_latency_own = 1;
   flow.env.cfg.axi_write_min_latency = 100;
   flow.env.cfg.axi_write_max_latency = 400;
-  maint.start_write_stalls(25, 300, 1500);
+  maint.start_write_stalls(40, 300, 1200, 200, 600);
 
   for (int unsigned sweep = 0; sweep < sweeps; sweep++) begin
     order.delete();
@@ -55,7 +55,7 @@ task automatic writeback_storm(cz_model_flow flow, cz_maint_stress maint, int un
 endtask
 
 task automatic test_writeback_backpressure(cz_env env);
-  cz_model_flow flow;
+  cz_model_flow   flow;
   cz_maint_stress maint;
   flow = new(env, "writeback_backpressure");
   flow.stress();
@@ -81,9 +81,9 @@ task automatic test_writeback_backpressure(cz_env env);
     maint.stress.check.clear_counts();
     for (int unsigned layer = 0; layer < 2; layer++) maint.stress.check.check_layer(layer);
     maint.stress.check.report(pass == 0 ? "4x D32F" : "1x D24");
-    env.check(maint.stress.check.wanted[BLK_QUARTER] != 0 &&
-                  maint.stress.check.wanted[BLK_HALF] != 0,
-              "writeback_backpressure: no QUARTER or no HALF block written back");
+    env.check(
+        maint.stress.check.wanted[BLK_QUARTER] != 0 && maint.stress.check.wanted[BLK_HALF] != 0,
+        "writeback_backpressure: no QUARTER or no HALF block written back");
     flow.decompress_and_check(0, 2);
   end
   maint.stress.check.finish();

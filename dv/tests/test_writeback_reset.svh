@@ -8,7 +8,7 @@ task automatic test_writeback_reset(cz_env env);
   env.cfg.watchdog_cycles = 8_000_000;
   void'($urandom(env.cfg.seed + 4444));
   flow.start_checker();
-  maint = new(env, flow);
+  maint   = new(env, flow);
   traffic = new(env);
   traffic.run();
   repeat (16) values.push_back(flow.raster.encode_depth(0.1 + real'($urandom_range(800)) / 1000.0));
@@ -23,9 +23,11 @@ task automatic test_writeback_reset(cz_env env);
   end
   env.check(traffic.writes[STR_TILE] >= 40 && env.mem.outstanding_writes() != 0,
             "write-back storm: no write-back outstanding after 40 tile writes");
-  env.check(flow.model.outstanding() != 0, "write-back storm: every tile answered before the reset");
-  $display("writeback_reset: reset with %0d reads and %0d writes outstanding, %0d tile writes so far",
-           env.mem.outstanding_reads(), env.mem.outstanding_writes(), traffic.writes[STR_TILE]);
+  env.check(flow.model.outstanding() != 0,
+            "write-back storm: every tile answered before the reset");
+  $display(
+      "writeback_reset: reset with %0d reads and %0d writes outstanding, %0d tile writes so far",
+      env.mem.outstanding_reads(), env.mem.outstanding_writes(), traffic.writes[STR_TILE]);
   reset_and_check(env, flow, "write-back storm");
   maint.stop_write_stalls();
   env.cfg.axi_write_latency_own = 0;
@@ -34,7 +36,7 @@ task automatic test_writeback_reset(cz_env env);
 
   // A full storm after the reset, checked to the end
   env.mem.log_bursts = 1;
-  writeback_storm(flow, maint, 0, 1);
+  writeback_storm(flow, maint, 1, 1);
   flow.flush_and_wait(4_000_000);
   maint.stop_write_stalls();
   env.mem.log_bursts = 0;
