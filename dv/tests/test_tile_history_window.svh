@@ -15,7 +15,7 @@ task automatic test_tile_history_window(cz_env env);
   int unsigned revisits;
   int unsigned close_refills;
   int unsigned draw_id;
-  int unsigned found[$];
+  int found[$];
   int unsigned pick;
   depth_state_t state;
   flow = new(env, "tile_history_window");
