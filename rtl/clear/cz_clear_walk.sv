@@ -39,10 +39,7 @@ module cz_clear_walk
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned BufferBeats = 128;  // rows of one register file
-  localparam int unsigned BufferPtrWidth = $clog2(BufferBeats);
-  localparam int unsigned ColumnWidth = 64;
-  localparam int unsigned NumColumns = AxiDataWidth / ColumnWidth;
+  localparam int unsigned BufferBeats = 32;
   localparam int unsigned CreditWidth = $clog2(BufferBeats + 1);
   localparam int unsigned BeatIndexWidth = TileCountWidth - 2;
 
@@ -52,6 +49,11 @@ module cz_clear_walk
     WALK_BASES,
     WALK_RUN
   } walk_state_e;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic err;
+  } meta_beat_t;
 
   // ===========================================================================
   // SETUP
@@ -106,65 +108,31 @@ module cz_clear_walk
   // ===========================================================================
   // BEAT BUFFER
   // ===========================================================================
-  // The head beat is the read data of the last read, which the arrays hold
-  // until the next read. A row is read no earlier than the cycle after its
-  // write, so a read never meets the write of its own row.
-  typedef logic [BufferPtrWidth-1:0] buffer_ptr_t;
-
-  buffer_ptr_t buffer_wr_q, buffer_rd_q;
-  logic [CreditWidth-1:0] stored_q;  // written and not yet read
-  logic head_valid_q;
   logic head_valid;
-  logic buffer_read;
-  logic [AxiDataWidth-1:0] head_data;
-  logic head_err;
+  meta_beat_t head;
+  logic buffer_ready;
+  // FIFO fill level is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(BufferBeats+1)-1:0] buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign mem_rd_ready_o = 1'b1;
-  assign head_valid = head_valid_q;
-  assign buffer_read = (stored_q != '0) && (!head_valid_q || load);
 
-  for (genvar c = 0; c < NumColumns; c++) begin : g_column
-    cz_ram_1r1w #(
-        .Depth(BufferBeats),
-        .Width(ColumnWidth)
-    ) u_buffer (
-        .clk_i  (clk_i),
-        .re_i   (buffer_read),
-        .raddr_i(buffer_rd_q),
-        .rdata_o(head_data[c*ColumnWidth+:ColumnWidth]),
-        .we_i   (mem_rd_valid_i),
-        .waddr_i(buffer_wr_q),
-        .wdata_i(mem_rd_i.data[c*ColumnWidth+:ColumnWidth])
-    );
-  end
-
-  cz_ram_1r1w #(
-      .Depth(BufferBeats),
-      .Width(1)
-  ) u_buffer_err (
-      .clk_i  (clk_i),
-      .re_i   (buffer_read),
-      .raddr_i(buffer_rd_q),
-      .rdata_o(head_err),
-      .we_i   (mem_rd_valid_i),
-      .waddr_i(buffer_wr_q),
-      .wdata_i(mem_rd_i.err)
+  cz_fifo #(
+      .Width($bits(meta_beat_t)),
+      .Depth(BufferBeats)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(mem_rd_valid_i),
+      .push_ready_o(buffer_ready),
+      .push_data_i ({mem_rd_i.data, mem_rd_i.err}),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (load),
+      .pop_data_o  (head),
+      .count_o     (buffer_count)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_wr_q  <= '0;
-      buffer_rd_q  <= '0;
-      stored_q     <= '0;
-      head_valid_q <= 1'b0;
-    end else begin
-      if (mem_rd_valid_i) buffer_wr_q <= buffer_wr_q + 1'b1;
-      if (buffer_read) buffer_rd_q <= buffer_rd_q + 1'b1;
-      stored_q <= stored_q + CreditWidth'(mem_rd_valid_i) - CreditWidth'(buffer_read);
-      if (buffer_read) head_valid_q <= 1'b1;
-      else if (load) head_valid_q <= 1'b0;
-    end
-  end
 
   // ===========================================================================
   // DECODE OF THE HEAD BEAT
@@ -196,8 +164,8 @@ module cz_clear_walk
   // every stored block for its bounds and writes only the entry
   always_comb begin
     for (int e = 0; e < EntriesPerBeat; e++) begin
-      entry_old[e] = head_data[e*64+:64];
-      if (head_err) begin
+      entry_old[e] = head.data[e*64+:64];
+      if (head.err) begin
         entry_old[e] = '0;
         entry_old[e].stencil_cleared = 1'b1;
         entry_old[e].zmax = '1;
@@ -229,7 +197,7 @@ module cz_clear_walk
           if (cleared[e][s] || packed_blocks[e][s]) entry_new[e].state[s] = BLK_RAW;
         end
         entry_new[e].stencil_cleared = 1'b0;
-        changed[e] = in_layer[e] && (depth_need[e] || stencil_need[e] || data_need[e] || head_err);
+        changed[e] = in_layer[e] && (depth_need[e] || stencil_need[e] || data_need[e] || head.err);
       end
       if (!in_layer[e]) entry_new[e] = entry_old[e];
     end
@@ -532,8 +500,7 @@ module cz_clear_walk
   assign busy_o = (state_q != WALK_IDLE);
 
   // CHECKS
-  `CZ_ASSERT(walk_buffer_room, mem_rd_valid_i |-> 32'(stored_q) + 32'(head_valid_q) < BufferBeats)
-  `CZ_ASSERT(walk_head_held, head_valid_q && !buffer_read |=> $stable({head_data, head_err}))
+  `CZ_ASSERT(walk_buffer_room, mem_rd_valid_i |-> buffer_ready)
   `CZ_ASSERT(walk_credit_range, credits_q <= CreditWidth'(BufferBeats))
   `CZ_ASSERT(walk_meta_last,
              work_valid_q && work_depth_q == '0 && work_stencil_q == '0 |-> work_meta_q)
@@ -541,6 +508,6 @@ module cz_clear_walk
   `CZ_ASSERT(walk_row_has_block, work_valid_q && work_depth_q != '0 |-> row_left != '0)
   `CZ_ASSERT_HANDSHAKE(walk_rd_req, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o)
   `CZ_ASSERT_HANDSHAKE(walk_wr, wr_valid_o, wr_ready_i, wr_o)
-  `CZ_COVER(walk_read_error, load && head_err)
+  `CZ_COVER(walk_read_error, load && head.err)
 
 endmodule
