@@ -85,15 +85,9 @@ the unused update fields (bounds valid and a full block mask for depth, zero
 for stencil) so the updates look like their names.
 
 The layer walk reads the layer's metadata in bursts that stop at 512-byte
-boundaries. Reads are issued against 128 credits of a beat buffer, so up to
-128 beats are in flight and read data is always taken. The buffer is four
-``cz_ram_1r1w`` register files of 128x64, one per 64-bit column of a beat,
-beside a 128x1 array for the error flag. Its depth is that of the register
-file, and the credits use all of it. The head beat is the read data of the
-last read, which the arrays hold until the next read. A beat is read no
-earlier than the clock after its write, and the next beat is read in the clock
-the head is taken, so the walk still takes one beat per clock. The head beat
-(four entries) is decoded in one clock. A beat with nothing to do leaves at once,
+boundaries. Reads are issued against 32 credits of a beat buffer, so up to 32
+beats are in flight and read data is always taken. The head beat (four
+entries) is decoded in one clock. A beat with nothing to do leaves at once,
 otherwise it moves to a work register. The register first sends each entry
 that needs stored blocks to the tile worker and waits for its result, and
 then emits one write command per clock:
