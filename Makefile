@@ -119,7 +119,8 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_TIMING = $(SYN_WORK)/$(SYN_TOP)_timing.rpt
-SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_128x64.sv
+SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_32x46.sv \
+	rtl/common/macros/fakeregfile_64x64.sv rtl/common/macros/fakeregfile_128x64.sv
 STA ?= sta
 
 .PHONY: synth synth-one synth-timing synth-sdc lint-macros

@@ -1,0 +1,26 @@
+// Simulation model of the ASAP7 fakeregfile_32x46 register-file macro.
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+  localparam int unsigned Words = 32;
+
+  logic [45:0] mem_q[Words];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) mem_q[waddr_in] <= (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
+  end
+
+  // A read of the address written on the same edge returns the old word.
+  always_ff @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem_q[raddr_in];
+  end
+
+endmodule
