@@ -94,7 +94,7 @@ unit as the top.
 
 A unit run reads the same file lists, so a unit whose module is not in them
 fails in the frontend. The
-timing script reads the WC libraries and the two macro libraries, the netlist
+timing script reads the WC libraries and the macro libraries, the netlist
 and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
 
 - the worst setup path with fanout, capacitance and slew,
@@ -136,7 +136,7 @@ reported but not gated at this stage.
      - SDC of a unit run
 
 ``make lint-macros`` runs Verilator ``-Wall`` and slang on the macro build,
-that is ``rtl/cz_top.f`` with ``CZ_ASAP7_MACROS`` and the two macro models.
+that is ``rtl/cz_top.f`` with ``CZ_ASAP7_MACROS`` and the four macro models.
 
 Constraints
 -----------
@@ -185,47 +185,59 @@ RAM macros
 ----------
 
 RAMs sit behind ``cz_ram_sp`` and ``cz_ram_1r1w``. Without
-``CZ_ASAP7_MACROS`` both wrappers keep their flop model. With it, an array
-above 4,096 bits becomes a macro:
+``CZ_ASAP7_MACROS`` both wrappers keep their flop model. With it, the
+wrappers place the platform's macros:
 
-- ``cz_ram_sp`` with 64-row, 256-bit slices places one ``fakeram7_64x256``
-  per slice.
-- ``cz_ram_1r1w`` of 128 x 64 places one ``fakeregfile_128x64``.
-- Any other shape above 4,096 bits stops elaboration with an ``$error`` that
-  names the wrapper and the shape.
+- ``cz_ram_sp`` with 64-row, 256-bit slices above 4,096 bits places one
+  ``fakeram7_64x256`` per slice. Any other shape above 4,096 bits stops
+  elaboration with an ``$error`` that names the wrapper and the shape, and
+  smaller arrays stay in flops.
+- ``cz_ram_1r1w`` of at least 1,024 bits and at least 16 words becomes a
+  tiling of register-file macros. Smaller arrays stay in flops.
 
-Arrays of 4,096 bits or fewer stay in flops in both builds.
+Register-file tiling
+~~~~~~~~~~~~~~~~~~~~
+
+The tile is the shallowest register file whose depth covers the array, and
+arrays deeper than 128 words are split into banks of 128 words.
 
 .. list-table::
    :header-rows: 1
 
-   * - Instances
-     - Shape
-     - Bits each
-     - Build with macros
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_depth``
-     - 64 x 1,024 in four slices
-     - 65,536
-     - 4 x ``fakeram7_64x256``
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_sten``
-     - 64 x 256
-     - 16,384
-     - ``fakeram7_64x256``
-   * - ``u_meta_cache.u_exec.g_way[0..3].g_pos[0..7].u_entry_ram``
-     - 128 x 64
-     - 8,192
+   * - Words
+     - Tile
+     - Banks
+   * - 16 to 32
+     - ``fakeregfile_32x46``
+     - 1
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+     - 1
+   * - 65 to 128
      - ``fakeregfile_128x64``
-   * - ``u_meta_cache.u_tag.g_copy[0..1].u_tag_ram``
-     - 128 x 64
-     - 8,192
+     - 1
+   * - above 128
      - ``fakeregfile_128x64``
-   * - ``u_axi_mst.u_rd.g_ring[0..1].u_ring``
-     - 128 x 64
-     - 8,192
-     - ``fakeregfile_128x64``
+     - words / 128, rounded up
 
-This gives 40 ``fakeram7_64x256`` and 36 ``fakeregfile_128x64``. The pins
-are connected as follows.
+Each bank has as many tiles side by side as the width needs, and the last
+tile is partly used. Write data is padded with zeros to the tiles' width, and
+read bits past the array's width are left unconnected. The write port enables
+the bank named by the upper address bits. The read port enables only the
+addressed bank and registers the bank number on every read, and in the next
+cycle the registered number selects the bank's output. An unread macro holds
+its output and the bank register changes only on a read, so the output is
+held between reads as in the flop model. The bank register has no reset,
+because the output is undefined before the first read in both models.
+
+We chose the 1,024-bit threshold by area. At that size the flops alone take
+about 300 um2 (0.29 um2 per ``DFFHQNx1``), before the read multiplexer and
+the write decoder, while a ``fakeregfile_32x46`` takes 82 um2, a
+``fakeregfile_64x64`` 229 um2 and a ``fakeregfile_128x64`` 275 um2. The
+16-word minimum keeps shallow, wide arrays in flops, because they would leave
+at least half the rows of every tile unused (a 2 x 512 array would take
+twelve ``fakeregfile_32x46``, 989 um2). Narrow arrays deeper than 128 words
+gain the least, since every bank is a whole ``fakeregfile_128x64``.
 
 .. list-table::
    :header-rows: 1
@@ -240,12 +252,16 @@ are connected as follows.
      - ``we_i``, ``addr_i``
    * - ``wd_in``, ``rd_out``
      - the slice of ``wdata_i`` and ``rdata_o``
-   * - ``fakeregfile_128x64`` ``rclk``, ``wclk``
+   * - ``fakeregfile_*`` ``rclk``, ``wclk``
      - ``clk_i``
-   * - ``ren_in``, ``raddr_in``, ``rdata_out``
-     - ``re_i``, ``raddr_i``, ``rdata_o``
-   * - ``wen_in``, ``waddr_in``, ``wdata_in``
-     - ``we_i``, ``waddr_i``, ``wdata_i``
+   * - ``ren_in``
+     - ``re_i`` and the read bank
+   * - ``wen_in``
+     - ``we_i`` and the write bank
+   * - ``raddr_in``, ``waddr_in``
+     - the row bits of ``raddr_i`` and ``waddr_i``
+   * - ``wdata_in``, ``rdata_out``
+     - the slice of the padded ``wdata_i`` and ``rdata_o``
    * - ``wmask_in``
      - all ones
 
@@ -253,15 +269,86 @@ The single-port macro has no write mask, so a slice that is not written stays
 disabled in a write cycle. Its output then holds the last read, exactly as
 the wrapper's flop model does.
 
-Our own simulation models of the two macros are in ``rtl/common/macros``.
+FIFOs in register files
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``cz_fifo`` of at least 1,024 bits and at least 16 words keeps its words in
+a ``cz_ram_1r1w`` in both builds, with a head queue of four words in flops.
+It uses the wrapper's rule, so every such FIFO gets macros in the macro build.
+Ready, valid and the count come from the same counter as in the flop FIFO,
+and ``pop_data_o`` is always read from the head queue.
+
+- A push goes straight to the head queue when the RAM is empty and the head
+  queue and the read in flight hold fewer than four words. A word pushed into
+  an empty FIFO is therefore visible in the next cycle.
+- Any other push is written to the RAM. The RAM is read under the same room
+  condition, and the word lands in the head queue in the next cycle, ahead of
+  a direct push of that cycle.
+- While the RAM holds words, the head queue and the read in flight hold at
+  least three, so the head queue is never empty while the count is not zero,
+  and pops at one per clock find a word every cycle.
+- A flush clears the RAM pointers, the read in flight and the head queue.
+
+The head queue alone holds four words, so a FIFO of fewer than 16 words
+would keep a large share of its bits in flops and stays a flop FIFO.
+
+Instances
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instances
+     - Shape
+     - Build with macros
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_depth``
+     - 64 x 1,024 in four slices
+     - 4 x ``fakeram7_64x256``
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_sten``
+     - 64 x 256
+     - ``fakeram7_64x256``
+   * - ``u_meta_cache.u_exec.g_way[0..3].g_pos[0..7].u_entry_ram``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+   * - ``u_meta_cache.u_tag.g_copy[0..1].u_tag_ram``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+   * - ``u_axi_mst.u_rd.g_ring[0..1].u_ring``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+   * - ``u_sb`` tag-indexed RAMs (``u_release.u_payload``,
+       ``u_release.u_return``, ``u_table.u_freed``, ``u_table.u_ready``)
+     - 256 words in 128 x 64 tiles
+     - 24 x ``fakeregfile_128x64``
+   * - ``u_tile_cache.u_slots.u_lru.u_ram``
+     - 256 x 8
+     - 2 x ``fakeregfile_128x64`` (two banks)
+   * - ``u_clear.u_walk.u_buffer`` (FIFO)
+     - 32 x 257
+     - 6 x ``fakeregfile_32x46``
+   * - ``u_cmd.u_fifo`` (FIFO)
+     - 64 x 32
+     - ``fakeregfile_64x64``
+   * - ``u_pkt_join.u_job_fifo`` (FIFO)
+     - 64 x 41
+     - ``fakeregfile_64x64``
+
+This gives 40 ``fakeram7_64x256``, 62 ``fakeregfile_128x64``, 2
+``fakeregfile_64x64`` and 6 ``fakeregfile_32x46``. The other FIFOs of the
+design are below 1,024 bits or hold at most 8 words, and stay in flops.
+
+Simulation models
+~~~~~~~~~~~~~~~~~
+
+Our own simulation models of the four macros are in ``rtl/common/macros``.
 They are written from the pin lists and memory groups of the platform's LIB
-files. Both have one cycle of read latency, and both outputs change only on a
+files. All have one cycle of read latency, and all outputs change only on a
 read. The LIB files do not say what the outputs do in a write cycle or when
-the register file reads the word written on the same edge. The models assume
+a register file reads the word written on the same edge. The models assume
 the wrappers' rules (output held, old word returned), and any other macro
 used later must be checked against these two rules. A unit testbench runs on
-the mapped build when ``-DCZ_ASAP7_MACROS`` and the two model files are added
-to its Verilator command.
+the mapped build when ``-DCZ_ASAP7_MACROS`` and the model files are added to
+its Verilator command.
 
 The flow takes the macros from their LIB views as black boxes, and the model
 files stay out of its file list. Their local parameters would otherwise reach
