@@ -203,7 +203,8 @@ module cz_fifo #(
                32'(count_q) == 32'(ram_count_q) + 32'(read_pending_q) + 32'(head_count_q))
     `CZ_ASSERT(fifo_head_filled, (count_q != '0) |-> (head_count_q != '0))
     `CZ_ASSERT(fifo_head_range, 32'(head_count_q) <= HeadDepth)
-    `CZ_ASSERT(fifo_ram_behind_head, !ram_empty |-> 32'(head_count_q) + 32'(read_pending_q) >= 3)
+    `CZ_ASSERT(fifo_ram_behind_head,
+               !ram_empty |-> 32'(head_count_q) + 32'(read_pending_q) >= HeadDepth - 1)
     `CZ_COVER(fifo_through_ram, read_pending_q)
     `CZ_COVER(fifo_two_head_pushes, second_push)
   end
