@@ -136,7 +136,8 @@ SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
 SYN_TIMING = $(SYN_WORK)/$(SYN_TOP)_timing.rpt
 SYN_NETLIST = $(if $(filter cz_top,$(SYN_TOP)),$(SYN_WORK)/cz_top_chip.v,$(SYN_RESULTS)/1_2_yosys.v)
-SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_128x64.sv
+SYN_MODELS := rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeregfile_32x46.sv \
+	rtl/common/macros/fakeregfile_64x64.sv rtl/common/macros/fakeregfile_128x64.sv
 STA ?= sta
 
 .PHONY: synth synth-chip synth-chip-units synth-one synth-timing synth-sdc lint-macros
