@@ -2,7 +2,6 @@ rtl/codec/cz_ddpcm_pkg.sv
 rtl/codec/cz_ddpcm_delay.sv
 rtl/codec/cz_ddpcm_flow.sv
 rtl/codec/cz_ddpcm_minmax.sv
-rtl/codec/cz_ddpcm_prefix.sv
 rtl/codec/cz_ddpcm_enc_quarter.sv
 rtl/codec/cz_ddpcm_enc_corner.sv
 rtl/codec/cz_ddpcm_enc_half.sv

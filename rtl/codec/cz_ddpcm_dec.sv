@@ -36,10 +36,10 @@ module cz_ddpcm_dec
   localparam int unsigned HalfMaskBase = half_mask_base(Width);
   localparam int unsigned CorrWidth = correction_width(Side, Width);
 
-  // Register stages: take, correction, sum, tree levels
-  localparam int unsigned CorrStage = 1 + 2 * tree_levels(Side) + 1;
-  localparam int unsigned SumStage = CorrStage + 1;
-  localparam int unsigned Latency = SumStage + tree_levels(Count);
+  // Register stages: take, planes and first sums, partial samples and
+  // correction, samples, bounds tree levels
+  localparam int unsigned SampleStage = 2 + correction_latency();
+  localparam int unsigned Latency = SampleStage + bounds_latency(Count);
 
   typedef logic [Width-1:0] value_t;
   typedef logic [Count-1:0][Width-1:0] block_t;
@@ -51,12 +51,6 @@ module cz_ddpcm_dec
     value_t max;
     logic [UserWidth-1:0] user;
   } result_t;
-
-  // Per sample addend with its side
-  typedef struct packed {
-    logic   side;
-    value_t value;
-  } lane_t;
 
   function automatic value_t times(value_t value, coord_t factor);
     value_t sum;
@@ -141,73 +135,61 @@ module cz_ddpcm_dec
     end
   end
 
-  value_t [1:0] product_a_q;
-  value_t [1:0][Side-1:0] product_column_q, product_row_q;  // x * DX and y * DY
   value_t [1:0][Side-1:0] base_row_q, base_column_q;  // A + y * DY and x * DX
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      product_a_q <= plane_a;
       for (int s = 0; s < 2; s++) begin
         for (int i = 0; i < Side; i++) begin
-          product_column_q[s][i] <= times(plane_dx[s], coord_t'(i));
-          product_row_q[s][i]    <= times(plane_dy[s], coord_t'(i));
+          base_row_q[s][i]    <= plane_a[s] + times(plane_dy[s], coord_t'(i));
+          base_column_q[s][i] <= times(plane_dx[s], coord_t'(i));
         end
       end
     end
   end
 
+  // The image moves on one stage as it is, and its lanes are picked there
+  blk_state_e lane_state_q;
+  logic [BlockWidth-1:0] lane_data_q;
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      base_column_q <= product_column_q;
-      for (int s = 0; s < 2; s++) begin
-        for (int y = 0; y < Side; y++) base_row_q[s][y] <= product_a_q[s] + product_row_q[s][y];
-      end
+      lane_state_q <= take_state_q;
+      lane_data_q  <= take_data_q;
     end
   end
 
-  value_t [1:0][Side-1:0] sum_row, sum_column;
-
-  cz_ddpcm_delay #(
-      .Width(4 * Side * Width),
-      .Depth(CorrStage - 3)
-  ) u_plane_delay (
-      .clk_i   (clk_i),
-      .enable_i(advance),
-      .data_i  ({base_row_q, base_column_q}),
-      .data_o  ({sum_row, sum_column})
-  );
-
   // ===========================================================================
-  // LANES
+  // PARTIAL SAMPLES
   // ===========================================================================
-  // HALF residual or RAW word, aligned with the QUARTER correction
-  lane_t [Count-1:0] lane, sum_lane;
-  logic take_quarter, sum_quarter;
+  // Plane plus HALF residual or RAW word, zero addend for QUARTER
+  logic [Count-1:0] lane_side;
+  block_t lane_value, partial_q;
+  logic partial_quarter_q;
 
   always_comb begin
     for (int p = 0; p < Count; p++) begin
-      lane[p].side  = 1'b0;
-      lane[p].value = take_data_q[p*Width+:Width];
-      if (take_state_q == BLK_HALF) begin
-        lane[p].side = take_data_q[HalfMaskBase+p];
-        lane[p].value = value_t'(signed'(take_data_q[HalfResidualBase+p*HalfResidualWidth+:
-                                                      HalfResidualWidth]));
+      lane_side[p]  = 1'b0;
+      lane_value[p] = '0;
+      if (lane_state_q == BLK_HALF) begin
+        lane_side[p] = lane_data_q[HalfMaskBase+p];
+        lane_value[p] = value_t'(signed'(lane_data_q[HalfResidualBase+p*HalfResidualWidth+:
+                                                     HalfResidualWidth]));
+      end else if (lane_state_q == BLK_RAW) begin
+        lane_value[p] = lane_data_q[p*Width+:Width];
       end
     end
   end
 
-  assign take_quarter = take_state_q == BLK_QUARTER;
-
-  cz_ddpcm_delay #(
-      .Width(Count * $bits(lane_t) + 1),
-      .Depth(CorrStage - 1)
-  ) u_lane_delay (
-      .clk_i   (clk_i),
-      .enable_i(advance),
-      .data_i  ({take_quarter, lane}),
-      .data_o  ({sum_quarter, sum_lane})
-  );
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      partial_quarter_q <= lane_state_q == BLK_QUARTER;
+      for (int p = 0; p < Count; p++) begin
+        partial_q[p] <= base_row_q[lane_side[p]][p/Side] + base_column_q[lane_side[p]][p%Side] +
+            lane_value[p];
+      end
+    end
+  end
 
   // ===========================================================================
   // QUARTER CORRECTION
@@ -233,15 +215,14 @@ module cz_ddpcm_dec
   );
 
   // ===========================================================================
-  // SUM
+  // SAMPLES
   // ===========================================================================
-  block_t sum_q;
+  block_t sample_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int p = 0; p < Count; p++) begin
-        sum_q[p] <= sum_row[sum_lane[p].side][p/Side] + sum_column[sum_lane[p].side][p%Side] +
-            (sum_quarter ? value_t'(signed'(corr[p])) : sum_lane[p].value);
+        sample_q[p] <= partial_q[p] + (partial_quarter_q ? value_t'(signed'(corr[p])) : '0);
       end
     end
   end
@@ -257,7 +238,7 @@ module cz_ddpcm_dec
   ) u_minmax (
       .clk_i      (clk_i),
       .enable_i   (advance),
-      .value_i    (sum_q),
+      .value_i    (sample_q),
       .min_o      (result.min),
       .max_o      (result.max),
       .min_index_o(unused_min_index),
@@ -266,11 +247,11 @@ module cz_ddpcm_dec
 
   cz_ddpcm_delay #(
       .Width($bits(block_t)),
-      .Depth(tree_levels(Count))
+      .Depth(bounds_latency(Count))
   ) u_block_delay (
       .clk_i   (clk_i),
       .enable_i(advance),
-      .data_i  (sum_q),
+      .data_i  (sample_q),
       .data_o  (result.block)
   );
 
@@ -282,6 +263,6 @@ module cz_ddpcm_dec
   `CZ_ASSERT_HANDSHAKE(dec_in, in_valid_i, in_ready_o, {in_state_i, in_data_i, in_user_i})
   `CZ_ASSERT(dec_never_cleared, in_valid_i |-> in_state_i != BLK_CLEARED)
   `CZ_ASSERT(dec_bounds_ordered, out_valid_o |-> out_min_o <= out_max_o)
-  `CZ_ASSERT_INIT(dec_plane_stages, CorrStage >= 3)
+  `CZ_ASSERT_INIT(dec_partial_aligned, correction_latency() == 2)  // planes, partial samples
 
 endmodule

@@ -1,4 +1,4 @@
-// QUARTER correction of the decoder: weighted sums of the second differences over prefix trees.
+// QUARTER correction of the decoder: weighted sums of the second differences in two stages.
 module cz_ddpcm_dec_corr
   import cz_ddpcm_pkg::*;
 #(
@@ -6,9 +6,7 @@ module cz_ddpcm_dec_corr
     parameter  int unsigned Width         = 32,
     localparam int unsigned Count         = Side * Side,
     localparam int unsigned ResidualWidth = quarter_residual_width(Side, Width),
-    localparam int unsigned CorrWidth     = correction_width(Side, Width),
-    localparam int unsigned Levels        = tree_levels(Side),
-    localparam int unsigned Latency       = 2 * Levels + 1
+    localparam int unsigned CorrWidth     = correction_width(Side, Width)
 ) (
     input logic clk_i,
     input logic enable_i,
@@ -18,7 +16,10 @@ module cz_ddpcm_dec_corr
   `include "cz_assert.svh"
 
   localparam int unsigned CoordWidth = index_width(Side);
+  // A sum of up to Side residuals
+  localparam int unsigned PrefixWidth = ResidualWidth + CoordWidth;
 
+  typedef logic [PrefixWidth-1:0] prefix_t;
   typedef logic [CorrWidth-1:0] corr_t;
   typedef logic [CoordWidth-1:0] coord_t;
 
@@ -31,120 +32,79 @@ module cz_ddpcm_dec_corr
     return sum;
   endfunction
 
+  // The sums are written as plain operand lists so that synthesis builds one
+  // carry-save tree per output instead of a chain of adders.
+
   // ===========================================================================
   // SIGN EXTENSION
   // ===========================================================================
   // Row 0 from x = 2, row 1 from x = 1, columns from y = 2
-  corr_t [Side-1:0] row0, row1;
-  corr_t [Side-1:0][Side-1:0] column;  // [x][y]
+  prefix_t [Side-1:0] row0, row1;
+  prefix_t [Side-1:0][Side-1:0] column;  // [x][y]
 
   for (genvar x = 0; x < Side; x++) begin : g_x
-    assign row0[x] = (x >= 2) ? corr_t'(signed'(residual_i[x])) : '0;
-    assign row1[x] = (x >= 1) ? corr_t'(signed'(residual_i[Side+x])) : '0;
+    assign row0[x] = (x >= 2) ? prefix_t'(signed'(residual_i[x])) : '0;
+    assign row1[x] = (x >= 1) ? prefix_t'(signed'(residual_i[Side+x])) : '0;
     for (genvar y = 0; y < Side; y++) begin : g_y
-      assign column[x][y] = (y >= 2) ? corr_t'(signed'(residual_i[y*Side+x])) : '0;
+      assign column[x][y] = (y >= 2) ? prefix_t'(signed'(residual_i[y*Side+x])) : '0;
     end
   end
 
   // ===========================================================================
-  // FIRST PREFIX
+  // FIRST SUMS
   // ===========================================================================
-  corr_t [Side-1:0] row0_sum, row1_sum;  // P(x) and T(x)
-  corr_t [Side-1:0][Side-1:0] column_sum;
+  prefix_t [Side-1:0] row0_sum, row1_sum;  // P(x) and T(x)
+  prefix_t [Side-1:0][Side-1:0] column_sum;
+  prefix_t [Side-1:0] row0_sum_q, row1_sum_q;
+  prefix_t [Side-1:0][Side-1:0] column_sum_q;
 
-  cz_ddpcm_prefix #(
-      .Count(Side),
-      .Width(CorrWidth)
-  ) u_row0_first (
-      .clk_i   (clk_i),
-      .enable_i(enable_i),
-      .value_i (row0),
-      .sum_o   (row0_sum)
-  );
-
-  cz_ddpcm_prefix #(
-      .Count(Side),
-      .Width(CorrWidth)
-  ) u_row1 (
-      .clk_i   (clk_i),
-      .enable_i(enable_i),
-      .value_i (row1),
-      .sum_o   (row1_sum)
-  );
-
-  for (genvar x = 0; x < Side; x++) begin : g_column_first
-    cz_ddpcm_prefix #(
-        .Count(Side),
-        .Width(CorrWidth)
-    ) u_prefix (
-        .clk_i   (clk_i),
-        .enable_i(enable_i),
-        .value_i (column[x]),
-        .sum_o   (column_sum[x])
-    );
-  end
-
-  // ===========================================================================
-  // SECOND PREFIX
-  // ===========================================================================
-  corr_t [Side-1:0] row0_double;  // S0(x)
-  corr_t [Side-1:0][Side-1:0] column_double;  // C(x, y)
-  corr_t [Side-1:0][Side-1:0] row1_scaled_q, row1_scaled;  // y T(x)
-
-  cz_ddpcm_prefix #(
-      .Count(Side),
-      .Width(CorrWidth)
-  ) u_row0_second (
-      .clk_i   (clk_i),
-      .enable_i(enable_i),
-      .value_i (row0_sum),
-      .sum_o   (row0_double)
-  );
-
-  for (genvar x = 0; x < Side; x++) begin : g_column_second
-    cz_ddpcm_prefix #(
-        .Count(Side),
-        .Width(CorrWidth)
-    ) u_prefix (
-        .clk_i   (clk_i),
-        .enable_i(enable_i),
-        .value_i (column_sum[x]),
-        .sum_o   (column_double[x])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
+  always_comb begin
+    for (int i = 0; i < Side; i++) begin
+      row0_sum[i] = '0;
+      row1_sum[i] = '0;
+      for (int k = 0; k <= i; k++) begin
+        row0_sum[i] = row0_sum[i] + row0[k];
+        row1_sum[i] = row1_sum[i] + row1[k];
+      end
       for (int x = 0; x < Side; x++) begin
-        for (int y = 0; y < Side; y++) row1_scaled_q[x][y] <= times(row1_sum[x], coord_t'(y));
+        column_sum[x][i] = '0;
+        for (int k = 0; k <= i; k++) column_sum[x][i] = column_sum[x][i] + column[x][k];
       end
     end
   end
 
-  cz_ddpcm_delay #(
-      .Width(Count * CorrWidth),
-      .Depth(Levels - 1)
-  ) u_row1_delay (
-      .clk_i   (clk_i),
-      .enable_i(enable_i),
-      .data_i  (row1_scaled_q),
-      .data_o  (row1_scaled)
-  );
-
-  // ===========================================================================
-  // SUM
-  // ===========================================================================
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      for (int y = 0; y < Side; y++) begin
-        for (int x = 0; x < Side; x++) begin
-          corr_o[y*Side+x] <= row0_double[x] + row1_scaled[x][y] + column_double[x][y];
+      row0_sum_q   <= row0_sum;
+      row1_sum_q   <= row1_sum;
+      column_sum_q <= column_sum;
+    end
+  end
+
+  // ===========================================================================
+  // SECOND SUMS
+  // ===========================================================================
+  corr_t [Count-1:0] corr;
+
+  always_comb begin
+    for (int y = 0; y < Side; y++) begin
+      for (int x = 0; x < Side; x++) begin
+        corr[y*Side+x] = times(corr_t'(signed'(row1_sum_q[x])), coord_t'(y));
+        for (int k = 0; k <= x; k++) begin
+          corr[y*Side+x] = corr[y*Side+x] + corr_t'(signed'(row0_sum_q[k]));
+        end
+        for (int k = 0; k <= y; k++) begin
+          corr[y*Side+x] = corr[y*Side+x] + corr_t'(signed'(column_sum_q[x][k]));
         end
       end
     end
   end
 
-  `CZ_ASSERT_INIT(corr_latency, Latency == 2 * tree_levels(Side) + 1)
+  always_ff @(posedge clk_i) begin
+    if (enable_i) corr_o <= corr;
+  end
+
   `CZ_ASSERT_INIT(corr_side_power_of_two, (1 << CoordWidth) == Side)
+  `CZ_ASSERT_INIT(corr_prefix_fits, PrefixWidth <= CorrWidth)
 
 endmodule

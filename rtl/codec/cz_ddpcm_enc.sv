@@ -32,7 +32,7 @@ module cz_ddpcm_enc
   localparam int unsigned HalfWidth = half_bits(Side, Width);
 
   // Register stages: take, then the longer of the bounds trees and HALF
-  localparam int unsigned TreeStage = 1 + tree_levels(Count);
+  localparam int unsigned TreeStage = 1 + bounds_latency(Count);
   localparam int unsigned HalfStage = 1 + half_latency();
   localparam int unsigned Latency = (TreeStage > HalfStage) ? TreeStage : HalfStage;
   localparam int unsigned QuarterStage = Latency - quarter_latency();

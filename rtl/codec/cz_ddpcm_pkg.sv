@@ -84,25 +84,35 @@ package cz_ddpcm_pkg;
     return 7;
   endfunction
 
+  // Decoder QUARTER correction: first sums, second sums
+  function automatic int unsigned correction_latency();
+    return 2;
+  endfunction
+
   // ===========================================================================
-  // TREES
+  // BOUNDS TREES
   // ===========================================================================
-  // Levels of a pairwise tree over count inputs
-  function automatic int unsigned tree_levels(int unsigned count);
+  // Every node compares its four inputs pairwise in one stage
+  function automatic int unsigned bounds_radix();
+    return 4;
+  endfunction
+
+  // Inputs left after a number of tree levels
+  function automatic int unsigned bounds_count(int unsigned count, int unsigned level);
+    int unsigned n = count;
+    for (int unsigned l = 0; l < level; l++) n = (n + bounds_radix() - 1) / bounds_radix();
+    return n;
+  endfunction
+
+  // Levels, one register stage each, down to a single node
+  function automatic int unsigned bounds_latency(int unsigned count);
     int unsigned levels = 0;
     int unsigned n = count;
     while (n > 1) begin
-      n = (n + 1) / 2;
+      n = (n + bounds_radix() - 1) / bounds_radix();
       levels++;
     end
     return levels;
-  endfunction
-
-  // Inputs left at a tree level
-  function automatic int unsigned tree_count(int unsigned count, int unsigned level);
-    int unsigned n = count;
-    for (int unsigned l = 0; l < level; l++) n = (n + 1) / 2;
-    return n;
   endfunction
 
 endpackage

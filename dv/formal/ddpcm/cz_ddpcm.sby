@@ -54,9 +54,9 @@ encode_quarter: depth 36
 encode_half: mode bmc
 encode_half: depth 36
 decode_quarter: mode bmc
-decode_quarter: depth 36
+decode_quarter: depth 31
 decode_half: mode bmc
-decode_half: depth 36
+decode_half: depth 31
 vcd off
 
 [engines]
@@ -98,8 +98,8 @@ format_half_5: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=2 -G P
 format_raw: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=3 -f files.f --top cz_ddpcm_format_formal
 encode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=10 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
 encode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=10 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
-decode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=13 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
-decode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=13 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
+decode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
+decode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
 flow: prep -top cz_ddpcm_flow_formal
 bounds: prep -top cz_ddpcm_minmax_formal
 order: prep -top cz_ddpcm_order_formal
@@ -129,7 +129,6 @@ files.f
 ../../../rtl/codec/cz_ddpcm_delay.sv
 ../../../rtl/codec/cz_ddpcm_flow.sv
 ../../../rtl/codec/cz_ddpcm_minmax.sv
-../../../rtl/codec/cz_ddpcm_prefix.sv
 ../../../rtl/codec/cz_ddpcm_enc_quarter.sv
 ../../../rtl/codec/cz_ddpcm_enc_corner.sv
 ../../../rtl/codec/cz_ddpcm_enc_half.sv

@@ -9,7 +9,7 @@ module cz_ddpcm_minmax_formal
     input logic [Count-1:0][Width-1:0] value_i
 );
 
-  localparam int unsigned Latency = tree_levels(Count);
+  localparam int unsigned Latency = bounds_latency(Count);
   localparam int unsigned IndexWidth = index_width(Count);
 
   logic [Latency-1:0][Count-1:0][Width-1:0] shadow_q;

@@ -4,7 +4,6 @@ cz_ddpcm_pkg.sv
 cz_ddpcm_delay.sv
 cz_ddpcm_flow.sv
 cz_ddpcm_minmax.sv
-cz_ddpcm_prefix.sv
 cz_ddpcm_enc_quarter.sv
 cz_ddpcm_enc_corner.sv
 cz_ddpcm_enc_half.sv
