@@ -161,7 +161,7 @@ module cz_ddpcm_enc
       .clk_i       (clk_i),
       .enable_i    (advance),
       .sample_i    (sample_q[CornerStage]),
-      .row_sample_i(sample_q[CornerStage+4]),
+      .row_sample_i(sample_q[CornerStage+2]),
       .fit_o       (half_fit),
       .image_o     (half_image)
   );
@@ -169,6 +169,8 @@ module cz_ddpcm_enc
   // ===========================================================================
   // CHOICE
   // ===========================================================================
+  // The QUARTER fit reduction and the HALF pair choice run after the last
+  // register stage, in the cycle that writes the skid buffer.
   always_comb begin
     result.min  = bounds[0];
     result.max  = bounds[1];

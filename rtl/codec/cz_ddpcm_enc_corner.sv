@@ -11,7 +11,7 @@ module cz_ddpcm_enc_corner
     input logic                        clk_i,
     input logic                        enable_i,
     input logic [Count-1:0][Width-1:0] sample_i,
-    input logic [Count-1:0][Width-1:0] row_sample_i, // four stages later
+    input logic [Count-1:0][Width-1:0] row_sample_i, // two stages later
 
     output logic [Count-1:0]                    fit_o,
     output logic [Count-1:0][ResidualWidth-1:0] residual_o,
@@ -57,87 +57,48 @@ module cz_ddpcm_enc_corner
   end
 
   // ===========================================================================
-  // PRODUCTS
-  // ===========================================================================
-  value_t product_corner_q, product_dx_q, product_dy_q;
-  value_t product_corner_dx_q, product_corner_dy_q;  // xc * DX and yc * DY
-  value_t [Side-1:0] product_column_q, product_row_q;  // x * DX and y * DY
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      product_corner_q    <= step_corner_q;
-      product_dx_q        <= step_dx_q;
-      product_dy_q        <= step_dy_q;
-      product_corner_dx_q <= times(step_dx_q, coord_t'(CornerX));
-      product_corner_dy_q <= times(step_dy_q, coord_t'(CornerY));
-      for (int i = 0; i < Side; i++) begin
-        product_column_q[i] <= times(step_dx_q, coord_t'(i));
-        product_row_q[i]    <= times(step_dy_q, coord_t'(i));
-      end
-    end
-  end
-
-  // ===========================================================================
-  // PLANE ORIGIN
-  // ===========================================================================
-  value_t origin_a_q, origin_dx_q, origin_dy_q;
-  value_t [Side-1:0] origin_column_q, origin_row_q;
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      origin_a_q      <= product_corner_q - product_corner_dx_q - product_corner_dy_q;
-      origin_dx_q     <= product_dx_q;
-      origin_dy_q     <= product_dy_q;
-      origin_column_q <= product_column_q;
-      origin_row_q    <= product_row_q;
-    end
-  end
-
-  // ===========================================================================
   // ROW BASES
   // ===========================================================================
-  value_t row_a_q, row_dx_q, row_dy_q;
-  value_t [Side-1:0] row_column_q, row_base_q;  // x * DX and A + y * DY
+  // Plane value relative to the corner, z(xc, yc) + (y - yc) DY and (x - xc) DX
+  value_t plane_a_q, plane_dx_q, plane_dy_q;
+  value_t [Side-1:0] row_base_q, column_q;
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      row_a_q      <= origin_a_q;
-      row_dx_q     <= origin_dx_q;
-      row_dy_q     <= origin_dy_q;
-      row_column_q <= origin_column_q;
-      for (int y = 0; y < Side; y++) row_base_q[y] <= origin_a_q + origin_row_q[y];
-    end
-  end
-
-  // ===========================================================================
-  // RESIDUALS
-  // ===========================================================================
-  value_t resid_a_q, resid_dx_q, resid_dy_q;
-  value_t [Count-1:0] resid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      resid_a_q  <= row_a_q;
-      resid_dx_q <= row_dx_q;
-      resid_dy_q <= row_dy_q;
-      for (int p = 0; p < Count; p++) begin
-        resid_q[p] <= row_sample_i[p] - row_base_q[p/Side] - row_column_q[p%Side];
+      plane_a_q <= step_corner_q - times(
+          step_dx_q, coord_t'(CornerX)
+      ) - times(
+          step_dy_q, coord_t'(CornerY)
+      );
+      plane_dx_q <= step_dx_q;
+      plane_dy_q <= step_dy_q;
+      for (int i = 0; i < Side; i++) begin
+        if (CornerY == 0) row_base_q[i] <= step_corner_q + times(step_dy_q, coord_t'(i));
+        else row_base_q[i] <= step_corner_q - times(step_dy_q, coord_t'(CornerY - i));
+        if (CornerX == 0) column_q[i] <= times(step_dx_q, coord_t'(i));
+        else column_q[i] <= '0 - times(step_dx_q, coord_t'(CornerX - i));
       end
     end
   end
 
   // ===========================================================================
-  // FIT
+  // RESIDUALS AND FIT
   // ===========================================================================
+  value_t [Count-1:0] resid;
+
+  always_comb begin
+    for (int p = 0; p < Count; p++)
+    resid[p] = row_sample_i[p] - row_base_q[p/Side] - column_q[p%Side];
+  end
+
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      plane_a_o  <= resid_a_q;
-      plane_dx_o <= resid_dx_q;
-      plane_dy_o <= resid_dy_q;
+      plane_a_o  <= plane_a_q;
+      plane_dx_o <= plane_dx_q;
+      plane_dy_o <= plane_dy_q;
       for (int p = 0; p < Count; p++) begin
-        fit_o[p] <= (&resid_q[p][Width-1:ResidualWidth-1]) ||
-            !(|resid_q[p][Width-1:ResidualWidth-1]);
-        residual_o[p] <= resid_q[p][ResidualWidth-1:0];
+        fit_o[p] <= (&resid[p][Width-1:ResidualWidth-1]) || !(|resid[p][Width-1:ResidualWidth-1]);
+        residual_o[p] <= resid[p][ResidualWidth-1:0];
       end
     end
   end

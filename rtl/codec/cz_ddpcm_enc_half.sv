@@ -10,7 +10,7 @@ module cz_ddpcm_enc_half
     input logic                        clk_i,
     input logic                        enable_i,
     input logic [Count-1:0][Width-1:0] sample_i,
-    input logic [Count-1:0][Width-1:0] row_sample_i, // four stages later
+    input logic [Count-1:0][Width-1:0] row_sample_i, // two stages later
 
     output logic                  fit_o,
     output logic [ImageWidth-1:0] image_o
@@ -61,7 +61,6 @@ module cz_ddpcm_enc_half
   logic [Corners-1:0] first, second;  // one-hot corners of the chosen pair
   logic [Count-1:0] first_fit;
   residual_t [Count-1:0] first_residual, second_residual;
-  logic [ImageWidth-1:0] image;
 
   always_comb begin
     for (int k = 0; k < Pairs; k++) covered[k] = &(fit[PairFirst[k]] | fit[PairSecond[k]]);
@@ -74,40 +73,35 @@ module cz_ddpcm_enc_half
       second[PairSecond[k]] |= chosen[k];
     end
 
-    image = '0;
+    image_o = '0;
     first_fit = '0;
     first_residual = '0;
     second_residual = '0;
     for (int c = 0; c < Corners; c++) begin
       if (first[c]) begin
-        image[0+:Width] |= plane_a[c];
-        image[Width+:Width] |= plane_dx[c];
-        image[2*Width+:Width] |= plane_dy[c];
+        image_o[0+:Width] |= plane_a[c];
+        image_o[Width+:Width] |= plane_dx[c];
+        image_o[2*Width+:Width] |= plane_dy[c];
         first_fit |= fit[c];
         first_residual |= residual[c];
       end
       if (second[c]) begin
-        image[3*Width+:Width] |= plane_a[c];
-        image[4*Width+:Width] |= plane_dx[c];
-        image[5*Width+:Width] |= plane_dy[c];
+        image_o[3*Width+:Width] |= plane_a[c];
+        image_o[4*Width+:Width] |= plane_dx[c];
+        image_o[5*Width+:Width] |= plane_dy[c];
         second_residual |= residual[c];
       end
     end
 
     // A sample that fits the first plane stays on side 0
     for (int p = 0; p < Count; p++) begin
-      image[MaskBase+p] = !first_fit[p];
-      image[ResidualBase+p*ResidualWidth+:ResidualWidth] =
+      image_o[MaskBase+p] = !first_fit[p];
+      image_o[ResidualBase+p*ResidualWidth+:ResidualWidth] =
           first_fit[p] ? first_residual[p] : second_residual[p];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      fit_o   <= |covered;
-      image_o <= image;
-    end
-  end
+  assign fit_o = |covered;
 
   `CZ_ASSERT_INIT(half_residual_nonzero, ResidualWidth >= 1)
   `CZ_ASSERT_INIT(half_fields_fit, ResidualBase + Count * ResidualWidth <= ImageWidth)

@@ -21,78 +21,72 @@ module cz_ddpcm_enc_quarter
   typedef logic [Width-1:0] value_t;
 
   // ===========================================================================
-  // FIRST DIFFERENCES
+  // DIFFERENCES
   // ===========================================================================
-  // Along the row in row 0, down the column below it
-  value_t [Count-1:0] step_q;
+  // First differences along the row in row 0, down the column below it.
+  // Second differences along the row in rows 0 and 1, down the column below.
+  // Positions 0, 1 and Side carry the anchor and the two steps instead. Keep
+  // the residuals as differences of differences, without shifts, because the
+  // QUARTER encode proof is decided only in that form.
+  value_t [Count-1:0] step, residual;
 
-  for (genvar p = 0; p < Count; p++) begin : g_step
-    if (p == 0) begin : g_anchor
-      always_ff @(posedge clk_i) begin
-        if (enable_i) step_q[p] <= sample_i[p];
-      end
-    end else if (p < Side) begin : g_row
-      always_ff @(posedge clk_i) begin
-        if (enable_i) step_q[p] <= sample_i[p] - sample_i[p-1];
-      end
-    end else begin : g_column
-      always_ff @(posedge clk_i) begin
-        if (enable_i) step_q[p] <= sample_i[p] - sample_i[p-Side];
-      end
+  always_comb begin
+    for (int p = 0; p < Count; p++) begin
+      if (p == 0) step[p] = sample_i[p];
+      else if (p < Side) step[p] = sample_i[p] - sample_i[p-1];
+      else step[p] = sample_i[p] - sample_i[p-Side];
     end
-  end
-
-  // ===========================================================================
-  // SECOND DIFFERENCES
-  // ===========================================================================
-  // Row 0 and row 1 difference along the row, later rows down the column.
-  // Positions 0, 1 and Side carry the anchor and the two steps instead.
-  value_t [Count-1:0] residual_q;
-
-  for (genvar p = 0; p < Count; p++) begin : g_residual
-    if (p == 0 || p == 1 || p == Side) begin : g_keep
-      always_ff @(posedge clk_i) begin
-        if (enable_i) residual_q[p] <= step_q[p];
-      end
-    end else if (p < 2 * Side) begin : g_row
-      always_ff @(posedge clk_i) begin
-        if (enable_i) residual_q[p] <= step_q[p] - step_q[p-1];
-      end
-    end else begin : g_column
-      always_ff @(posedge clk_i) begin
-        if (enable_i) residual_q[p] <= step_q[p] - step_q[p-Side];
-      end
+    for (int p = 0; p < Count; p++) begin
+      if (p == 0 || p == 1 || p == Side) residual[p] = step[p];
+      else if (p < 2 * Side) residual[p] = step[p] - step[p-1];
+      else residual[p] = step[p] - step[p-Side];
     end
   end
 
   // ===========================================================================
   // FIT AND IMAGE
   // ===========================================================================
-  logic [Count-1:0] fits;
-  logic [ImageWidth-1:0] image;
+  value_t anchor_q, step_x_q, step_y_q;
+  logic [Count-1:0] fit_q;
+  logic [Count-1:0][ResidualWidth-1:0] field_q;
 
-  always_comb begin
-    image = '0;
-    image[0+:Width] = residual_q[0];
-    image[Width+:Width] = residual_q[1];
-    image[2*Width+:Width] = residual_q[Side];
-    for (int p = 0; p < Count; p++) begin
-      if (p == 0 || p == 1 || p == Side) begin
-        fits[p] = 1'b1;
-      end else begin
-        fits[p] = (&residual_q[p][Width-1:ResidualWidth-1]) ||
-            !(|residual_q[p][Width-1:ResidualWidth-1]);
-        image[ResidualBase+p*ResidualWidth+:ResidualWidth] = residual_q[p][ResidualWidth-1:0];
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      anchor_q <= residual[0];
+      step_x_q <= residual[1];
+      step_y_q <= residual[Side];
+    end
+  end
+
+  for (genvar p = 0; p < Count; p++) begin : g_field
+    if (p == 0 || p == 1 || p == Side) begin : g_step
+      assign fit_q[p]   = 1'b1;
+      assign field_q[p] = '0;
+    end else begin : g_residual
+      always_ff @(posedge clk_i) begin
+        if (enable_i) begin
+          fit_q[p] <= (&residual[p][Width-1:ResidualWidth-1]) ||
+              !(|residual[p][Width-1:ResidualWidth-1]);
+          field_q[p] <= residual[p][ResidualWidth-1:0];
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (enable_i) begin
-      fit_o   <= &fits;
-      image_o <= image;
+  // The fit is reduced after the register, on the way to the skid buffer
+  always_comb begin
+    image_o = '0;
+    image_o[0+:Width] = anchor_q;
+    image_o[Width+:Width] = step_x_q;
+    image_o[2*Width+:Width] = step_y_q;
+    for (int p = 0; p < Count; p++) begin
+      if (p != 0 && p != 1 && p != Side) begin
+        image_o[ResidualBase+p*ResidualWidth+:ResidualWidth] = field_q[p];
+      end
     end
   end
+
+  assign fit_o = &fit_q;
 
   `CZ_ASSERT_INIT(quarter_residual_nonzero, ResidualWidth >= 1)
   `CZ_ASSERT_INIT(quarter_fields_fit, ResidualBase + Count * ResidualWidth <= ImageWidth)

@@ -74,14 +74,14 @@ package cz_ddpcm_pkg;
   // ===========================================================================
   // PIPELINE DEPTHS
   // ===========================================================================
-  // Encoder QUARTER: steps, residuals, fit
+  // Encoder QUARTER: residuals with their fit
   function automatic int unsigned quarter_latency();
-    return 3;
+    return 1;
   endfunction
 
-  // Encoder HALF: steps, products, origin, rows, residuals, fit, pair choice
+  // Encoder HALF: steps, row bases, residuals with their fit
   function automatic int unsigned half_latency();
-    return 7;
+    return 3;
   endfunction
 
   // Decoder QUARTER correction: first sums, second sums

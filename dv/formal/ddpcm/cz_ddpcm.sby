@@ -50,9 +50,9 @@ format_half_5: depth 16
 format_raw: mode bmc
 format_raw: depth 1
 encode_quarter: mode bmc
-encode_quarter: depth 36
+encode_quarter: depth 32
 encode_half: mode bmc
-encode_half: depth 36
+encode_half: depth 32
 decode_quarter: mode bmc
 decode_quarter: depth 31
 decode_half: mode bmc
@@ -96,8 +96,8 @@ format_half_3: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=2 -G P
 format_half_4: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=2 -G Pair=4 -f files.f --top cz_ddpcm_format_formal
 format_half_5: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=2 -G Pair=5 -f files.f --top cz_ddpcm_format_formal
 format_raw: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=3 -f files.f --top cz_ddpcm_format_formal
-encode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=10 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
-encode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=10 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
+encode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=6 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
+encode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=6 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
 decode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
 decode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
 flow: prep -top cz_ddpcm_flow_formal
