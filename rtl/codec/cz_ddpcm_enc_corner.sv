@@ -60,16 +60,16 @@ module cz_ddpcm_enc_corner
   // ROW BASES
   // ===========================================================================
   // Plane value relative to the corner, z(xc, yc) + (y - yc) DY and (x - xc) DX
+  value_t corner_dx, corner_dy;  // xc * DX and yc * DY
   value_t plane_a_q, plane_dx_q, plane_dy_q;
   value_t [Side-1:0] row_base_q, column_q;
 
+  assign corner_dx = times(step_dx_q, coord_t'(CornerX));
+  assign corner_dy = times(step_dy_q, coord_t'(CornerY));
+
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      plane_a_q <= step_corner_q - times(
-          step_dx_q, coord_t'(CornerX)
-      ) - times(
-          step_dy_q, coord_t'(CornerY)
-      );
+      plane_a_q  <= step_corner_q - corner_dx - corner_dy;
       plane_dx_q <= step_dx_q;
       plane_dy_q <= step_dy_q;
       for (int i = 0; i < Side; i++) begin
@@ -87,8 +87,9 @@ module cz_ddpcm_enc_corner
   value_t [Count-1:0] resid;
 
   always_comb begin
-    for (int p = 0; p < Count; p++)
-    resid[p] = row_sample_i[p] - row_base_q[p/Side] - column_q[p%Side];
+    for (int p = 0; p < Count; p++) begin
+      resid[p] = row_sample_i[p] - row_base_q[p/Side] - column_q[p%Side];
+    end
   end
 
   always_ff @(posedge clk_i) begin
