@@ -33,17 +33,17 @@ the port is in reset. The data registers have no reset.
 
 ``cz_ddpcm_flow`` holds the valid bits, the skid buffer and the flow
 assertions. The encoder and the decoder each instantiate it. The enable
-drives every data flip-flop of its pipeline, about 46,000 in the encoder. It
+drives every data flip-flop of its pipeline, about 16,000 in the encoder. It
 comes straight from the count register, so its buffer tree has the whole
 cycle.
 
 Encoder pipeline
 ----------------
 
-Three branches start from the registered input block and end in the same
-stage. The HALF branch is the longest at ``N = 8`` and sets the depth. The
-samples travel beside the branches, because the RAW image is formed in the
-last stage.
+Three branches start from the registered input block. The bounds trees and the
+HALF branch both end in stage 4 at ``N = 8``, and the QUARTER branch is one
+stage that reads the samples of stage 3. The samples travel beside the
+branches, because the RAW image is formed at the output.
 
 .. list-table::
    :header-rows: 1
@@ -57,51 +57,45 @@ last stage.
      -
      -
    * - 2
-     - pair compare, one compare per pair for both trees
-     - ``DX`` and ``DY`` of the corner
+     - tree level, groups of four values
+     - ``DX`` and ``DY`` of the corner, corner sample
      -
    * - 3
      - tree level
-     - ``xc DX``, ``yc DY``, ``x DX`` and ``y DY`` for every row and column
+     - ``A = z(xc, yc) - xc DX - yc DY``, row bases
+       ``z(xc, yc) + (y - yc) DY`` and column terms ``(x - xc) DX``
      -
    * - 4
-     - tree level
-     - ``A = z(xc, yc) - xc DX - yc DY``
-     -
-   * - 5
-     - tree level
-     - row bases ``A + y DY``
-     -
-   * - 6
-     - tree level
-     - residual of every sample, ``z - (A + y DY) - x DX``
-     - first differences
-   * - 7
      - tree level, bounds final
-     - ``kH``-bit fit of every residual, low ``kH`` bits kept
-     - second differences
-   * - 8
-     - bounds delayed
-     - six pair covers, first covering pair, side mask, residual select, HALF image
-     - ``kQ``-bit fit, QUARTER image
+     - residual of every sample, its ``kH``-bit fit and low ``kH`` bits
+     - first and second differences, ``kQ``-bit fit and low ``kQ`` bits
    * - out
-     - format choice QUARTER, HALF, RAW into the skid buffer
-     -
-     -
+     - format choice into the skid buffer
+     - six pair covers, first covering pair, side mask, residual select
+     - AND of the fits
 
-A block leaves 9 cycles after it is taken, and the encoder unit test
-(``unit/ddpcm_enc`` in ``make test``) measures one block per clock at both
-sizes. The register stages are
-``max(1 + log2(N^2), 8)``, so 8 at both sizes. The trees keep the lowest index
-of the minimum and maximum. The encoder does not use them, but the decoder's
-tree is the same module.
+A block leaves 5 cycles after it is taken at both sizes, and the encoder unit
+test (``unit/ddpcm_enc`` in ``make test``) measures one block per clock at
+both sizes. The register stages are ``max(1 + ceil(log4(N^2)), 4)``, which is
+4 at both sizes. At ``N = 4`` the bounds are final in stage 3 and wait one
+stage.
 
-Each stage holds one 32-bit add, subtract or compare in depth, with two
-exceptions that are a carry-save step in front of the adder: the products
-``x DX`` sum up to three shifted copies of a step, and the anchor, origin and
-residual subtracts have three operands. The fit tests are an all-equal test
-of the top ``W - kH + 1`` bits followed by a 64-input AND. The pair stage is an
-AND over ``N^2`` ORs, a six-way priority pick and a two-way select per sample.
+Every tree node takes four values and compares each pair at once. A value wins
+when it is below every value on its left and not above any on its right, so
+exactly one value wins and ties keep the lowest index. The first level feeds
+the same values to the minimum and the maximum tree, so one compare and one
+equality per pair serve both. The trees return the lowest index of the
+minimum and maximum. The encoder does not use them, but the decoder's tree is
+the same module.
+
+Each stage holds one 32-bit add or compare in depth, led by a carry-save step
+where there are more than two operands. Stage 3 sums up to three shifted copies
+of a step with the corner sample. Stage 4 subtracts the row base and the
+column term from the sample, or forms a second difference from up to four
+samples, and tests the top ``W - k + 1`` bits for all equal. The pair choice
+and the AND of the QUARTER fits are placed after the last register, in the
+cycle that writes the skid buffer. They are an AND over ``N^2`` ORs, a
+six-way priority pick and a two-way select per sample, with no adder.
 
 Decoder pipeline
 ----------------
@@ -109,9 +103,9 @@ Decoder pipeline
 The decoder splits a sample into a plane term, shared by HALF and QUARTER, and
 an addend per sample. The addend is the sign-extended HALF residual, the RAW
 word (with a zero plane), or the QUARTER correction
-``S(x) + y T(x) + C(x, y)``. The correction is built from prefix sums in
-``correction_width`` bits, which is ``kQ + ceil(log2((N-1)(2N-3))) + 1``
-(14 bits at ``N = 8``).
+``S(x) + y T(x) + C(x, y)``. The correction is built from sums of the stored
+residuals in ``correction_width`` bits, which is
+``kQ + ceil(log2((N-1)(2N-3))) + 1`` (14 bits at ``N = 8``).
 
 .. list-table::
    :header-rows: 1
@@ -123,40 +117,32 @@ word (with a zero plane), or the QUARTER correction
      - state and image registered
      -
    * - 2
-     - ``x DXs`` and ``y DYs`` for both sides
-     - prefix level 1 of row 0, row 1 and every column
+     - row bases ``As + y DYs`` and ``x DXs`` for both sides, image moved on
+     - first sums ``P(x)``, ``T(x)`` and the column sums, ``kQ + log2(N)`` bits
    * - 3
-     - row bases ``As + y DYs``
-     - prefix level 2
-   * - 4
-     - delayed
-     - prefix level 3, giving ``P(x)``, ``T(x)`` and column sums
-   * - 5
-     - delayed
-     - second prefix level 1 of row 0 and columns, ``y T(x)``
-   * - 6, 7
-     - delayed
-     - second prefix levels 2 and 3, giving ``S(x)`` and ``C(x, y)``
-   * - 8
-     - delayed
+     - partial sample ``(As + y DYs) + x DXs`` plus the HALF residual, or the
+       RAW word
      - ``S(x) + y T(x) + C(x, y)``
-   * - 9
-     - sample ``= (As + y DYs) + x DXs + addend``
+   * - 4
+     - sample ``= partial + correction`` for QUARTER
      -
-   * - 10 to 15
+   * - 5 to 7
      - bounds trees over the samples, samples delayed
      -
    * - out
      - skid buffer
      -
 
-A block leaves 16 cycles after it is taken at ``N = 8`` and 12 at ``N = 4``,
+A block leaves 8 cycles after it is taken at ``N = 8`` and 7 at ``N = 4``,
 and the decoder unit test (``unit/ddpcm_dec`` in ``make test``) measures one
-block per clock at both sizes.
-The prefix sums are Kogge-Stone trees with one add level per stage
-(``cz_ddpcm_prefix``). The decoder never reads image bits that the state does
-not use, so random bits in unused chunks or in the QUARTER slots 0, 1 and
-``N`` do not change the result.
+block per clock at both sizes. Every sum of a stage is one carry-save tree and
+one adder. The widest is the correction in stage 3, up to 19 operands of 14
+bits at ``N = 8``. The decoder never reads image bits that the state does not
+use, so random bits in unused chunks or in the QUARTER slots 0, 1 and ``N``
+do not change the result.
+
+The callers (tile fill, clear engine and tile write-back) use only the
+handshakes of the codec, so the shorter pipelines needed no change there.
 
 Modules
 -------
@@ -167,7 +153,6 @@ Module                   Contents
 ``cz_ddpcm_pkg``         widths, field positions and branch depths as functions of N and W
 ``cz_ddpcm_flow``        valid bits, stall, skid buffer, flow assertions
 ``cz_ddpcm_minmax``      minimum and maximum trees with lowest indices
-``cz_ddpcm_prefix``      pipelined prefix sum
 ``cz_ddpcm_delay``       enable-gated delay line
 ``cz_ddpcm_enc``         encoder top, sample delay, format choice
 ``cz_ddpcm_enc_quarter`` QUARTER residuals, fit and image
@@ -180,30 +165,50 @@ Module                   Contents
 Cost
 ----
 
-We synthesized each pipeline alone at ``N = 8``, ``W = 32``, ``UserWidth = 8``
-with Yosys into its generic gate library. This is not yet a make target; the
-command is
+We measure each pipeline with ``make synth UNIT=codec`` at ``N = 8``,
+``W = 32``, ``UserWidth = 8`` (ASAP7, slow corner, 2,222 ps clock). The
+register bits are also counted in the whole block by a generic Yosys run
+(``read_slang`` of ``cz_top`` with ``--keep-hierarchy``, then ``proc``,
+``opt_clean`` and ``stat``), per instance.
 
-``yosys -p "read_slang -DSYNTHESIS -I rtl/common -G Side=8 -G Width=32
--G UserWidth=8 rtl/pkg/cz_pkg.sv rtl/common/cz_fifo.sv <files of
-rtl/codec/cz_ddpcm.f> --top cz_ddpcm_enc; synth -flatten -top cz_ddpcm_enc; stat"``
+.. list-table::
+   :header-rows: 1
 
-and the same with ``cz_ddpcm_dec``.
+   * - Pipeline
+     - Stages
+     - Cells
+     - Register bits
+     - Worst slack
+     - Register bits, generic count
+   * - Encoder
+     - 4
+     - 269,272
+     - 20,383
+     - +536 ps
+     - 21,100 (tile write-back)
+   * - Decoder
+     - 7
+     - 170,882
+     - 22,132
+     - +744 ps
+     - 22,912 (tile fill), 22,840 (clear engine)
 
-=========== ============ ============ ======================================
-Pipeline    Cells        Flip-flops   Largest parts
-=========== ============ ============ ======================================
-Encoder     202,678      46,361       sample delay (8 x 2,048), four corners
-Decoder     118,943      49,608       addend and sample delays, skid buffer
-=========== ============ ============ ======================================
+The same target on the 8-stage encoder and the 15-stage decoder gave 329,064
+cells, 47,125 register bits and +964 ps for the encoder, and 289,622 cells,
+55,723 register bits and +910 ps for the decoder. Their generic counts were
+51,375, 57,596 and 57,460 bits, and the generic count of the whole block went
+from about 361,000 to about 262,000 register bits. Every path of both runs
+meets the clock. The decoder's worst path runs from the staged image state
+through the lane select and the three-operand add into the partial samples.
+The encoder's worst path runs from the samples of stage 3 through a QUARTER
+second difference and its fit test into the fit register.
 
-The flip-flops dominate both. In the encoder the samples wait 8 stages for the
-RAW image and the corner residuals are registered at full width before the
-fit. In the decoder the per-sample addend (``W + 1`` bits) waits 7 stages for
-the QUARTER correction and the samples wait 6 stages for the bounds trees.
-Holding the RAW words in a small RAM instead of flip-flops, or registering only
-the fit bits and the low residual bits of each corner, would cut this if area
-becomes a concern. ORFS timing on ASAP7 has not been run for the codec.
+Most of the encoder's register bits are the samples, which wait 4 stages for
+the RAW image (4 x 2,048 bits), and the skid buffer (2 x 2,122 bits). Most of
+the decoder's are the samples of stage 4 and their 3 stages of delay beside
+the bounds trees, the image in stages 1 and 2, the partial samples, and the
+skid buffer. The corner residuals are registered only as their fit bit and
+their low ``kH`` bits.
 
 Assertions
 ----------
@@ -281,16 +286,16 @@ Task                      Property                                     Size     
 ``format_raw``            a RAW image decodes to its block             N=4, W=36    smtbmc         combinational    10 s
                                                                                     bitwuzla
 ``encode_quarter``        one QUARTER block through the encoder:       N=4, W=36    smtbmc yices   bounded,         286 s
-                          state and every image bit as the format                                  depth 36
-                          rules give, output within 10 cycles
+                          state and every image bit as the format                                  depth 32
+                          rules give, output within 6 cycles
 ``encode_half``           the same for one HALF block                  N=4, W=36    smtbmc         not decided,
                                                                                     bitwuzla       not in
                                                                                                    ``make formal``
 ``decode_quarter``        one QUARTER image with any bits through the  N=4, W=36    smtbmc         bounded,         495 s
-                          decoder: every sample as the decode                       bitwuzla       depth 36
-                          formulas give, output within 13 cycles
+                          decoder: every sample as the decode                       bitwuzla       depth 31
+                          formulas give, output within 8 cycles
 ``decode_half``           the same for one HALF image                  N=4, W=36    smtbmc         bounded,         329 s
-                                                                                    bitwuzla       depth 36
+                                                                                    bitwuzla       depth 31
 ``identity``              decoded block equals the original for        N=4, W=16    smtbmc         not decided,
                           every block, end to end                                   bitwuzla       not in
                                                                                                    ``make formal``
@@ -381,9 +386,10 @@ had not converged after 5 minutes. The bounds are proved on the tree module
 instead of through the pipelines for the same reason.
 
 ``flow`` proves the flow module with an enable-driven payload at three stages.
-At the encoder's eight stages the same PDR run did not converge within 500 s,
-so the pipelines at their real depths are covered by the bounded ``order``
-task only.
+At eight stages the same PDR run did not converge within 500 s. It has not
+been tried at the present depths (4 stages in the encoder and 6 in the decoder
+at ``N = 4``), so the pipelines at their real depths are covered by the
+bounded ``order`` task only.
 
 Simulation checker
 ------------------
