@@ -256,58 +256,62 @@ Tasks
 ========================= ============================================ ============ ============== ================ ========
 Task                      Property                                     Size         Engine         Kind             Time
 ========================= ============================================ ============ ============== ================ ========
-``flow``                  blocks leave in order, none lost or          Latency 3    abc pdr        full proof       12 s
+``flow``                  blocks leave in order, none lost or          Latency 3    abc pdr        full proof       5 s
                           duplicated, none without input, at most
                           ``Latency + 2`` held, bounded gap between
                           outputs while ready, not ready in reset
-``bounds``                minimum and maximum bracket the values,      16 values of smtbmc         full proof       118 s
+``bounds``                minimum and maximum bracket the values,      16 values of smtbmc         full proof       185 s
                           are attained at their index, and that        16 bits      bitwuzla       (k-induction,
                           index is the lowest                                                      depth 8)
-``order``                 encoder into decoder with free valid and     N=4, W=16    smtbmc         bounded,         427 s
-                          ready: in order, none lost or duplicated,                 bitwuzla       depth 40
+``order``                 encoder into decoder with free valid and     N=4, W=16    smtbmc         bounded,         176 s
+                          ready: in order, none lost or duplicated,                 bitwuzla       depth 31
                           none without input, bounded gap between
                           outputs while ready
-``identity_raw``          encoder into decoder: decoded block equals   N=4, W=16,   smtbmc         bounded,         34 s
+``identity_raw``          encoder into decoder: decoded block equals   N=4, W=16,   smtbmc         bounded,         74 s
                           the original, state never CLEARED, for       RAW blocks   bitwuzla       depth 26
                           blocks that encode as RAW
-``cover``                 a QUARTER, a HALF and a RAW block each       N=4, W=16    smtbmc         cover,           26 s
+``cover``                 a QUARTER, a HALF and a RAW block each       N=4, W=16    smtbmc         cover,           13 s
                           reach the decoder's output                                bitwuzla       reached at
-                                                                                                   step 24
+                                                                                                   step 15
 ``format_quarter``        every block built from a plane and 2-bit     N=4, W=36    smtbmc yices   combinational    4 s
                           residuals by the closed form encodes as                                  (depth 1)
                           QUARTER, with exactly those fields, and
                           decodes back to itself
-``format_closed``         the closed form of any block's own plane     N=4, W=36    smtbmc yices   combinational    4 s
+``format_closed``         the closed form of any block's own plane     N=4, W=36    smtbmc yices   combinational    3 s
                           and full-width second differences is the
                           block
-``format_half_0`` to      a block that corner pair 0 to 5 covers       N=4, W=36    smtbmc         combinational,   245 to
-``format_half_5``         decodes back to itself from the pair's                    bitwuzla       one sample per   260 s
+``format_half_0`` to      a block that corner pair 0 to 5 covers       N=4, W=36    smtbmc         combinational,   256 to
+``format_half_5``         decodes back to itself from the pair's                    bitwuzla       one sample per   291 s
                           HALF image                                                               step (depth 16)  each
-``format_raw``            a RAW image decodes to its block             N=4, W=36    smtbmc         combinational    10 s
+``format_raw``            a RAW image decodes to its block             N=4, W=36    smtbmc         combinational    9 s
                                                                                     bitwuzla
-``encode_quarter``        one QUARTER block through the encoder:       N=4, W=36    smtbmc yices   bounded,         286 s
+``encode_quarter``        one QUARTER block through the encoder:       N=4, W=36    smtbmc yices   bounded,         180 s
                           state and every image bit as the format                                  depth 32
                           rules give, output within 6 cycles
 ``encode_half``           the same for one HALF block                  N=4, W=36    smtbmc         not decided,
                                                                                     bitwuzla       not in
                                                                                                    ``make formal``
-``decode_quarter``        one QUARTER image with any bits through the  N=4, W=36    smtbmc         bounded,         495 s
+``decode_quarter``        one QUARTER image with any bits through the  N=4, W=36    smtbmc         bounded,         432 s
                           decoder: every sample as the decode                       bitwuzla       depth 31
                           formulas give, output within 8 cycles
-``decode_half``           the same for one HALF image                  N=4, W=36    smtbmc         bounded,         329 s
+``decode_half``           the same for one HALF image                  N=4, W=36    smtbmc         bounded,         293 s
                                                                                     bitwuzla       depth 31
 ``identity``              decoded block equals the original for        N=4, W=16    smtbmc         not decided,
                           every block, end to end                                   bitwuzla       not in
                                                                                                    ``make formal``
 ========================= ============================================ ============ ============== ================ ========
 
-The times of the first five tasks are from one ``make formal`` run on a
-shared, loaded machine (``cover`` alone). The times of the other tasks are
-wall-clock times of each task run with the command of ``make formal``, with up
-to three other tasks beside it on the same machine. We have not timed a whole
-``make formal`` run with the new tasks. All task times add up to about 55
-minutes, which is about 14 minutes on four cores, more than the 10 minutes the
-target aims at.
+The times are the process times that sby reports for each task in one
+``make formal`` run, with every task side by side on a shared machine. That
+run took 14 minutes, and its process times add up to about 50 minutes.
+
+The bounded depths follow the pipeline depths at ``N = 4`` (4 register stages
+in the encoder, 6 in the decoder). The one-block tasks bound the output at two
+cycles past the last stage and keep 26 (encoder) and 23 (decoder) steps after
+that bound for the checks. ``order`` runs to depth 31, which leaves the same
+21 cycles past the two pipelines as depth 40 left past the earlier 19 stages.
+At depth 40 the present RTL was not decided by bitwuzla within 54 minutes on
+the loaded machine (it was checking step 33 of 40).
 
 Every task in the table except ``identity`` and ``encode_half`` is part of
 ``make formal``. ``encode_half`` is not decided: with the stall logic pinned and

@@ -24,7 +24,7 @@ flow: mode prove
 bounds: mode prove
 bounds: depth 8
 order: mode bmc
-order: depth 40
+order: depth 31
 identity_raw: mode bmc
 identity_raw: depth 26
 identity: mode bmc
