@@ -32,7 +32,7 @@ module cz_ddpcm_enc
   localparam int unsigned HalfWidth = half_bits(Side, Width);
 
   // Register stages: take, then the longer of the bounds trees and HALF
-  localparam int unsigned TreeStage = 1 + tree_levels(Count);
+  localparam int unsigned TreeStage = 1 + bounds_latency(Count);
   localparam int unsigned HalfStage = 1 + half_latency();
   localparam int unsigned Latency = (TreeStage > HalfStage) ? TreeStage : HalfStage;
   localparam int unsigned QuarterStage = Latency - quarter_latency();
@@ -161,7 +161,7 @@ module cz_ddpcm_enc
       .clk_i       (clk_i),
       .enable_i    (advance),
       .sample_i    (sample_q[CornerStage]),
-      .row_sample_i(sample_q[CornerStage+4]),
+      .row_sample_i(sample_q[CornerStage+2]),
       .fit_o       (half_fit),
       .image_o     (half_image)
   );
@@ -169,6 +169,8 @@ module cz_ddpcm_enc
   // ===========================================================================
   // CHOICE
   // ===========================================================================
+  // The QUARTER fit reduction and the HALF pair choice run after the last
+  // register stage, in the cycle that writes the skid buffer.
   always_comb begin
     result.min  = bounds[0];
     result.max  = bounds[1];
