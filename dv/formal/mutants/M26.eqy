@@ -1,5 +1,5 @@
 [gold]
-read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gold/rtl/common gold/rtl/pkg/cz_pkg.sv gold/rtl/common/cz_fifo.sv gold/rtl/codec/cz_ddpcm_pkg.sv gold/rtl/codec/cz_ddpcm_delay.sv gold/rtl/codec/cz_ddpcm_flow.sv gold/rtl/codec/cz_ddpcm_minmax.sv gold/rtl/codec/cz_ddpcm_prefix.sv gold/rtl/codec/cz_ddpcm_dec_corr.sv gold/rtl/codec/cz_ddpcm_dec.sv gold/rtl/tile/cz_tile_pkg.sv gold/rtl/tile/cz_tile_decoder.sv gold/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
+read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gold/rtl/common gold/rtl/pkg/cz_pkg.sv gold/rtl/common/cz_ram_1r1w.sv gold/rtl/common/cz_fifo.sv gold/rtl/codec/cz_ddpcm_pkg.sv gold/rtl/codec/cz_ddpcm_delay.sv gold/rtl/codec/cz_ddpcm_flow.sv gold/rtl/codec/cz_ddpcm_minmax.sv gold/rtl/codec/cz_ddpcm_dec_corr.sv gold/rtl/codec/cz_ddpcm_dec.sv gold/rtl/tile/cz_tile_pkg.sv gold/rtl/tile/cz_tile_decoder.sv gold/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
 hierarchy -top cz_tile_fill
 proc
 expose -input w:dec_fill_ready w:dec_out_valid w:dec_out_block w:dec_out_user w:dec_ext_busy
@@ -13,7 +13,7 @@ setundef -init -zero
 async2sync
 
 [gate]
-read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gate/rtl/common gate/rtl/pkg/cz_pkg.sv gate/rtl/common/cz_fifo.sv gate/rtl/codec/cz_ddpcm_pkg.sv gate/rtl/codec/cz_ddpcm_delay.sv gate/rtl/codec/cz_ddpcm_flow.sv gate/rtl/codec/cz_ddpcm_minmax.sv gate/rtl/codec/cz_ddpcm_prefix.sv gate/rtl/codec/cz_ddpcm_dec_corr.sv gate/rtl/codec/cz_ddpcm_dec.sv gate/rtl/tile/cz_tile_pkg.sv gate/rtl/tile/cz_tile_decoder.sv gate/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
+read_slang -D CZ_NO_ASSERT --blackboxed-module cz_tile_decoder -I gate/rtl/common gate/rtl/pkg/cz_pkg.sv gate/rtl/common/cz_ram_1r1w.sv gate/rtl/common/cz_fifo.sv gate/rtl/codec/cz_ddpcm_pkg.sv gate/rtl/codec/cz_ddpcm_delay.sv gate/rtl/codec/cz_ddpcm_flow.sv gate/rtl/codec/cz_ddpcm_minmax.sv gate/rtl/codec/cz_ddpcm_dec_corr.sv gate/rtl/codec/cz_ddpcm_dec.sv gate/rtl/tile/cz_tile_pkg.sv gate/rtl/tile/cz_tile_decoder.sv gate/rtl/tile/cz_tile_fill.sv --top cz_tile_fill
 hierarchy -top cz_tile_fill
 proc
 expose -input w:dec_fill_ready w:dec_out_valid w:dec_out_block w:dec_out_user w:dec_ext_busy
