@@ -128,7 +128,9 @@ SYN_CHIP_BLACKBOXES := $(foreach unit,$(SYN_CHIP_UNITS),$(SYN_TOP_$(unit)))
 SYN_TOPS := $(if $(UNIT),$(SYN_TOP_$(UNIT)),cz_top)
 SYN_TOP ?= $(firstword $(SYN_TOPS))
 SYN_SDC = $(if $(filter cz_top,$(SYN_TOP)),$(abspath syn/constraints.sdc),$(SYN_WORK)/$(SYN_TOP).sdc)
-SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's rule for the netlist names two targets, so a parallel make would
+# run Yosys twice into the same files. The flow itself always runs serially.
+SYN_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
 	CZ_SYN_TOP=$(SYN_TOP) CZ_SYN_UNIT_SDC=$(filter-out $(abspath syn/constraints.sdc),$(SYN_SDC)) \
 	CZ_SYN_BLACKBOXES="$(if $(filter cz_top,$(SYN_TOP)),$(SYN_CHIP_BLACKBOXES))"
