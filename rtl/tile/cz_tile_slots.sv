@@ -68,6 +68,14 @@ module cz_tile_slots
   localparam int unsigned RefWidth = 8;
   localparam int unsigned PendWidth = 3;
   localparam int unsigned CountWidth = SlotWidth + 1;
+  localparam int unsigned GroupSlots = 32;
+  localparam int unsigned NumGroups = MaxSlots / GroupSlots;
+  localparam int unsigned IndexWidth = $clog2(GroupSlots);
+  localparam int unsigned GroupWidth = $clog2(NumGroups);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [NumGroups-1:0] group_mask_t;
 
   typedef enum logic [2:0] {
     M_IDLE  = 3'd0,
@@ -83,19 +91,20 @@ module cz_tile_slots
   assign msaa = surface_i.msaa;
   assign slot_count = num_slots(msaa);
 
-  // ===========================================================================
-  // SLOT STATE
-  // ===========================================================================
-  logic [MaxSlots-1:0] valid_d, valid_q;
-  tile_index_t [MaxSlots-1:0] tag_q;
-  logic [MaxSlots-1:0][RefWidth-1:0] ref_d, ref_q;
-  block_mask_t [MaxSlots-1:0] dirty_d, dirty_q;
-  logic [MaxSlots-1:0] sdirty_d, sdirty_q;
-  logic [MaxSlots-1:0] sval_d, sval_q;  // stencil line present
-  logic [MaxSlots-1:0][PendWidth-1:0] pend_d, pend_q;  // fill parts outstanding
-  logic [MaxSlots-1:0] gpend_d, gpend_q;  // victim gather outstanding
-  logic [MaxSlots-1:0] queued_d, queued_q;
-  logic [MaxSlots-1:0] touched_d, touched_q;
+  // Slot numbers split into a group and an index within it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic group_t group_of(slot_t slot);
+    return slot[SlotWidth-1-:GroupWidth];
+  endfunction
+
+  function automatic index_t index_of(slot_t slot);
+    return slot[IndexWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic group_mask_t group_sel(logic enable, slot_t slot);
+    return enable ? (group_mask_t'(1) << group_of(slot)) : '0;
+  endfunction
 
   // No port takes a transfer until the first cycle out of reset
   logic live_q;
@@ -110,10 +119,9 @@ module cz_tile_slots
 
   // A slot is readable with no fill part and no gather outstanding. The bit
   // is registered with the counts, so the read port sees one bit per slot.
-  logic [MaxSlots-1:0] readable_d, readable_q;
+  group_mask_t g_readable;
 
-  assign gather_pending_o = gpend_q;
-  assign rd_slot_ready_o  = live_q && readable_q[rd_slot_i];
+  assign rd_slot_ready_o = live_q && g_readable[group_of(rd_slot_i)];
 
   // ===========================================================================
   // RESERVATION STAGE
@@ -121,7 +129,7 @@ module cz_tile_slots
   logic r_valid_d, r_valid_q;
   rsv_req_t r_req_q;
   logic r_phase_d, r_phase_q;
-  logic [MaxSlots-1:0] r_match_d, r_match_q;
+  logic r_compare;
   logic r_wait_d, r_wait_q;
   block_mask_t r_ovr_blocks_d, r_ovr_blocks_q;
   block_states_t r_ovr_states_d, r_ovr_states_q;
@@ -143,20 +151,44 @@ module cz_tile_slots
   assign lk_tile_o = r_req_q.tc.tile_index;
 
   // Hit decode
-  // The match vector is one-hot, so the slot number is an OR of the
-  // matching indices and the slot's bits are read by AND-OR.
-  logic  hit;
+  // Each group registers its own hit and index with its match bits. At most
+  // one group hits, so the slot number is an OR over the groups.
+  logic hit;
   slot_t hit_slot;
-  logic  hit_sval;
+  logic hit_sval;
+  group_mask_t g_hit;
+  index_t [NumGroups-1:0] g_hit_index;
+  group_mask_t g_hit_sval;
 
   always_comb begin
-    hit = |r_match_q;
+    hit = |g_hit;
     hit_slot = '0;
-    for (int unsigned s = 0; s < MaxSlots; s++) begin
-      if (r_match_q[s]) hit_slot = hit_slot | slot_t'(s);
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (g_hit[g]) hit_slot = hit_slot | {group_t'(g), g_hit_index[g]};
     end
-    hit_sval = |(r_match_q & sval_q);
+    hit_sval = |g_hit_sval;
   end
+
+  // Reads by slot number
+  group_mask_t g_victim_valid;
+  tile_index_t [NumGroups-1:0] g_victim_tag;
+  block_mask_t [NumGroups-1:0] g_victim_dirty;
+  group_mask_t g_victim_sdirty;
+  group_mask_t g_walk_valid;
+  tile_index_t [NumGroups-1:0] g_walk_tag;
+  block_mask_t [NumGroups-1:0] g_walk_dirty;
+  group_mask_t g_walk_sdirty;
+  group_mask_t g_release_one;
+  group_mask_t g_release_queued;
+  group_mask_t g_head_zero;
+  group_mask_t g_head_one;
+  group_mask_t g_head_touched;
+  group_mask_t g_head_match;
+  group_mask_t g_pinned;
+  logic victim_slot_valid;
+  tile_index_t victim_tag;
+  block_mask_t victim_dirty;
+  logic victim_sdirty;
 
   // Allocation choice
   logic [CountWidth-1:0] fresh_d, fresh_q;
@@ -168,11 +200,15 @@ module cz_tile_slots
   logic  alloc_victim;
   logic  alloc_dirty;
 
-  assign fresh_avail  = fresh_q < slot_count;
-  assign alloc_slot   = fresh_avail ? slot_t'(fresh_q) : victim_q;
-  assign alloc_avail  = fresh_avail || victim_valid_q;
-  assign alloc_victim = !fresh_avail && valid_q[victim_q];
-  assign alloc_dirty  = alloc_victim && ((dirty_q[victim_q] != '0) || sdirty_q[victim_q]);
+  assign fresh_avail = fresh_q < slot_count;
+  assign alloc_slot = fresh_avail ? slot_t'(fresh_q) : victim_q;
+  assign alloc_avail = fresh_avail || victim_valid_q;
+  assign victim_slot_valid = g_victim_valid[group_of(victim_q)];
+  assign victim_tag = g_victim_tag[group_of(victim_q)];
+  assign victim_dirty = g_victim_dirty[group_of(victim_q)];
+  assign victim_sdirty = g_victim_sdirty[group_of(victim_q)];
+  assign alloc_victim = !fresh_avail && victim_slot_valid;
+  assign alloc_dirty = alloc_victim && ((victim_dirty != '0) || victim_sdirty);
 
   // Fill job of the request
   block_states_t req_states;
@@ -235,14 +271,12 @@ module cz_tile_slots
     r_ovr_blocks_d = r_ovr_blocks_q;
     r_ovr_states_d = r_ovr_states_q;
     r_ovr_sten_d = r_ovr_sten_q;
-    r_match_d = r_match_q;
+    r_compare = 1'b0;
 
     if (r_valid_q && !r_pass) begin
       if (!r_phase_q) begin
-        // Tag compare, and the write-back history for this tile
-        for (int unsigned s = 0; s < MaxSlots; s++) begin
-          r_match_d[s] = valid_q[s] && (tag_q[s] == r_req_q.tc.tile_index);
-        end
+        // Tag compare in the groups, and the write-back history for this tile
+        r_compare = 1'b1;
         r_wait_d = lk_wait_i;
         r_ovr_blocks_d = r_ovr_blocks_q | lk_ovr_blocks_i;
         for (int unsigned s = 0; s < MaxBlocks; s++) begin
@@ -274,7 +308,6 @@ module cz_tile_slots
       r_ovr_blocks_q <= '0;
       r_ovr_states_q <= '0;
       r_ovr_sten_q <= 1'b0;
-      r_match_q <= '0;
     end else begin
       r_valid_q <= r_valid_d;
       r_phase_q <= r_phase_d;
@@ -282,7 +315,6 @@ module cz_tile_slots
       r_ovr_blocks_q <= r_ovr_blocks_d;
       r_ovr_states_q <= r_ovr_states_d;
       r_ovr_sten_q <= r_ovr_sten_d;
-      r_match_q <= r_match_d;
     end
   end
 
@@ -351,6 +383,7 @@ module cz_tile_slots
   logic m_push;
   logic m_step;
   logic maint_done_d, maint_done_q;
+  logic m_slot_valid;
 
   assign m_slot = slot_t'(m_slot_q);
   assign maint_ready_o = live_q && (m_state_q == M_IDLE) && !r_valid_q;
@@ -365,8 +398,9 @@ module cz_tile_slots
       m_wb_depth = (m_op_q.plane != PLANE_STENCIL);
       m_wb_sten  = (m_op_q.plane != PLANE_DEPTH);
     end
-    m_blocks = (valid_q[m_slot] && m_wb_depth) ? dirty_q[m_slot] : '0;
-    m_sten   = valid_q[m_slot] && m_wb_sten && sdirty_q[m_slot];
+    m_slot_valid = g_walk_valid[group_of(m_slot)];
+    m_blocks = (m_slot_valid && m_wb_depth) ? g_walk_dirty[group_of(m_slot)] : '0;
+    m_sten = m_slot_valid && m_wb_sten && g_walk_sdirty[group_of(m_slot)];
   end
 
   always_comb begin
@@ -431,63 +465,25 @@ module cz_tile_slots
     evict_valid_o = v_push || m_push;
     if (m_push) begin
       evict_o.slot   = m_slot;
-      evict_o.tile   = tag_q[m_slot];
+      evict_o.tile   = g_walk_tag[group_of(m_slot)];
       evict_o.blocks = m_blocks;
       evict_o.sten   = m_sten;
       evict_o.victim = 1'b0;
       evict_o.bounds = m_wb_depth;
     end else begin
       evict_o.slot   = victim_q;
-      evict_o.tile   = tag_q[victim_q];
-      evict_o.blocks = dirty_q[victim_q];
-      evict_o.sten   = sdirty_q[victim_q];
+      evict_o.tile   = victim_tag;
+      evict_o.blocks = victim_dirty;
+      evict_o.sten   = victim_sdirty;
       evict_o.victim = 1'b1;
       evict_o.bounds = 1'b1;
     end
   end
 
   // ===========================================================================
-  // PORT DECODE
+  // WALK
   // ===========================================================================
-  // Every port that names a slot is decoded once, and each slot computes its
-  // next state from its own registers and these bits. Nothing reads a next
-  // state through a slot index.
-  logic [MaxSlots-1:0] hit_sel;
-  logic [MaxSlots-1:0] alloc_sel;
-  logic [MaxSlots-1:0] release_sel;
-  logic [MaxSlots-1:0] wr_sel;
-  logic [MaxSlots-1:0] ferr_sel;
-  logic [MaxSlots-1:0] done_a_sel;
-  logic [MaxSlots-1:0] done_b_sel;
-  logic [MaxSlots-1:0] gat_done_sel;
-  logic [MaxSlots-1:0] head_sel;
-  logic [MaxSlots-1:0] walk_sel;
-  logic [MaxSlots-1:0] ref_zero;
-  logic [MaxSlots-1:0] ref_one;
   logic walk_clear;
-
-  function automatic logic [MaxSlots-1:0] slot_onehot(logic enable, slot_t slot);
-    return enable ? (MaxSlots'(1) << slot) : '0;
-  endfunction
-
-  always_comb begin
-    hit_sel = do_hit ? r_match_q : '0;
-    alloc_sel = slot_onehot(do_alloc, alloc_slot);
-    release_sel = slot_onehot(release_valid_i, release_slot_i);
-    wr_sel = slot_onehot(wr_valid_i, wr_slot_i);
-    ferr_sel = slot_onehot(ferr_valid_i, ferr_slot_i);
-    done_a_sel = slot_onehot(done_a_valid_i, done_a_slot_i);
-    done_b_sel = slot_onehot(done_b_valid_i, done_b_slot_i);
-    gat_done_sel = slot_onehot(gat_done_valid_i, gat_done_slot_i);
-    walk_sel = slot_onehot(walk_clear, m_slot);
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < MaxSlots; s++) begin
-      ref_zero[s] = (ref_q[s] == '0);
-      ref_one[s]  = (ref_q[s] == RefWidth'(1));
-    end
-  end
 
   assign walk_clear = (m_state_q == M_WALK) && m_push && evict_ready_i && m_keep;
 
@@ -510,14 +506,19 @@ module cz_tile_slots
   logic lru_push_ready;
   logic [SlotWidth+1:0] lru_count;
 
-  assign rel_zero = release_valid_i && ref_one[release_slot_i] &&
-      !((do_hit && hit_slot == release_slot_i) || (do_alloc && alloc_slot == release_slot_i));
+  assign rel_zero = release_valid_i && g_release_one[group_of(
+      release_slot_i
+  )] && !((do_hit && hit_slot == release_slot_i) || (do_alloc && alloc_slot == release_slot_i));
 
   // The head's count after this cycle's release and pin, without reading a
   // next state by index. An allocation never takes a queued slot.
   assign rel_at_head = release_valid_i && (release_slot_i == lru_head);
-  assign hit_at_head = do_hit && r_match_q[lru_head];
-  assign head_free = !hit_at_head && (ref_zero[lru_head] || (ref_one[lru_head] && rel_at_head));
+  assign hit_at_head = do_hit && g_head_match[group_of(lru_head)];
+  assign head_free = !hit_at_head && (g_head_zero[group_of(
+      lru_head
+  )] || (g_head_one[group_of(
+      lru_head
+  )] && rel_at_head));
 
   always_comb begin
     lru_pop = 1'b0;
@@ -525,12 +526,12 @@ module cz_tile_slots
     pop_take = 1'b0;
     lru_push = 1'b0;
     lru_push_slot = release_slot_i;
-    if (rel_zero && !queued_q[release_slot_i]) begin
+    if (rel_zero && !g_release_queued[group_of(release_slot_i)]) begin
       lru_push = 1'b1;
     end else if (!victim_valid_q && lru_pop_valid && !drop_o) begin
       lru_pop = 1'b1;
       if (head_free) begin
-        if (touched_q[lru_head]) begin
+        if (g_head_touched[group_of(lru_head)]) begin
           pop_requeue = 1'b1;
           lru_push = 1'b1;
           lru_push_slot = lru_head;
@@ -540,8 +541,6 @@ module cz_tile_slots
       end
     end
   end
-
-  assign head_sel = slot_onehot(lru_pop, lru_head);
 
   cz_tile_lru u_lru (
       .clk_i       (clk_i),
@@ -588,87 +587,99 @@ module cz_tile_slots
   end
 
   // ===========================================================================
-  // SLOT STATE UPDATE
+  // SLOT GROUPS
   // ===========================================================================
-  block_mask_t write_blocks;
-  logic [MaxSlots-1:0] upgrade_sel;
-  logic [MaxSlots-1:0] requeue_sel;
-  logic [MaxSlots-1:0] enqueue_sel;
-  logic [MaxSlots-1:0] keep_sel;
-
-  assign write_blocks = all_blocks(msaa);
-  assign upgrade_sel = sten_upgrade ? hit_sel : '0;
-  assign requeue_sel = pop_requeue ? head_sel : '0;
-  assign enqueue_sel = (lru_push && !pop_requeue) ? release_sel : '0;
-  assign keep_sel = drop_o ? '0 : '1;
-
-  // Counts and dirty planes
-  always_comb begin
-    for (int unsigned s = 0; s < MaxSlots; s++) begin
-      ref_d[s] = ref_q[s] + RefWidth'(hit_sel[s]) - RefWidth'(release_sel[s]);
-      if (alloc_sel[s]) ref_d[s] = RefWidth'(1);
-
-      pend_d[s] = pend_q[s] + PendWidth'(upgrade_sel[s]) - PendWidth'(done_a_sel[s]) -
-          PendWidth'(done_b_sel[s]);
-      if (alloc_sel[s]) pend_d[s] = pend_d[s] + alloc_parts;
-
-      dirty_d[s] = dirty_q[s];
-      if (wr_sel[s]) dirty_d[s] = write_blocks;
-      if (ferr_sel[s]) dirty_d[s] = dirty_d[s] | ferr_blocks_i;
-      if (alloc_sel[s] || (walk_sel[s] && m_wb_depth)) dirty_d[s] = '0;
-    end
-  end
-
-  // One-bit marks
-  always_comb begin
-    sdirty_d = sdirty_q | (wr_stencil_i ? wr_sel : '0) | (ferr_sten_i ? ferr_sel : '0);
-    sdirty_d = sdirty_d & ~alloc_sel & ~(m_wb_sten ? walk_sel : '0);
-    valid_d = (valid_q | alloc_sel) & keep_sel;
-    sval_d = (((sval_q | upgrade_sel) & ~alloc_sel) | (r_req_q.use_stencil ? alloc_sel : '0)) &
-        keep_sel;
-    gpend_d = (gpend_q & ~gat_done_sel & ~alloc_sel) | (alloc_victim ? alloc_sel : '0);
-    touched_d = ((touched_q | (hit_sel & ref_zero & queued_q)) & ~alloc_sel & ~requeue_sel) &
-        keep_sel;
-    queued_d = (((queued_q & ~head_sel) | requeue_sel) | enqueue_sel) & keep_sel;
-  end
+  group_mask_t alloc_group;
+  group_mask_t release_group;
+  group_mask_t wr_group;
+  group_mask_t ferr_group;
+  group_mask_t done_a_group;
+  group_mask_t done_b_group;
+  group_mask_t gat_done_group;
+  group_mask_t head_group;
+  group_mask_t walk_group;
+  group_mask_t victim_group;
 
   always_comb begin
-    for (int unsigned s = 0; s < MaxSlots; s++) begin
-      readable_d[s] = (pend_d[s] == '0) && !gpend_d[s];
-    end
+    alloc_group = group_sel(do_alloc, alloc_slot);
+    release_group = group_sel(release_valid_i, release_slot_i);
+    wr_group = group_sel(wr_valid_i, wr_slot_i);
+    ferr_group = group_sel(ferr_valid_i, ferr_slot_i);
+    done_a_group = group_sel(done_a_valid_i, done_a_slot_i);
+    done_b_group = group_sel(done_b_valid_i, done_b_slot_i);
+    gat_done_group = group_sel(gat_done_valid_i, gat_done_slot_i);
+    head_group = group_sel(lru_pop, lru_head);
+    walk_group = group_sel(walk_clear, m_slot);
+    victim_group = group_sel(victim_valid_q, victim_q);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      ref_q <= '0;
-      dirty_q <= '0;
-      sdirty_q <= '0;
-      sval_q <= '0;
-      pend_q <= '0;
-      gpend_q <= '0;
-      queued_q <= '0;
-      touched_q <= '0;
-      readable_q <= '1;
-    end else begin
-      valid_q <= valid_d;
-      ref_q <= ref_d;
-      dirty_q <= dirty_d;
-      sdirty_q <= sdirty_d;
-      sval_q <= sval_d;
-      pend_q <= pend_d;
-      gpend_q <= gpend_d;
-      queued_q <= queued_d;
-      touched_q <= touched_d;
-      readable_q <= readable_d;
-    end
-  end
-
-  // Tags are qualified by the valid bits
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < MaxSlots; s++) begin
-      if (alloc_sel[s]) tag_q[s] <= r_req_q.tc.tile_index;
-    end
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    cz_tile_slot_group #(
+        .GroupSlots(GroupSlots),
+        .RefWidth  (RefWidth),
+        .PendWidth (PendWidth)
+    ) u_group (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .compare_i       (r_compare),
+        .compare_tile_i  (r_req_q.tc.tile_index),
+        .hit_o           (g_hit[g]),
+        .hit_index_o     (g_hit_index[g]),
+        .hit_sval_o      (g_hit_sval[g]),
+        .pin_i           (do_hit),
+        .upgrade_i       (sten_upgrade),
+        .alloc_i         (alloc_group[g]),
+        .alloc_index_i   (index_of(alloc_slot)),
+        .alloc_tile_i    (r_req_q.tc.tile_index),
+        .alloc_sten_i    (r_req_q.use_stencil),
+        .alloc_parts_i   (alloc_parts),
+        .alloc_gather_i  (alloc_victim),
+        .release_i       (release_group[g]),
+        .release_index_i (index_of(release_slot_i)),
+        .enqueue_i       (lru_push && !pop_requeue),
+        .write_i         (wr_group[g]),
+        .write_index_i   (index_of(wr_slot_i)),
+        .write_sten_i    (wr_stencil_i),
+        .write_blocks_i  (all_blocks(msaa)),
+        .ferr_i          (ferr_group[g]),
+        .ferr_index_i    (index_of(ferr_slot_i)),
+        .ferr_blocks_i   (ferr_blocks_i),
+        .ferr_sten_i     (ferr_sten_i),
+        .done_a_i        (done_a_group[g]),
+        .done_a_index_i  (index_of(done_a_slot_i)),
+        .done_b_i        (done_b_group[g]),
+        .done_b_index_i  (index_of(done_b_slot_i)),
+        .gat_done_i      (gat_done_group[g]),
+        .gat_done_index_i(index_of(gat_done_slot_i)),
+        .pop_i           (head_group[g]),
+        .requeue_i       (pop_requeue),
+        .head_index_i    (index_of(lru_head)),
+        .head_zero_o     (g_head_zero[g]),
+        .head_one_o      (g_head_one[g]),
+        .head_touched_o  (g_head_touched[g]),
+        .head_match_o    (g_head_match[g]),
+        .walk_clear_i    (walk_group[g]),
+        .walk_depth_i    (m_wb_depth),
+        .walk_sten_i     (m_wb_sten),
+        .walk_index_i    (index_of(m_slot)),
+        .walk_valid_o    (g_walk_valid[g]),
+        .walk_tag_o      (g_walk_tag[g]),
+        .walk_dirty_o    (g_walk_dirty[g]),
+        .walk_sdirty_o   (g_walk_sdirty[g]),
+        .drop_i          (drop_o),
+        .victim_check_i  (victim_group[g]),
+        .victim_index_i  (index_of(victim_q)),
+        .victim_valid_o  (g_victim_valid[g]),
+        .victim_tag_o    (g_victim_tag[g]),
+        .victim_dirty_o  (g_victim_dirty[g]),
+        .victim_sdirty_o (g_victim_sdirty[g]),
+        .release_one_o   (g_release_one[g]),
+        .release_queued_o(g_release_queued[g]),
+        .rd_index_i      (index_of(rd_slot_i)),
+        .readable_o      (g_readable[g]),
+        .gather_pending_o(gather_pending_o[g*GroupSlots+:GroupSlots]),
+        .pinned_o        (g_pinned[g])
+    );
   end
 
   assign idle_o = !r_valid_q && !o_valid_q && (m_state_q == M_IDLE);
@@ -679,15 +690,8 @@ module cz_tile_slots
   `CZ_ASSERT_HANDSHAKE(rsvd_hs, rsvd_valid_o, rsvd_ready_i, rsvd_o)
   `CZ_ASSERT_KNOWN(rsvd_valid_known, rsvd_valid_o)
   `CZ_ASSERT_KNOWN(rsv_ready_known, rsv_ready_o)
-  `CZ_ASSERT(release_pinned, release_valid_i |-> ref_q[release_slot_i] != '0)
-  `CZ_ASSERT(release_valid_slot, release_valid_i |-> valid_q[release_slot_i])
-  `CZ_ASSERT(write_valid_slot, wr_valid_i |-> valid_q[wr_slot_i] && ref_q[wr_slot_i] != '0)
-  `CZ_ASSERT(hit_unique, $onehot0(r_match_q))
-  `CZ_ASSERT(victim_unpinned, victim_valid_q |-> ref_q[victim_q] == '0)
-  `CZ_ASSERT(victim_settled, victim_valid_q |-> pend_q[victim_q] == '0 && !gpend_q[victim_q])
-  `CZ_ASSERT(pend_no_underflow_a, done_a_valid_i |-> pend_q[done_a_slot_i] != '0)
-  `CZ_ASSERT(pend_no_underflow_b, done_b_valid_i |-> pend_q[done_b_slot_i] != '0)
-  `CZ_ASSERT(maint_unpinned, maint_valid_i && maint_ready_o |-> ref_q == '0)
+  `CZ_ASSERT(hit_unique, $onehot0(g_hit))
+  `CZ_ASSERT(maint_unpinned, maint_valid_i && maint_ready_o |-> g_pinned == '0)
   `CZ_ASSERT(fill_push_ready, fill_valid_o |-> fill_ready_i)
   `CZ_ASSERT(lru_room, lru_push |-> lru_push_ready)
   `CZ_ASSERT(lru_bounded, lru_count <= (SlotWidth + 2)'(slot_count))

@@ -1081,7 +1081,7 @@ module tb_cz_tile_cache;
           cyc,
           dut.u_slots.r_req_q.tc.tile_index,
           dut.u_slots.victim_q,
-          dut.u_slots.tag_q[dut.u_slots.victim_q]
+          dut.u_slots.victim_tag
       );
     if (trace_alloc && dut.u_slots.do_hit)
       $display(
@@ -1106,9 +1106,9 @@ module tb_cz_tile_cache;
       $display("memrd req %b/%b beat %b/%b queued %0d memwr req %b data %b rsp %0d evict %b",
                mem_rd_req_valid, mem_rd_req_ready, mem_rd_valid, mem_rd_ready, rreq_q.size(),
                mem_wr_req_valid, mem_wr_valid, wrsp_q.size(), evict_valid);
-      $display("slots r %b phase %b wait %b pend %0d gpend %b maint %0d", dut.u_slots.r_valid_q,
-               dut.u_slots.r_phase_q, dut.u_slots.r_wait_q, dut.u_slots.pend_q[rd_addr.slot],
-               dut.u_slots.gpend_q[rd_addr.slot], dut.u_slots.m_state_q);
+      $display("slots r %b phase %b wait %b readable %b gpend %b maint %0d", dut.u_slots.r_valid_q,
+               dut.u_slots.r_phase_q, dut.u_slots.r_wait_q, dut.u_slots.rd_slot_ready_o,
+               dut.u_slots.gather_pending_o[rd_addr.slot], dut.u_slots.m_state_q);
       $display("fill wr %0d iss %0d dat %0d clr %0d op %b banks %b cop %b %b", dut.u_fill.wr_ptr_q,
                dut.u_fill.iss_ptr_q, dut.u_fill.dat_ptr_q, dut.u_fill.clr_ptr_q,
                dut.u_fill.op_valid_q, dut.u_fill.op_banks_q, dut.u_fill.cop_active_q,
