@@ -70,8 +70,10 @@ module cz_tile_evict
 
   // Encoder results of each job
   block_states_t res_states_q[TableDepth];
-  hiz_t res_min_q[TableDepth];
-  hiz_t res_max_q[TableDepth];
+  typedef struct packed {
+    hiz_t zmin;
+    hiz_t zmax;
+  } bounds_t;
 
   assign used = wr_ptr_q - upd_ptr_q;
   assign job_ready_o = (used != ptr_t'(TableDepth));
@@ -135,7 +137,7 @@ module cz_tile_evict
   hist_t [HistDepth-1:0] hist_q, hist_d;
   logic [HistDepth-1:0] hist_valid_q, hist_valid_d;
   logic [HistIdxWidth-1:0] hist_ptr_q;
-  logic [HistIdxWidth-1:0] hist_idx_q[TableDepth];
+  logic [HistIdxWidth-1:0] hist_set_rdata;
   logic [TableDepth-1:0] hist_has_q;
   logic hist_push;
   logic hist_set;
@@ -177,8 +179,21 @@ module cz_tile_evict
 
   always_ff @(posedge clk_i) begin
     hist_q <= hist_d;
-    if (job_push) hist_idx_q[wr_ptr_q[IdxWidth-1:0]] <= hist_ptr_q;
   end
+
+  // Record of each job, read for the job after the next encoder result
+  cz_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width(HistIdxWidth)
+  ) u_hist_idx (
+      .clk_i  (clk_i),
+      .re_i   (1'b1),
+      .raddr_i(edn_ptr_d[IdxWidth-1:0]),
+      .rdata_o(hist_set_rdata),
+      .we_i   (job_push),
+      .waddr_i(wr_ptr_q[IdxWidth-1:0]),
+      .wdata_i(hist_ptr_q)
+  );
 
   // ===========================================================================
   // EVICTING TAGS
@@ -269,7 +284,7 @@ module cz_tile_evict
   // ENCODE
   // ===========================================================================
   // Every block of the tile is encoded, the clean ones for the bounds only.
-  // Encoded chunks wait in one of two tile buffers for the write beats. A
+  // Encoded chunks wait in one of four image buffers for the write beats. A
   // buffer is taken by the first result of a job that writes, so the encoder
   // latency overlaps the beats of earlier jobs. The stencil words leave the
   // gather stage when the job enters the encoder, into one of two stencil
@@ -278,6 +293,7 @@ module cz_tile_evict
     logic [1:0] block;
     logic last;
     logic writes;
+    logic dirty;
   } enc_user_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -302,15 +318,27 @@ module cz_tile_evict
   logic enc_out_ready;
   logic enc_take;
 
-  localparam int unsigned NumImages = 2;
-  logic [1:0] e_used_q;  // image buffers taken
-  logic e_fill_q;  // image buffer that encoder results go to
-  logic e_read_q;  // image buffer of the write beats
+  localparam int unsigned NumImages = 4;
+  localparam int unsigned NumStencils = 2;
+  localparam int unsigned ImageWidth = $clog2(NumImages);
+  localparam int unsigned BlockBeats = BlockSamples * DepthWidth / BeatWidth;  // 8
+  localparam int unsigned BeatIdxWidth = $clog2(BlockBeats);
+  localparam int unsigned ImageRows = NumImages * MaxBlocks * BlockBeats;  // 128
+  localparam int unsigned ImageAddrWidth = $clog2(ImageRows);
+  localparam int unsigned ImageLaneWidth = 64;
+  localparam int unsigned ImageLanes = BeatWidth / ImageLaneWidth;
+  localparam int unsigned StencilTileWidth = NumBanks * StencilBankWidth;
+
+  typedef logic [ImageWidth-1:0] image_t;
+  typedef logic [BeatIdxWidth-1:0] beat_idx_t;
+  typedef logic [ImageAddrWidth-1:0] image_addr_t;
+
+  logic [ImageWidth:0] e_used_q;  // image buffers taken
+  image_t e_fill_q;  // image buffer that encoder results go to
+  image_t e_read_q;  // image buffer of the write beats
   logic [1:0] s_used_q;  // stencil buffers taken
   logic s_alloc_q;
   logic s_read_q;
-  logic [NumImages-1:0][MaxBlocks-1:0][BlockSamples*DepthWidth-1:0] e_img_q;  // flops, read by beat
-  sten_word_t [NumBanks-1:0] e_sten_q[NumImages];
   logic e_take;
   logic s_take;
   logic e_release;
@@ -322,12 +350,17 @@ module cz_tile_evict
       msaa
   ) == 4'hF ? 3 : (msaa == MSAA_2X ? 1 : 0)));
   assign enc_in_valid = stage_busy_q &&
-      ((enc_s_q != '0) || !enc_job.sten || (s_used_q != 2'(NumImages)));
+      ((enc_s_q != '0) || !enc_job.sten || (s_used_q != 2'(NumStencils)));
   assign s_take = enc_push && (enc_s_q == '0) && enc_job.sten;
   assign enc_push = enc_in_valid && enc_in_ready;
   assign enc_job_end = enc_push && enc_last;
   assign enc_base = slot_base(msaa, enc_job.slot);
-  assign enc_in_user = '{block: enc_s_q, last: enc_last, writes: enc_writes};
+  assign enc_in_user = '{
+          block: enc_s_q,
+          last: enc_last,
+          writes: enc_writes,
+          dirty: enc_job.blocks[enc_s_q]
+      };
   assign enc_ptr_d = enc_ptr_q + ptr_t'(enc_job_end);
 
   always_comb begin
@@ -344,26 +377,38 @@ module cz_tile_evict
     if (!rst_ni) begin
       enc_s_q   <= '0;
       e_used_q  <= '0;
-      e_fill_q  <= 1'b0;
-      e_read_q  <= 1'b0;
+      e_fill_q  <= '0;
+      e_read_q  <= '0;
       s_used_q  <= '0;
       s_alloc_q <= 1'b0;
       s_read_q  <= 1'b0;
     end else begin
       if (enc_push) enc_s_q <= enc_last ? 2'd0 : enc_s_q + 2'd1;
-      e_used_q <= e_used_q + 2'(e_take) - 2'(e_release);
-      if (enc_done && enc_out_user.writes) e_fill_q <= !e_fill_q;
-      if (e_release) e_read_q <= !e_read_q;
+      e_used_q <= e_used_q + (ImageWidth + 1)'(e_take) - (ImageWidth + 1)'(e_release);
+      if (enc_done && enc_out_user.writes) e_fill_q <= e_fill_q + 1'b1;
+      if (e_release) e_read_q <= e_read_q + 1'b1;
       s_used_q <= s_used_q + 2'(s_take) - 2'(s_release);
       if (s_take) s_alloc_q <= !s_alloc_q;
       if (s_release) s_read_q <= !s_read_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s_take) e_sten_q[s_alloc_q] <= stage_sten_q;
-  end
+  // Stencil buffers, written whole and read whole by the beat stage
+  logic sten_re;
+  logic [StencilTileWidth-1:0] sten_rdata;
 
+  cz_ram_1r1w #(
+      .Depth(NumStencils),
+      .Width(StencilTileWidth)
+  ) u_sten_buf (
+      .clk_i  (clk_i),
+      .re_i   (sten_re),
+      .raddr_i(s_read_q),
+      .rdata_o(sten_rdata),
+      .we_i   (s_take),
+      .waddr_i(s_alloc_q),
+      .wdata_i(stage_sten_q)
+  );
 
   cz_ddpcm_enc #(
       .Side     (TileDim),
@@ -401,15 +446,32 @@ module cz_tile_evict
     acc_states[enc_out_user.block] = enc_out_state;
   end
 
-  // The first result of a job that writes waits for a free image buffer
-  assign enc_out_ready = !(enc_out_user.writes && (enc_out_user.block == '0) &&
-                           (e_used_q == 2'(NumImages)));
+  // The first result of a job that writes waits for a free image buffer. A
+  // dirty block of such a job is held at the encoder output while its live
+  // beats go into the buffer, one per clock, which is the rate of the write
+  // beats that read them out.
+  logic enc_out_room;
+  logic img_block;
+  logic [BeatIdxWidth:0] img_beats;
+  beat_idx_t img_beat_q;
+  logic img_last;
+  logic img_we;
+  image_addr_t img_waddr;
+  logic [BeatWidth-1:0] img_wdata;
+
+  assign enc_out_room = !(enc_out_user.writes && (enc_out_user.block == '0) &&
+                          (e_used_q == (ImageWidth + 1)'(NumImages)));
+  assign img_block = enc_out_user.writes && enc_out_user.dirty;
+  assign img_beats = {state_chunks(enc_out_state), 1'b0};
+  assign img_last = ({1'b0, img_beat_q} + 1'b1 == img_beats);
+  assign img_we = enc_out_valid && enc_out_room && img_block;
+  assign enc_out_ready = enc_out_room && (!img_block || img_last);
   assign enc_take = enc_out_valid && enc_out_ready;
   assign e_take = enc_take && enc_out_user.writes && (enc_out_user.block == '0);
   assign enc_done = enc_take && enc_out_user.last;
   assign edn_ptr_d = edn_ptr_q + ptr_t'(enc_done);
   assign hist_set = enc_done && hist_has_q[edn_ptr_q[IdxWidth-1:0]];
-  assign hist_set_idx = hist_idx_q[edn_ptr_q[IdxWidth-1:0]];
+  assign hist_set_idx = hist_set_rdata;
   assign hist_set_states = acc_states;
 
   always_ff @(posedge clk_i) begin
@@ -418,12 +480,30 @@ module cz_tile_evict
       acc_max_q <= acc_max;
       acc_states_q <= acc_states;
     end
-    if (enc_done) begin
-      res_states_q[edn_ptr_q[IdxWidth-1:0]] <= acc_states;
-      res_min_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_min, surface_i.fmt);
-      res_max_q[edn_ptr_q[IdxWidth-1:0]] <= hiz_of(acc_max, surface_i.fmt);
-    end
+    if (enc_done) res_states_q[edn_ptr_q[IdxWidth-1:0]] <= acc_states;
   end
+
+  // Bounds of each job, read for the next update
+  bounds_t res_bounds;
+  bounds_t upd_bounds;
+
+  assign res_bounds = '{
+          zmin: hiz_of(acc_min, surface_i.fmt),
+          zmax: hiz_of(acc_max, surface_i.fmt)
+      };
+
+  cz_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width($bits(bounds_t))
+  ) u_bounds (
+      .clk_i  (clk_i),
+      .re_i   (1'b1),
+      .raddr_i(upd_ptr_d[IdxWidth-1:0]),
+      .rdata_o(upd_bounds),
+      .we_i   (enc_done),
+      .waddr_i(edn_ptr_q[IdxWidth-1:0]),
+      .wdata_i(res_bounds)
+  );
 
   // The codec returns a RAW block as ordered samples
   logic [BlockSamples*DepthWidth-1:0] img_word;
@@ -438,16 +518,35 @@ module cz_tile_evict
     end
   end
 
-  // Image words are written with decoded enables, so the buffer stays flops
-  // with one write port and a read multiplexer
-  for (genvar image = 0; image < NumImages; image++) begin : g_image
-    for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
-      always_ff @(posedge clk_i) begin
-        if (enc_take && enc_out_user.writes && (e_fill_q == 1'(image)) &&
-            (enc_out_user.block == 2'(block)))
-          e_img_q[image][block] <= img_word;
-      end
+  assign img_waddr = {e_fill_q, enc_out_user.block, img_beat_q};
+  assign img_wdata = img_word[BeatWidth*img_beat_q+:BeatWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      img_beat_q <= '0;
+    end else if (img_we) begin
+      img_beat_q <= img_last ? '0 : img_beat_q + 1'b1;
     end
+  end
+
+  // Image buffers, one row per beat, in four lanes of 64 bits
+  logic img_re;
+  image_addr_t img_raddr;
+  logic [BeatWidth-1:0] img_rdata;
+
+  for (genvar lane = 0; lane < ImageLanes; lane++) begin : g_img_lane
+    cz_ram_1r1w #(
+        .Depth(ImageRows),
+        .Width(ImageLaneWidth)
+    ) u_img_buf (
+        .clk_i  (clk_i),
+        .re_i   (img_re),
+        .raddr_i(img_raddr),
+        .rdata_o(img_rdata[ImageLaneWidth*lane+:ImageLaneWidth]),
+        .we_i   (img_we),
+        .waddr_i(img_waddr),
+        .wdata_i(img_wdata[ImageLaneWidth*lane+:ImageLaneWidth])
+    );
   end
 
   // ===========================================================================
@@ -503,34 +602,62 @@ module cz_tile_evict
   assign depth_end = row_end && ({1'b0, cur_k} + 3'd1 == beat_rows);
   assign in_full = ({1'b0, cur_k} < beat_full);
 
+  // The beat stage issues buffer reads, and the data joins its beat one
+  // clock later in the read stage ahead of the output register
+  typedef struct packed {
+    logic sten;
+    logic strb;
+    logic last;
+    logic [2:0] j;
+    bank_t base;
+  } beat_info_t;
+
   logic wv_valid_d, wv_valid_q;
   mem_wdata_t wv_d, wv_q;
-  logic wv_load;
+  logic rs_valid_d, rs_valid_q;
+  beat_info_t rs_d, rs_q;
+  logic rs_move;
+  logic beat_load;
   logic beat_skip;
-  mem_wdata_t beat;
+  beat_info_t beat;
+  mem_wdata_t rs_beat;
 
   assign beat_skip = beat_has && !beat_writes;
-  assign wv_load   = beat_has && beat_writes && (!wv_valid_q || mem_wr_ready_i);
+  assign rs_move = rs_valid_q && (!wv_valid_q || mem_wr_ready_i);
+  assign beat_load = beat_has && beat_writes && (!rs_valid_q || rs_move);
+  assign img_re = beat_load && !cur_sten;
+  assign img_raddr = {e_read_q, cur_s, cur_k, cur_h};
+  assign sten_re = beat_load && cur_sten;
 
-  // Beat assembly from the encoded chunks and the staged stencil words
   always_comb begin
-    beat.strb = '1;
-    beat.data = '0;
+    beat.sten = cur_sten;
+    beat.strb = 1'b1;
+    beat.j = cur_j;
+    beat.base = beat_base;
     if (!cur_sten) begin
-      beat.data = e_img_q[e_read_q][cur_s][ChunkWidth*cur_k+BeatWidth*cur_h+:BeatWidth];
-      if (!cur_row[cur_s]) beat.strb = '0;
+      beat.strb = cur_row[cur_s];
       if (in_full)
         beat.last = (cur_n[3:0] == 4'hF) || (row_end && ({1'b0, cur_k} + 3'd1 == beat_full));
       else beat.last = row_end;
     end else begin
+      beat.last = (cur_j == 3'(sten_burst_len(msaa)));
+    end
+  end
+
+  // Beat assembly from the image buffer or the stencil words
+  always_comb begin
+    rs_beat.strb = rs_q.strb ? '1 : '0;
+    rs_beat.last = rs_q.last;
+    rs_beat.data = img_rdata;
+    if (rs_q.sten) begin
       for (int unsigned b = 0; b < AxiBeatBytes; b++) begin
         logic [1:0] s;
         logic [2:0] y;
         logic [2:0] x;
         bank_t p;
         logic [4:0] lane;
-        s = cur_j[2:1];
-        y = {cur_j[0], 2'(b / 8)};
+        s = rs_q.j[2:1];
+        y = {rs_q.j[0], 2'(b / 8)};
         x = 3'(b % 8);
         case (msaa)
           MSAA_4X: begin
@@ -546,10 +673,9 @@ module cz_tile_evict
             lane = {y[1], x[2:1], y[0], x[0]};
           end
         endcase
-        beat.data[StencilWidth*b+:StencilWidth] =
-            e_sten_q[s_read_q][beat_base+p][StencilWidth*lane+:StencilWidth];
+        rs_beat.data[StencilWidth*b+:StencilWidth] =
+            sten_rdata[StencilBankWidth*bank_t'(rs_q.base+p)+StencilWidth*lane+:StencilWidth];
       end
-      beat.last = (cur_j == 3'(sten_burst_len(msaa)));
     end
   end
 
@@ -563,13 +689,19 @@ module cz_tile_evict
     it_n_d = cur_n;
     beat_ptr_d = beat_ptr_q;
     beat_job_end = 1'b0;
+    rs_valid_d = rs_valid_q && !rs_move;
+    rs_d = rs_q;
     wv_valid_d = wv_valid_q && !mem_wr_ready_i;
     wv_d = wv_q;
+    if (rs_move) begin
+      wv_valid_d = 1'b1;
+      wv_d = rs_beat;
+    end
     if (beat_skip) begin
       beat_ptr_d = beat_ptr_q + 1'b1;
-    end else if (wv_load) begin
-      wv_valid_d = 1'b1;
-      wv_d = beat;
+    end else if (beat_load) begin
+      rs_valid_d = 1'b1;
+      rs_d = beat;
       it_fresh_d = 1'b0;
       if (!cur_sten) begin
         it_n_d = cur_n + 1'b1;
@@ -609,6 +741,8 @@ module cz_tile_evict
       it_h_q <= 1'b0;
       it_j_q <= '0;
       it_n_q <= '0;
+      rs_valid_q <= 1'b0;
+      rs_q <= '0;
       wv_valid_q <= 1'b0;
       wv_q <= '0;
     end else begin
@@ -619,6 +753,8 @@ module cz_tile_evict
       it_h_q <= it_h_d;
       it_j_q <= it_j_d;
       it_n_q <= it_n_d;
+      rs_valid_q <= rs_valid_d;
+      rs_q <= rs_d;
       wv_valid_q <= wv_valid_d;
       wv_q <= wv_d;
     end
@@ -744,8 +880,8 @@ module cz_tile_evict
     evict_o.op = MUPD_EVICT;
     evict_o.tile_index = upd_job.tile;
     evict_o.bounds_valid = upd_job.bounds;
-    evict_o.zmin = res_min_q[upd_ptr_q[IdxWidth-1:0]];
-    evict_o.zmax = res_max_q[upd_ptr_q[IdxWidth-1:0]];
+    evict_o.zmin = upd_bounds.zmin;
+    evict_o.zmax = upd_bounds.zmax;
     evict_o.block_mask = upd_job.blocks;
     evict_o.state = res_states_q[upd_ptr_q[IdxWidth-1:0]];
     evict_o.stencil_cleared = !upd_job.sten;
@@ -768,7 +904,15 @@ module cz_tile_evict
   `CZ_ASSERT(job_has_purpose, job_push |-> job_writes(job_i) || job_i.bounds)
   `CZ_ASSERT(encode_in_order, enc_out_valid |-> edn_ptr_q != enc_ptr_q || enc_in_valid)
   `CZ_ASSERT(buffer_owner, enc_take && enc_out_user.writes |-> e_used_q != '0 || e_take)
-  `CZ_ASSERT(buffer_count, e_used_q <= 2'(NumImages) && s_used_q <= 2'(NumImages))
+  `CZ_ASSERT(buffer_count, e_used_q <= (ImageWidth + 1)'(NumImages) && s_used_q <= 2'(NumStencils))
+  // Both tables are read a clock ahead, so an entry must not be written in
+  // the clock before it is used
+  `CZ_ASSERT(bounds_settled, enc_done |=> !(evict_valid_o && upd_ptr_q == $past(edn_ptr_q)))
+  `CZ_ASSERT(record_settled, job_push |=> !(enc_done && edn_ptr_q == $past(wr_ptr_q)))
+  `CZ_ASSERT(image_block_writes, img_we |-> img_beats != '0)
+  `CZ_ASSERT(image_read_not_filling, img_we && img_re |-> e_fill_q != e_read_q)
+  `CZ_ASSERT(stencil_read_not_filling, s_take && sten_re |-> s_alloc_q != s_read_q)
+  `CZ_ASSERT_HANDSHAKE(read_stage_hs, rs_valid_q, !wv_valid_q || mem_wr_ready_i, rs_q)
   `CZ_ASSERT(
       pointer_order,
       ptr_t'(wr_ptr_q - gat_ptr_q) <= used && ptr_t'(gat_ptr_q - enc_ptr_q) <= used && ptr_t'(enc_ptr_q - edn_ptr_q) <= used && ptr_t'(edn_ptr_q - rsp_ptr_q) <= used)
