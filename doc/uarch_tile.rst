@@ -13,7 +13,7 @@ one row of two banks, so there are 64, 128 or 256 slots. The stencil of a slot
 sits at the same row and banks of the stencil array, with lane i of the
 256-bit word holding packet sample i.
 
-The unit is split into six modules.
+The unit is split into seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -21,13 +21,15 @@ The unit is split into six modules.
    * - Module
      - Content
    * - ``cz_tile_slots``
-     - tags, reference counts, dirty bits, reservation stage, maintenance walk
+     - reservation stage, allocation, replacement choice, maintenance walk
+   * - ``cz_tile_slot_group``
+     - tags, reference counts, dirty bits and marks of 32 slots, with their tag match (eight instances)
    * - ``cz_tile_lru``
      - replacement order, a FIFO of slot numbers in a ``cz_ram_1r1w`` of 256 x 8
    * - ``cz_tile_fill``
      - miss queue (32 jobs), read requests, depth staging (two tiles), decoder, block and stencil scatter, clear-value fills
    * - ``cz_tile_evict``
-     - write-back table (32 jobs), state history, bank gather, encoder, encoded tile buffers, write bursts, responses, metadata updates
+     - write-back table (32 jobs), state history, bank gather, encoder, image buffers, write bursts, responses, metadata updates
    * - ``cz_tile_banks``
      - depth and stencil banks, write buffers, read pipeline with forwarding, bank arbitration
    * - ``cz_tile_pkg``
@@ -61,17 +63,23 @@ datapath at one packet per clock.
    * - Phase
      - Work
    * - 0 (compare)
-     - tile index against the 256 slot tags, the write-back table and the state history; 256 match bits, the wait flag and the history states are registered
+     - tile index against the 256 slot tags, the write-back table and the state history; each group registers its 32 match bits, a group hit and the index of the match, and the stage registers the wait flag and the history states
    * - 1 (decide)
-     - hit from the OR of the match bits, slot number from an OR of the matching indices, slot bits read by AND-OR with the one-hot match vector; pin a hit or allocate on a miss, push the fill and victim jobs
+     - hit from the OR of the eight group hits, slot number from the group number and index of the hitting group; pin a hit or allocate on a miss, push the fill and victim jobs
 
-Every port that names a slot (pin, allocation, release, datapath write,
-failed fill, the two fill-done ports, gather done, replacement head, walk) is
-decoded once into a one-hot vector. Each slot computes its reference count,
-fill count, dirty bits and marks from its own registers and these vectors, so
-no update reads another update's result through a slot index. A slot's
-readable bit (no fill part and no gather outstanding) is computed with the
-counts and registered, and the read port selects one bit by the slot number.
+The slot state is kept in eight ``cz_tile_slot_group`` instances of 32 slots
+each, so synthesis maps eight copies of one small module instead of one
+network over 256 slots. Every port that names a slot (pin, allocation,
+release, datapath write, failed fill, the two fill-done ports, gather done,
+replacement head, walk) is split into a group enable from the upper three
+bits and an index from the lower five, which the group decodes into a
+one-hot vector. Each slot computes its reference count, fill count, dirty
+bits and marks from its own registers and these vectors, so no update reads
+another update's result through a slot index. A slot's readable bit (no fill
+part and no gather outstanding) is computed with the counts and registered.
+Reads by slot number (victim, walk, release, replacement head and the read
+port) select within each group by the index and then across the groups by
+the group number.
 
 On a miss the slot comes first from the never-used slots and then from the
 replacement queue. Every victim, clean or dirty, gets a write-back job and its
@@ -205,9 +213,21 @@ buffer of one tile (eight depth and eight stencil words). Every block of the
 tile then goes through ``cz_ddpcm_enc``, one per clock, the clean blocks for
 the bounds only. The encoder returns the smallest exact state, the chunk
 image and the exact minimum and maximum order of each block. The images of a
-job that writes wait in one of two encoded tile buffers, so such a job enters
-the encoder only when a buffer is free, and its encoding overlaps the write
-beats of the job before it. Jobs that write nothing need no buffer.
+job that writes wait in one of four image buffers. A job takes a buffer with
+its first encoder result, so its encoding overlaps the write beats of the
+jobs before it. Jobs that write nothing need no buffer.
+
+The image buffers are one register file of 128 beats (four buffers of four
+blocks of eight beats), built as four ``cz_ram_1r1w`` lanes of 128 x 64. A
+dirty block of a job that writes is held at the encoder output while its
+live beats (two per chunk of its state) are written, one per clock. That is
+the rate at which the write beats read them, so the buffers keep up with the
+write channel. Clean blocks and blocks of jobs that write nothing leave the
+encoder at one per clock. The beat stage reads the buffer in the clock it
+chooses a beat, and the data joins the beat in a read stage ahead of the
+output register, which adds one clock of latency and none of throughput. A
+buffer is released when its last beat is read, because the read register
+then holds the data.
 
 Write requests and beats follow in job order once a job's encoding is done.
 Only the chunks of the new state of each dirty block are written. The
@@ -227,6 +247,62 @@ A datapath write dirties every block of its slot, because a packet word holds
 samples of every block. The update also carries ``stencil_cleared`` = 0 when
 the stencil plane was written and 1 otherwise, and the metadata cache must
 apply it as an AND.
+
+Storage
+-------
+
+Tables that are read at one index per clock and written whole sit behind
+``cz_ram_1r1w``. The others stay in flops because of how they are accessed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Kept in
+     - Reason
+   * - image buffers
+     - 128 x 256
+     - ``cz_ram_1r1w``, four lanes of 128 x 64
+     - one beat written and one read per clock
+   * - job bounds
+     - 32 x 48
+     - ``cz_ram_1r1w``
+     - written when a job's encoding ends, read a clock ahead by the update pointer
+   * - history record of each job
+     - 32 x 6
+     - ``cz_ram_1r1w``
+     - written at the push, read a clock ahead by the encoding-done pointer
+   * - write-back table
+     - 32 x 41
+     - flops
+     - six pointers read it every clock and the lookup compares every entry
+   * - job states
+     - 32 x 8
+     - flops
+     - read by the beat, request, response and update pointers in one clock
+   * - state history
+     - 64 x 39
+     - flops
+     - every record is compared with the lookup tile and with every push
+   * - gather staging
+     - 8 x 1,280
+     - flops
+     - banks arrive in any order and a block is read across all banks of the slot in one clock
+   * - stencil buffers
+     - 2 x 2,048
+     - flops
+     - a beat takes bytes of four banks, and the array is too small for a macro
+   * - bank write buffers
+     - 8 x 2 x 1,288
+     - flops
+     - every write and read compares its row with both entries, and a drain writes the bank in the clock it is chosen
+
+The two tables read a clock ahead must not be written in the clock before
+the read is used. A job's bounds are written at least two clocks before its
+update is offered, and a job's history index is written at its push, long
+before its encoding ends. The assertions ``bounds_settled`` and
+``record_settled`` check both.
 
 Bank arbitration
 ----------------

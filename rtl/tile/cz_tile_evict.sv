@@ -327,7 +327,6 @@ module cz_tile_evict
   localparam int unsigned ImageAddrWidth = $clog2(ImageRows);
   localparam int unsigned ImageLaneWidth = 64;
   localparam int unsigned ImageLanes = BeatWidth / ImageLaneWidth;
-  localparam int unsigned StencilTileWidth = NumBanks * StencilBankWidth;
 
   typedef logic [ImageWidth-1:0] image_t;
   typedef logic [BeatIdxWidth-1:0] beat_idx_t;
@@ -393,22 +392,14 @@ module cz_tile_evict
     end
   end
 
-  // Stencil buffers, written whole and read whole by the beat stage
-  logic sten_re;
-  logic [StencilTileWidth-1:0] sten_rdata;
+  // The stencil buffers stay flops. A beat takes bytes of four banks, so a
+  // register file would need a whole tile of read register, and at 4,096
+  // bits the array is not a macro either.
+  sten_word_t [NumBanks-1:0] e_sten_q[NumStencils];
 
-  cz_ram_1r1w #(
-      .Depth(NumStencils),
-      .Width(StencilTileWidth)
-  ) u_sten_buf (
-      .clk_i  (clk_i),
-      .re_i   (sten_re),
-      .raddr_i(s_read_q),
-      .rdata_o(sten_rdata),
-      .we_i   (s_take),
-      .waddr_i(s_alloc_q),
-      .wdata_i(stage_sten_q)
-  );
+  always_ff @(posedge clk_i) begin
+    if (s_take) e_sten_q[s_alloc_q] <= stage_sten_q;
+  end
 
   cz_ddpcm_enc #(
       .Side     (TileDim),
@@ -608,8 +599,7 @@ module cz_tile_evict
     logic sten;
     logic strb;
     logic last;
-    logic [2:0] j;
-    bank_t base;
+    logic [BeatWidth-1:0] sten_data;
   } beat_info_t;
 
   logic wv_valid_d, wv_valid_q;
@@ -627,13 +617,11 @@ module cz_tile_evict
   assign beat_load = beat_has && beat_writes && (!rs_valid_q || rs_move);
   assign img_re = beat_load && !cur_sten;
   assign img_raddr = {e_read_q, cur_s, cur_k, cur_h};
-  assign sten_re = beat_load && cur_sten;
 
   always_comb begin
     beat.sten = cur_sten;
     beat.strb = 1'b1;
-    beat.j = cur_j;
-    beat.base = beat_base;
+    beat.sten_data = '0;
     if (!cur_sten) begin
       beat.strb = cur_row[cur_s];
       if (in_full)
@@ -641,23 +629,14 @@ module cz_tile_evict
       else beat.last = row_end;
     end else begin
       beat.last = (cur_j == 3'(sten_burst_len(msaa)));
-    end
-  end
-
-  // Beat assembly from the image buffer or the stencil words
-  always_comb begin
-    rs_beat.strb = rs_q.strb ? '1 : '0;
-    rs_beat.last = rs_q.last;
-    rs_beat.data = img_rdata;
-    if (rs_q.sten) begin
       for (int unsigned b = 0; b < AxiBeatBytes; b++) begin
         logic [1:0] s;
         logic [2:0] y;
         logic [2:0] x;
         bank_t p;
         logic [4:0] lane;
-        s = rs_q.j[2:1];
-        y = {rs_q.j[0], 2'(b / 8)};
+        s = cur_j[2:1];
+        y = {cur_j[0], 2'(b / 8)};
         x = 3'(b % 8);
         case (msaa)
           MSAA_4X: begin
@@ -673,10 +652,17 @@ module cz_tile_evict
             lane = {y[1], x[2:1], y[0], x[0]};
           end
         endcase
-        rs_beat.data[StencilWidth*b+:StencilWidth] =
-            sten_rdata[StencilBankWidth*bank_t'(rs_q.base+p)+StencilWidth*lane+:StencilWidth];
+        beat.sten_data[StencilWidth*b+:StencilWidth] =
+            e_sten_q[s_read_q][beat_base+p][StencilWidth*lane+:StencilWidth];
       end
     end
+  end
+
+  // Depth beats take their data from the image buffer a clock after the read
+  always_comb begin
+    rs_beat.strb = rs_q.strb ? '1 : '0;
+    rs_beat.last = rs_q.last;
+    rs_beat.data = rs_q.sten ? rs_q.sten_data : img_rdata;
   end
 
   always_comb begin
@@ -911,7 +897,6 @@ module cz_tile_evict
   `CZ_ASSERT(record_settled, job_push |=> !(enc_done && edn_ptr_q == $past(wr_ptr_q)))
   `CZ_ASSERT(image_block_writes, img_we |-> img_beats != '0)
   `CZ_ASSERT(image_read_not_filling, img_we && img_re |-> e_fill_q != e_read_q)
-  `CZ_ASSERT(stencil_read_not_filling, s_take && sten_re |-> s_alloc_q != s_read_q)
   `CZ_ASSERT_HANDSHAKE(read_stage_hs, rs_valid_q, !wv_valid_q || mem_wr_ready_i, rs_q)
   `CZ_ASSERT(
       pointer_order,
