@@ -403,6 +403,10 @@ ones above but the write-back pipeline ahead of the write requests:
   (eight beats per RAW tile, 0.125 tiles per clock), measured over the
   results, which finish before the last write-backs.
 
+The image buffers are now four register-file buffers written one beat per
+clock (see Write-back). With them ``dr8_miss_stream`` of ``make test`` still
+gives 0.133 packets per clock, with at most 18 write bursts outstanding.
+
 The stencil words, which must leave the gather stage before the next gather,
 have two buffers of their own taken at encoder entry.
 

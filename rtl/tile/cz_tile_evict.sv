@@ -181,7 +181,7 @@ module cz_tile_evict
     hist_q <= hist_d;
   end
 
-  // Record of each job, read for the job after the next encoder result
+  // History record of each job, read a clock ahead of its encoding end
   cz_ram_1r1w #(
       .Depth(TableDepth),
       .Width(HistIdxWidth)
