@@ -899,6 +899,7 @@ the row has not been run again since and remains a known survivor.
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).
 Row M36 left it when the decoder's correction stopped using
-``cz_ddpcm_prefix``, and that module was removed.
+``cz_ddpcm_prefix``, and that module was removed. Row M23 left it when the
+slot table's hit reduction moved into slot groups, so its line is gone.
 The scoreboard, codec and power controller rows (M31 to M42) were drawn in
 the landing where their own tests first passed.
