@@ -56,8 +56,29 @@ module cz_tile_evict
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
+  // SURFACE COPY
+  // The write addresses start from a registered copy of the mode and bases,
+  // because the surface port arrives late. The surface changes only after
+  // SET_DEPTH_SURFACE has flushed and invalidated the cache, so the copy is
+  // current whenever a job is offered or held.
+  msaa_e msaa_q;
   msaa_e msaa;
-  assign msaa = surface_i.msaa;
+  addr_t depth_base_q;
+  addr_t stencil_base_q;
+
+  assign msaa = msaa_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msaa_q <= MSAA_1X;
+      depth_base_q <= '0;
+      stencil_base_q <= '0;
+    end else begin
+      msaa_q <= surface_i.msaa;
+      depth_base_q <= surface_i.depth_base;
+      stencil_base_q <= surface_i.stencil_base;
+    end
+  end
 
   // ===========================================================================
   // WRITE-BACK TABLE
@@ -780,15 +801,8 @@ module cz_tile_evict
       req_ptr_d = req_ptr_q + 1'b1;
     end else if (wq_load) begin
       wq_valid_d = 1'b1;
-      wq_d = tile_burst(
-        surface_i.depth_base,
-        surface_i.stencil_base,
-        msaa,
-        req_job.tile,
-        req_job.blocks,
-        req_states,
-        req_burst_q
-      );
+      wq_d = tile_burst(depth_base_q, stencil_base_q, msaa, req_job.tile, req_job.blocks,
+                        req_states, req_burst_q);
       if (req_last) begin
         req_ptr_d   = req_ptr_q + 1'b1;
         req_burst_d = '0;
@@ -882,6 +896,10 @@ module cz_tile_evict
   `CZ_ASSERT_KNOWN(wr_req_valid_known, mem_wr_req_valid_o)
   `CZ_ASSERT_KNOWN(wr_valid_known, mem_wr_valid_o)
   `CZ_ASSERT_KNOWN(evict_valid_known, evict_valid_o)
+  `CZ_ASSERT(
+      surface_copy_current,
+      job_valid_i || !empty_o |-> msaa_q == surface_i.msaa &&
+          depth_base_q == surface_i.depth_base && stencil_base_q == surface_i.stencil_base)
   `CZ_ASSERT(wr_req_aligned, mem_wr_req_valid_o |-> mem_wr_req_o.addr[4:0] == '0)
   `CZ_ASSERT(
       wr_req_no_4k_cross,
