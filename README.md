@@ -143,8 +143,8 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   smallest format over these candidates.
 - Decode of encode is proved by `make formal` in parts at N = 4, W = 36: the
   format rules decode their own QUARTER, HALF and RAW images, the decoder
-  returns the rules' block for any QUARTER or HALF image (bounded, depth 36),
-  and the encoder writes the rules' QUARTER image (bounded, depth 36). The
+  returns the rules' block for any QUARTER or HALF image (bounded, depth 31),
+  and the encoder writes the rules' QUARTER image (bounded, depth 32). The
   encoder's HALF image (`encode_half`) is not decided, so it is checked
   against the rules in simulation only, and joining the parts into one
   identity for a stream of blocks is an argument in the codec notes, not a
@@ -183,12 +183,14 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   test can see it, and none of the four has a finished equivalence proof.
   The eqy config of M04 proves 18 of its 20 pieces, and the two whose
   multipliers take the changed register as an operand stay undecided after
-  10 to 15 minutes of k-induction and abc pdr. With their request queues or
-  their decoder cut out as shared ports, the eqy runs of M09 and M26 prove 43
-  of 67 and 19 of 68 pieces before a piece stays undecided. The induction
+  10 to 15 minutes of k-induction and abc pdr. With its request queues cut
+  out as shared ports, the eqy run of M09 proves 43 of 67 pieces before a
+  piece stays undecided. The eqy run of M26, with the shared decoder module
+  cut out, proves 32 of 74 pieces and is stopped by the runner's 600 s limit
+  on the fill engine's bank write data (`fdw_depth_o`). The induction
   miter of M34 did not decide within 20 minutes. `make mutants` reports the
-  four as known survivors. Two more rows are waived. Row M10 left the table
-  when its line changed.
+  four as known survivors. Two more rows are waived. Rows M10, M23 and M36
+  left the table when their lines changed or their module was removed.
 - Five test plan cover points are not sampled and are waived in
   `dv/coverage_waivers.txt`: a Q-channel deny for a queued command and for an
   open draw, and a request during CLEAR, FLUSH and DECOMPRESS.
