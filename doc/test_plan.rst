@@ -893,8 +893,11 @@ Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
 config failed when the reset value of ``it_fresh_q`` was changed. The fill
 engine then gained a DDPCM decoder, and pdr no longer decided the decoder's
 wide delay-line pieces within the limit. The decoder now sits in
-``cz_tile_decoder``, which the config cuts out with its ports exposed, but
-the row has not been run again since and remains a known survivor.
+``cz_tile_decoder``, which the config cuts out with its ports exposed. Run
+that way (the row's config through ``scripts/mutants.py`` with an ``eqy:``
+waiver in a copy of the table), it proved 32 of 74 pieces and was stopped by
+the runner's 600 s limit on the bank write data ``fdw_depth_o``, so the row
+remains a known survivor.
 
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).
