@@ -1087,7 +1087,10 @@ module tb_cz_tile_cache;
 
   function automatic void sample ();
     bit progress;
-    progress = sample_decode();
+    // Clear-engine decodes run beside every phase, so they do not count as
+    // progress for the watchdog, which would otherwise never fire.
+    void'(sample_decode());
+    progress = 1'b0;
     if (trace_until > cyc)
       $display(
           "[%0d] rst %b rsv %b/%b r %b ph %b wait %b o %b rsvd %b/%b rd %b/%b memrq %b/%b beat %b/%b",

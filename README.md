@@ -99,7 +99,7 @@ Each figure is printed by the test named in brackets, run by `make test`
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
 | Power of `cmd`, `hiz`, `ds`, `sb` and `axi`, OpenSTA at the slow corner with `scene_small` activity on 1 to 4 % of the pins | printed, not gated | 142.4 mW | `make power` |
-| Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.09 | `make test` |
+| Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
 | Late-Z quads per clock, zero-latency shader (`late_rate_zero_latency`) | 1 | 1.000 | `make test` |
@@ -109,17 +109,18 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 11 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner: cells, area, WNS, TNS | WNS 0 | not run | `make synth` |
+| Full design at 2,222 ps, slow corner: cells, register bits, worst setup slack, TNS | WNS 0 | {CHIP_ROW} | `make synth` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` runs without coverage) | at least 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.9 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 149 of 154, 5 waived | `make coverage` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +347, +669, +565, +496, +399 ps | `make synth UNIT=...` |
-| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,481, 3,584, 8,163 | `make synth UNIT=...` |
-| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 145,285, 25,189, +320 ps | `make synth UNIT=sb` |
-| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 130,968, 23,351, +122 ps | `make synth UNIT=clear` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +368, +657, +303, +563, +476 ps | `make synth UNIT=...` |
+| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | {TILE_ROW} | `make synth UNIT=tile` |
+| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 144,783, 25,189, +320 ps | `make synth UNIT=sb` |
+| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth UNIT=clear` |
 | Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
-| DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 329,064, 47,125, +964 ps | `make synth UNIT=codec` |
-| DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 289,622, 55,723, +910 ps | `make synth UNIT=codec` |
+| DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 269,272, 20,383, +536 ps | `make synth UNIT=codec` |
+| DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 170,882, 22,132, +744 ps | `make synth UNIT=codec` |
 
 The scene figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
 and 0.04 of metadata and clear traffic per sample. Of the blocks written
