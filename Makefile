@@ -273,8 +273,8 @@ POWER_WORK := $(abspath $(BUILD)/power)
 POWER_SYN_BUILD ?= $(BUILD)
 POWER_SAIF := $(POWER_WORK)/scene_small.saif
 POWER_UNITS ?= cmd meta hiz ds axi sb
-POWER_ABSENT ?= "tile=no netlist, the slot table does not finish synthesis" \
-	"clear=no netlist, synthesis stops on an inferred 8,192-bit memory" \
+POWER_ABSENT ?= "tile=synthesized (make synth UNIT=tile) but not yet in the power run" \
+	"clear=synthesized (make synth UNIT=clear) but not yet in the power run" \
 	"codec=its one instance of each sits in the tile cache" \
 	"pkt_join=not synthesized on its own" "ds_export=not synthesized on its own" \
 	"pwr=not synthesized on its own"

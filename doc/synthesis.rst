@@ -55,8 +55,8 @@ The work grows faster than linearly with the size of the network, so the flat
 chip does not finish, while the same logic cut into modules maps module by
 module. In the hierarchical runs ``cz_tile_banks`` took 7 to 15 minutes,
 ``cz_meta_exec`` and ``cz_tile_evict`` about 4 to 6 minutes each, and most
-other modules less than a minute. ``cz_tile_slots`` is the exception (see
-Results).
+other modules less than a minute. ``cz_tile_slots`` was the exception until
+its slots were split into groups.
 
 Running make synth
 ------------------
@@ -383,19 +383,168 @@ the black-box instances and stop Yosys.
 Results
 -------
 
+Chip run
+~~~~~~~~
+
+One run of ``make synth SYN_JOBS=3 SYN_CORES=1`` on this RTL, on a machine
+shared with tests and proofs, took 77 minutes from the first unit to the
+joined netlist, and the timing report a few minutes more. The tile cache's
+unit run was the longest part, and the other eight units ran beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make synth``)
+     - Chip
+   * - Cells
+     - 1,714,276
+   * - Area (um2, macros included)
+     - 306,201
+   * - Register bits
+     - 222,423
+   * - Macros
+     - 40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+   * - Worst setup slack, slow corner
+     - -114,324.8 ps (see below)
+   * - TNS (violating endpoints)
+     - -42,527,328 ps (385)
+
+Per instance of ``cz_top``, the slack is that of the instance's registers
+and outputs in the chip run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Register bits
+     - Macros
+     - Worst slack (ps)
+     - Violating endpoints
+   * - top level
+     - 121
+     - 10
+     - 0
+     - 0
+     - -114324.8
+     - 14
+   * - ``u_axi_mst``
+     - 48,500
+     - 7,138
+     - 5,211
+     - 2
+     - +887.1
+     - 0
+   * - ``u_clear``
+     - 95,528
+     - 13,537
+     - 16,169
+     - 6
+     - +826.0
+     - 0
+   * - ``u_cmd``
+     - 36,745
+     - 5,337
+     - 6,258
+     - 1
+     - +942.4
+     - 0
+   * - ``u_ds``
+     - 104,600
+     - 15,105
+     - 17,488
+     - 0
+     - +302.5
+     - 0
+   * - ``u_ds_export``
+     - 24,036
+     - 3,241
+     - 3,290
+     - 0
+     - +1031.6
+     - 0
+   * - ``u_hiz``
+     - 23,077
+     - 3,193
+     - 3,584
+     - 0
+     - +339.2
+     - 0
+   * - ``u_meta_cache``
+     - 129,067
+     - 25,494
+     - 16,363
+     - 34
+     - +252.7
+     - 0
+   * - ``u_pkt_join``
+     - 10,979
+     - 1,906
+     - 2,444
+     - 1
+     - +1191.3
+     - 0
+   * - ``u_pwr``
+     - 207
+     - 29
+     - 31
+     - 0
+     - +1003.5
+     - 0
+   * - ``u_reset_sync``
+     - 6
+     - 1
+     - 2
+     - 0
+     - +2092.8
+     - 0
+   * - ``u_sb``
+     - 144,783
+     - 26,970
+     - 25,189
+     - 24
+     - -110687.0
+     - 363
+   * - ``u_tile_cache``
+     - 1,096,636
+     - 204,242
+     - 126,394
+     - 48
+     - +219.5
+     - 0
+
+
+Every violating endpoint of the chip run is reached through the reset
+synchronizer. Its output drives 39,772 loads through one cell, because the
+netlist has no buffer tree before placement, and the report gives that net
+90 ns. The endpoints are the outputs and clock-gate enables that the power
+controller forms with the reset (``qactive_o``, the port valids and readies
+it gates, the eight ``cz_clock_gate`` enables) and 363 scoreboard registers
+whose next state takes the reset as data. A unit run does not see these
+paths, because there ``rst_ni`` is a port with a false path.
+
+The timing report's last section, ``WITHOUT RESET SYNCHRONIZER``, times the
+same netlist with the synchronizer's cells cut. There every endpoint meets
+the clock, with a worst slack of +38.8 ps on a path from the fill engine's
+clear pointer through the bank enables and the APB read multiplexer to
+``apb_prdata_o``. The next endpoints are the other bits of ``apb_prdata_o``
+(+69.6 to +161.9 ps) and the slot groups' readable bits (+219.5 ps). The
+reset paths are left to placement, which buffers the net.
+
 Unit runs
 ~~~~~~~~~
 
-Each row is one run of ``make synth UNIT=<unit>`` on two cores of a shared
-machine. The run time covers the whole flow step, from reading the RTL to the
-written netlist. Slack is the worst setup slack at the slow corner, TNS is
-given with the number of violating endpoints in brackets, and area includes
-the macros.
+Each unit run of the chip run is the same run as ``make synth UNIT=<unit>``
+and is timed against the unit's own SDC, so its ports carry the budgets of
+the chip's ports. The codec rows are ``make synth UNIT=codec``, and the
+``cz_tile_slots`` row is ``make synth-one SYN_TOP=cz_tile_slots``, which
+derives the same kind of SDC for that module.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run (``make synth UNIT=...``)
+   * - Run
      - Run time
      - Cells
      - Area (um2)
@@ -403,366 +552,189 @@ the macros.
      - Macros
      - Worst slack (ps)
      - TNS (ps)
-   * - ``axi``, rings in flops
-     - 12 min
-     - 95,743
-     - 13,227
-     - 14,311
-     - none
-     - +653.4
+   * - ``tile``
+     - 73 min
+     - 1,096,636
+     - 204,242
+     - 126,394
+     - 40 ``fakeram7_64x256``, 6 ``fakeregfile_128x64``, 2 ``fakeregfile_32x46``
+     - +47.3
      - 0.0 (0)
-   * - ``meta``, tag rows
-     - 12 min
-     - 127,777
-     - 25,261
-     - 15,907
-     - 34 ``fakeregfile_128x64``
-     - -2.9
-     - -5.3 (2)
-   * - ``meta``, tag rows and tag buffer
-     - 11 min
-     - 130,112
-     - 25,584
-     - 16,363
-     - 34 ``fakeregfile_128x64``
-     - +346.9
-     - 0.0 (0)
-   * - ``axi``, rings in register files
-     - 5 min
-     - 48,550
-     - 7,143
-     - 5,211
-     - 2 ``fakeregfile_128x64``
-     - +668.5
-     - 0.0 (0)
-   * - ``ds``
-     - 5 min
-     - 106,776
-     - 15,314
-     - 17,481
-     - none
-     - +565.2
-     - 0.0 (0)
-   * - ``hiz``
-     - 2 min
-     - 22,922
-     - 3,162
-     - 3,584
-     - none
-     - +495.9
-     - 0.0 (0)
-   * - ``cmd``
-     - 2 min
-     - 46,959
-     - 6,518
-     - 8,163
-     - none
-     - +398.9
-     - 0.0 (0)
-   * - ``clear``, own decoder
-     - 18 min
-     - 419,110
-     - 61,451
-     - 78,989
-     - none
-     - +121.5
-     - 0.0 (0)
-   * - ``clear``, decoding in the tile cache
-     - 9 min
-     - 130,968
-     - 18,128
-     - 23,351
-     - none
-     - +121.5
-     - 0.0 (0)
-   * - ``codec``, encoder
-     - 32 min
-     - 329,064
-     - 46,097
-     - 47,125
-     - none
-     - +964.3
-     - 0.0 (0)
-   * - ``codec``, decoder
-     - 21 min
-     - 289,622
-     - 43,509
-     - 55,723
-     - none
-     - +910.0
-     - 0.0 (0)
-
-The first AXI row is the RTL before its address rings moved to register files,
-the second the RTL after.
-The first metadata row has the tag rows but not yet the tag input buffer, and
-its two failing endpoints are ``evict_ready_o`` and ``widen_ready_o``.
-The codec rows are the encoder and the decoder of ``make synth UNIT=codec``,
-which runs them in turn. The first clear row includes the clear engine's own
-DDPCM decoder, and the second is the RTL in which the clear engine sends its
-blocks to the tile cache's decoder instead. These three ran with ``SYN_CORES=1`` on a loaded machine, which
-is why their run times are long.
-
-Every unit run meets the clock. The worst paths are listed below. Paths
-that start at a port and end at a port have 889 ps for logic under the port
-budgets, and most worst paths are of that kind.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst path
-     - Slack (ps)
-   * - ``axi``
-     - ``rd_ready_i`` to ``rd_beat_o``, port to port
-     - +669
-   * - ``axi``, registers
-     - head of a write queue through the write guard into a write table entry
-     - +900
-   * - ``meta``
-     - check stage (``u_tag.out_o``) to the pseudo-LRU bits
-     - +347
-   * - ``ds``
-     - ``surface_i`` to ``tc_wr_data_o``, port to port
-     - +565
-   * - ``ds``, lane loop
-     - forward select (``u_fwd.test_fwd_depth_o``) through a lane to its result register
-     - +916
-   * - ``hiz``
-     - ``rsv_ready_i`` to ``lk_ready_o``, port to port
-     - +496
-   * - ``cmd``
-     - ``tile_i`` to ``tile_ready_o``, port to port
-     - +399
    * - ``clear``
-     - ``surface_i`` to ``mem_rd_req_o``, port to port
-     - +122
-   * - ``codec``, encoder
-     - row and column products of a corner predictor into its residual
-       register
-     - +964
-   * - ``codec``, decoder
-     - taken image bits into a row product register
-     - +910
-
-The tile cache has no figures yet (see Tile cache below). The ordering
-scoreboard and the export stage are given in the next section. Note that
-passing unit runs do not show the paths that cross units at the top.
-Several ready signals pass
-through two or three units without a register (for example the tile cache's
-``rd_ready_o`` through ``cz_ds`` into ``cz_pkt_join``, and the tile cache's
-``rsv_ready_o`` through ``cz_hiz`` into the metadata cache), and each unit
-run only charges them the port budget.
-
-Ordering scoreboard and export stage
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These runs used one core (``SYN_CORES=1``). The first ``sb`` row is the RTL
-with the scoreboard's free list and ready queue as 256-entry queues in flops,
-and the second the RTL with both in register files behind a short queue in
-flops (see the scoreboard's microarchitecture note). The export stage
-``cz_ds_export`` sits between the scoreboard and ``cz_ds`` at the top level
-and is in no other unit run, so it has a unit of its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run (``make synth UNIT=...``)
-     - Run time
-     - Cells
-     - Area (um2)
-     - Register bits
-     - Macros
-     - Worst slack (ps)
-     - TNS (ps)
-   * - ``sb``, tag queues in flops
-     - 20 min
-     - 176,887
-     - 30,318
-     - 31,219
-     - 20 ``fakeregfile_128x64``
-     - +376.2
+     - 5 min
+     - 95,528
+     - 13,537
+     - 16,169
+     - 6 ``fakeregfile_32x46``
+     - +121.5
      - 0.0 (0)
-   * - ``sb``, tag queues in register files
-     - 17 min
-     - 145,285
-     - 27,042
+   * - ``sb``
+     - 10 min
+     - 144,783
+     - 26,970
      - 25,189
      - 24 ``fakeregfile_128x64``
      - +320.1
      - 0.0 (0)
+   * - ``meta``
+     - 11 min
+     - 129,067
+     - 25,494
+     - 16,363
+     - 34 ``fakeregfile_128x64``
+     - +368.4
+     - 0.0 (0)
+   * - ``ds``
+     - 6 min
+     - 104,600
+     - 15,105
+     - 17,488
+     - none
+     - +302.5
+     - 0.0 (0)
+   * - ``axi``
+     - 6 min
+     - 48,500
+     - 7,138
+     - 5,211
+     - 2 ``fakeregfile_128x64``
+     - +656.7
+     - 0.0 (0)
+   * - ``cmd``
+     - 3 min
+     - 36,745
+     - 5,337
+     - 6,258
+     - 1 ``fakeregfile_64x64``
+     - +476.3
+     - 0.0 (0)
+   * - ``hiz``
+     - 3 min
+     - 23,077
+     - 3,193
+     - 3,584
+     - none
+     - +562.9
+     - 0.0 (0)
    * - ``export``
-     - 4 min
+     - 3 min
      - 24,036
      - 3,241
      - 3,290
      - none
      - +694.1
      - 0.0 (0)
+   * - ``codec``, encoder
+     - 29 min
+     - 269,272
+     - not recorded
+     - 20,383
+     - none
+     - +536.0
+     - 0.0 (0)
+   * - ``codec``, decoder
+     - 19 min
+     - 170,882
+     - not recorded
+     - 22,132
+     - none
+     - +744.0
+     - 0.0 (0)
 
-Both units meet the clock, and neither needed a timing fix.
+
+Register bits before and after
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table compares the unit runs above with the unit runs of the RTL before
+the changes listed below it, all with ``make synth UNIT=<unit>``. The tile
+cache had no finished run before, so its row gives the flop bits of a
+generic Yosys count (``read_slang``, ``proc``, ``stat``), which counts the
+flop-model RAMs as memories and not as flops.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Worst path
-     - Slack (ps)
-   * - ``sb``
-     - ``chain_valid_q`` through the release pick, the successor read and the
-       successor's visit read into the chain register
-     - +320
-   * - ``sb``, ports
-     - ``surface_i`` to ``in_ready_o``, port to port
-     - +376
-   * - ``export``
-     - ``out_ready_i`` to ``in_ready_o``, port to port
-     - +694
-   * - ``export``, registers
-     - ``in_i`` to the split stage
-     - +1,072
+   * - Unit (``make synth UNIT=...``)
+     - Register bits before
+     - Register bits after
+     - Cells before
+     - Cells after
+   * - ``clear``
+     - 78,989
+     - 16,169
+     - 419,110
+     - 95,528
+   * - ``codec``, encoder
+     - 47,125
+     - 20,383
+     - 329,064
+     - 269,272
+   * - ``codec``, decoder
+     - 55,723
+     - 22,132
+     - 289,622
+     - 170,882
+   * - ``tile``
+     - 196,061 (generic count)
+     - 126,394
+     - no finished run
+     - 1,096,636
+   * - ``cmd``
+     - 8,163
+     - 6,258
+     - 46,959
+     - 36,745
+   * - ``meta``, ``sb``, ``ds``, ``axi``, ``hiz``, ``export``
+     - 16,363, 25,189, 17,481, 5,211, 3,584, 3,290
+     - 16,363, 25,189, 17,488, 5,211, 3,584, 3,290
+     - 130,112, 145,285, 106,776, 48,550, 22,922, 24,036
+     - 129,067, 144,783, 104,600, 48,500, 23,077, 24,036
 
-The worst ``sb`` path spends about 770 ps on one unbuffered select net with
-37 loads, which synthesis leaves to placement. The register bits of the
-scoreboard fell by 6,030 and its cells by 31,602. The rest of its register
-bits are the entry table, the visit records and the pipeline and queue
-registers of packets and quads, whose access needs flops.
 
-Tile cache
-~~~~~~~~~~
+- The clear engine decodes through the tile cache's decoder
+  (``cz_tile_decoder``) instead of holding a decoder of its own, and its
+  walk buffer is a FIFO in register files.
+- The decoder holds 7 stages instead of 15 and the encoder 4 instead of 8
+  (see the codec microarchitecture note).
+- The write-back engine keeps its encoded tile images, job bounds and history
+  indices in register files, and the slot table is split into eight groups of
+  32 slots, each a module of its own, so that it maps in minutes.
+- The command FIFO and the packet join's job FIFO keep their words in
+  register files.
 
-The slot table was restructured for mapping and timing (see the Reservation
-section of the tile cache microarchitecture):
+Some tables stay in flops because their access needs it, and one change was
+measured and not taken:
 
-- Every port that names a slot is decoded once into a one-hot vector, and each
-  slot computes its next reference count, fill count, dirty bits and marks
-  from its own registers and those vectors. No update reads the result of
-  another through a 256-way multiplexer.
-- The tag compare registers 256 match bits. The next clock takes the hit as
-  their OR, the slot number as an OR of the matching indices and the slot's
-  stencil bit by AND-OR with the match vector.
-- The read port selects one registered readable bit per slot instead of the
-  fill count and the gather flag.
-- The replacement FIFO sits behind ``cz_ram_1r1w`` (256 x 8), with its head at
-  the read data. The second-chance decision reads the head's count from the
-  registers, corrected for a release or pin of the head in the same clock.
-
-The behaviour at the ports is unchanged. The unit testbench reports the same
-reservation, read, fill, write-back and update counts before and after, and
-the top-level rate tests give the same figures (tiles rejected per clock
-1.000, fine-tested samples per clock 32.00, ``dr8_miss_stream`` 0.133
-packets per clock, ``miss_stream_4x`` 30.09 samples per clock).
-
-Two other structures stopped the unit run before mapping:
-
-- The fill engine's two staging buffers and the write-back engine's two
-  encoded image buffers (8,192 bits each) were inferred as memories of 16,384
-  bits, above the flow's limit of 4,096. They are written a block or a chunk
-  at a time and read by block or by beat, a shape that no macro of the
-  platform has, so they stay flops. They are now written through decoded
-  enables, and the flow no longer infers a memory.
-- Declared as packed arrays and written through dynamic indices, the same
-  buffers kept coarse synthesis in its check pass for over 20 minutes before
-  we stopped the run. With decoded enables the pass took a few minutes.
-
-The run of ``make synth UNIT=tile`` on this RTL (one core, on a machine
-loaded with about 25 runnable jobs) passed the memory check and began
-technology mapping after 41 minutes of coarse synthesis. It had not finished
-mapping when these notes were written, so the tile cache still has no cell
-count, area, register bits or slack, and its paths have not been timed. ABC
-maps the modules in name order. In the first eleven minutes it mapped the
-decoder (3 minutes), its correction stage (under a minute), the four delay
-lines (under a minute together) and the encoder's top (1 minute), and the
-first of the encoder's corner predictors took 3 minutes. The tile modules
-themselves, ``cz_tile_slots`` among them, come after the codec modules.
-
-Full design
-~~~~~~~~~~~
-
-``make synth`` on the full design has not produced a netlist yet, so there is
-no chip cell count, area or timing. With hierarchical mapping every module
-except ``cz_tile_slots`` was mapped in two runs, one on the RTL of commit
-``aa086a8`` and one on the RTL with the changes below. In the second run
-coarse synthesis took 23 minutes and ABC mapped all other modules in 35
-minutes (63 minutes in the first run, on a busier machine). ABC then works on
-``cz_tile_slots`` alone. In the first run it stopped with an error after 40
-minutes on it, and the second run was stopped after five minutes on it to
-free the machine for the unit runs.
-
-``cz_tile_slots`` reaches ABC as 102,176 gates with 13,199 register outputs,
-which become 245,309 AND nodes in 347 levels. We read the depth as coming
-from the slot table's next-state logic, in which several ports update the
-same 256-entry arrays through dynamic indices one after another in one block
-(the fill count, the reference count and the dirty mask), so every later
-write reads the result of the earlier ones through a 256-way multiplexer.
-Together with the 256-way tag compare and the 257-entry replacement FIFO in
-flops, this is the structure that keeps the full run from finishing. A
-lighter mapping does not help. We ran the flow's area script (``ABC_AREA``, one choice computation
-and one mapping pass) by hand on the same netlist of ``cz_tile_slots``. Its
-choice computation alone took 12 minutes, and the mapping pass had not ended
-18 minutes later, when we stopped it. The slot table has to be restructured
-(per-entry next state from decoded port indices, the replacement FIFO in a
-register file), and until then the full design has no netlist. The slot
-table has since been restructured (see Tile cache above), and the full
-design has not been run again.
+- The metadata miss queue's line data (8 lines of 512 bits) and write-back
+  lines (4 lines) were moved behind ``cz_ram_1r1w`` on a side branch. The
+  arrays hold 8 or 4 words, too shallow for the 16-word minimum of the
+  register-file tiling, so they stayed flops, and the RAM's read register
+  added 1,013 register bits to the unit (``make synth UNIT=meta``, 17,376
+  against 16,363). The change was not merged.
+- The metadata cache's slot queue compares every queued update's tile index
+  every clock, and its result queue patches every waiting result in parallel.
+- ``cz_ds_fwd`` compares its five addresses every clock and keeps a 5 x 1,280
+  bit delay line of data, shallower than any register file.
+- The slot table's 256 tags are searched by a 256-way compare.
+- The tile banks' write buffers are searched for forwarding every clock, and
+  the write-back engine's stencil buffers are written by bank and read by
+  beat; a 2,048-bit RAM read register would add more flops than it saves.
 
 Findings
---------
+~~~~~~~~
 
-The metadata cache missed the clock at its update and lookup ports. The
-ready of these ports went through the tag pipeline's check stage (hit check,
-victim choice, allocation), through the stage advance and back to the ports.
-A two-entry buffer in flops now sits ahead of the tag read, and the ports are
-ready while it has a free entry. This adds one clock of lookup latency and
-keeps one lookup and one update per clock. Updates in the buffer count as
-pending for the result queue, so the bounds a result shows still cover every
-update accepted before it.
+The metadata cache missed the clock at its update and lookup ports, whose
+ready went through the tag pipeline's check stage and back. A two-entry
+buffer in flops now sits ahead of the tag read, and the ports are ready while
+it has a free entry. This adds one clock of lookup latency and keeps one
+lookup and one update per clock.
 
-The last metadata row shows the unit after this change, with 347 ps of slack
-on its worst register path and 646 ps at its outputs.
+The tile cache's write-back requests missed the clock in the unit run by
+35.5 ps on a path from ``surface_i`` (the surface's sample mode) through the
+burst count and address into the request register. The write-back engine now
+takes the mode and the two bases from a registered copy. The surface changes
+only after SET_DEPTH_SURFACE has flushed and invalidated the cache, and the
+assertion ``surface_copy_current`` checks that the copy equals the port
+whenever a job is offered or held.
 
-Register bits
-~~~~~~~~~~~~~
 
-Two tables moved from flops into register-file macros. Each was already a
-RAM with one read and one write per clock, but of a shape below the 4,096-bit
-macro limit, so it had stayed in flops.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Table
-     - Before
-     - After
-   * - Metadata tags, two copies
-     - 8 RAMs of 128 x 16 in flops (16,384 bits)
-     - 2 ``fakeregfile_128x64``, a row per set with the four ways' tags
-   * - AXI read address rings
-     - 4 RAMs of 64 x 35 in flops (8,960 bits)
-     - 2 ``fakeregfile_128x64``, two streams to a macro
-
-The AXI manager went from 14,311 register bits (first ``axi`` row) to
-5,211 (second ``axi`` row), and its cells from 95,743 to 48,550. The metadata cache was not run on its own with
-the tags in flops. Its eight tag RAMs held 16,384 bits plus 128 bits of output
-registers, all of which are now in the two macros, and the unit ends at 16,363
-register bits with the 456 bits of the new tag buffer included.
-
-The metadata miss queue stays in flops. Its line data (8 lines of 512 bits,
-4,096 bits) is written one 256-bit beat per clock and read as a whole line in
-one clock, and its write-back queue holds four lines that are pushed whole
-and sent in beats. Neither fits a macro of the platform without leaving most
-of its rows unused.
-
-The other units have larger candidates, which we have not changed:
-
-- ``cz_tile_slots``: the 256 slot tags (6,656 bits) are searched by a
-  256-way compare, and would fit a RAM only as a set-associative table. The
-  replacement FIFO now sits behind ``cz_ram_1r1w`` (256 x 8), which keeps
-  its 2,048 bits in flops because they are below the macro limit.
-- ``cz_tile_evict``: the staging buffer of a gathered line (8 banks of 1,024
-  depth bits and 256 stencil bits) is written by bank and read by beat.
-- ``cz_clear_walk``: the 32-beat metadata buffer (``u_buffer``, a ``cz_fifo``
-  in flops) is a FIFO and fits a register file.
-- ``cz_tile_banks``: the write buffers in front of the banks are searched for
-  forwarding every clock and stay in flops.
-- ``cz_ds_fwd`` and the HiZ forwarding table are compared in full every
-  clock and stay in flops.

@@ -61,3 +61,16 @@ foreach unit [lsort [dict keys $unit_worst]] {
   puts [format "unit %-16s worst %8.1f tns %10.1f violating %d" $unit \
     [dict get $unit_worst $unit] [dict get $unit_tns $unit] [dict get $unit_count $unit]]
 }
+
+# Before placement the synchronized reset is one unbuffered net to every flop
+# of the chip, and the logic that takes the reset as data inherits its delay.
+# The last section cuts the synchronizer's cells to time the rest of the logic.
+if {[llength [get_cells -quiet u_reset_sync/*]] > 0} {
+  set_disable_timing [get_cells u_reset_sync/*]
+  puts "== WITHOUT RESET SYNCHRONIZER"
+  report_checks -path_delay max -fields {fanout} -digits 1
+  report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
+  puts -nonewline "without reset synchronizer: "
+  report_worst_slack -max -digits 1
+  puts "without reset synchronizer: violating endpoints [sta::endpoint_violation_count max]"
+}

@@ -109,13 +109,13 @@ Each figure is printed by the test named in brackets, run by `make test`
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 11 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner: cells, register bits, worst setup slack, TNS | WNS 0 | {CHIP_ROW} | `make synth` |
+| Full design at 2,222 ps, slow corner: cells, register bits, worst setup slack, TNS | WNS 0 | 1,714,276 cells, 222,423 register bits; -114,325 ps worst and 385 violating endpoints, every one through the unbuffered synchronized reset (see known issues); +38.8 ps worst and no violation with the reset synchronizer cut | `make synth` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` runs without coverage) | at least 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.9 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 149 of 154, 5 waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +368, +657, +303, +563, +476 ps | `make synth UNIT=...` |
 | Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
-| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | {TILE_ROW} | `make synth UNIT=tile` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,096,636, 126,394, +47 ps | `make synth UNIT=tile` |
 | Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 144,783, 25,189, +320 ps | `make synth UNIT=sb` |
 | Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth UNIT=clear` |
 | Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
@@ -160,12 +160,16 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
   stamp carried from the metadata cache. The worst age seen is 56 of 64
   (conservative). `tile_history_window` fails on a copy whose ring holds 32
   records.
-- The design is far above the planned size of about 100,000 cells. Units
-  synthesized alone give 329,064 cells for the encoder, 289,622 for the
-  decoder (the tile cache holds one of each, and the clear engine uses the
-  tile cache's decoder), 130,968 for the clear engine and 145,285 for the
-  scoreboard, mostly samples and packets in pipeline registers and the clear
-  engine's chunk staging in flops.
+- The design is far above the planned size of about 100,000 cells: the chip
+  run gives 1,714,276 cells and 222,423 register bits (`make synth`). The
+  tile cache alone is 1,096,636 cells, of which the write-back engine with
+  the DDPCM encoder is 448,008 and the fill engine with the shared decoder
+  348,195, and its bank pipelines hold 23,201 register bits. Most of the
+  rest is samples and packets in pipeline registers. Reaching the plan
+  would need a narrower datapath between the banks and the codec (fewer
+  blocks per clock through the encoder and decoder than one whole block) or
+  a smaller tile cache. We propose to measure the rate a half-width codec
+  keeps before deciding.
 - The power figure (`make power`) covers `cmd`, `hiz`, `ds`, `sb` and `axi`
   only, and the simulation activity annotates 1 to 4 % of their pins, so it
   mostly reflects OpenSTA's default activity. The tile cache, the metadata
@@ -198,9 +202,13 @@ back, 10.2 percent are QUARTER, 14.5 percent HALF and 75.3 percent RAW.
 - `scene_small` runs on a build without coverage, because with coverage it
   takes about 20 times longer. The protocol models run with `make model`
   outside CI.
-- `make synth` maps each module on its own. The full design has not been
-  synthesized, so there is no full-design netlist, cell count, area or
-  timing, and paths that cross units have not been timed. The tile cache's
-  slot table was restructured so that it maps, and its unit run
-  (`make synth UNIT=tile`) has not finished. The other units meet 2,222 ps
-  alone. `make pnr` is not set up.
+- The chip run of `make synth` fails timing only through the synchronized
+  reset. Its output drives 39,772 loads through one cell, because there is
+  no buffer tree before placement, and the power controller's outputs and
+  clock-gate enables and 363 scoreboard registers take the reset as data.
+  With the synchronizer cut, the report of the same netlist meets the clock (worst slack +38.8 ps). These paths are left to placement, which buffers the net;
+  `make pnr` is not set up, so they have not been timed with a buffer tree.
+- The metadata miss queue, the metadata cache's slot and result queues, the
+  datapath's forwarding history and the tile banks' write buffers stay in
+  flops. Their access needs a compare of every entry or they are shallower
+  than the 16-word register files (see the synthesis notes).
