@@ -81,7 +81,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` (deliberate test bugs, applied to copies) against its test |
 | `make formal` | SymbiYosys proofs of the DDPCM codec at reduced size |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
-| `make synth` | Synthesizes the full design, or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
+| `make synth` | Synthesizes the chip from its units (`SYN_JOBS` unit runs at a time), or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 | `make perf` | Runs the generated scene at 1,920 x 1,920 (`PERF_SCENE=1024` or `small` for the others) and splits its DRAM traffic by cause (outside CI) |
 | `make power` | Reports each synthesized unit's power with OpenSTA, with activity from `scene_small` (outside CI) |
 
