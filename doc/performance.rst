@@ -332,12 +332,10 @@ Not run
   with the same figures and an image check of 16,809,984 values without a
   mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
   ``small`` run, with the figures of ``make test``.
-- Power of the tile cache, whose netlist does not exist (its slot table does
-  not finish synthesis), of the clear engine, whose synthesis now stops on an
-  inferred 8,192-bit memory in ``u_tile``, and of the packet join, the export
-  stage and the power controller, which are not synthesized on their own.
-  The metadata cache synthesizes on its own, but its run had not finished
-  when the power was measured.
+- Power of the tile cache, the clear engine and the metadata cache, whose
+  netlists did not exist when the power was measured and which the power run
+  does not read yet, and of the packet join, the export stage and the power
+  controller, which are not synthesized on their own.
 - Power with activity from the full-size scene. The ``scene_small`` run with
   SAIF output took 225 s of CPU time against 35 s without it, so the full
   scene would take about six times the plain run's 10 CPU minutes, and we
