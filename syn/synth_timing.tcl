@@ -70,7 +70,6 @@ if {[llength [get_cells -quiet u_reset_sync/*]] > 0} {
   puts "== WITHOUT RESET SYNCHRONIZER"
   report_checks -path_delay max -fields {fanout} -digits 1
   report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
-  puts -nonewline "without reset synchronizer: "
   report_worst_slack -max -digits 1
-  puts "without reset synchronizer: violating endpoints [sta::endpoint_violation_count max]"
+  puts "violating endpoints without reset synchronizer [sta::endpoint_violation_count max]"
 }
