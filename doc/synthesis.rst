@@ -128,7 +128,11 @@ and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
 - the worst hold path,
 - TNS, WNS, the worst slack and the number of violating endpoints,
 - per instance of the top module, the worst slack, TNS and number of
-  violating endpoints of its registers and ports.
+  violating endpoints of its registers and ports,
+- in the chip run, the worst path, the 20 worst endpoints, the worst slack
+  and the number of violating endpoints with the reset synchronizer's cells
+  cut (``WITHOUT RESET SYNCHRONIZER``). The summary's figures are those of
+  the full report.
 
 At the end ``syn/synth_summary.py`` prints the run time, cells, area,
 register bits, macros and slack, and the same figures per instance of the top
