@@ -64,29 +64,30 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --seed-build $(BUILD) dv/mutants.tsv
 
 # FORMAL
-# DDPCM codec at Side 4, Width 16 and Width 36 (see the codec microarchitecture note). Anything
-# but PASS fails.
+# Every proof is one task of an sby file below dv/formal, written as
+# <folder>/<file>.sby:<task>. Each folder's formal.mk adds its tasks to
+# FORMAL_RUNS. The tasks run FORMAL_JOBS at a time, and each one's status is
+# checked after all have ended. Anything but PASS fails.
 SBY ?= sby
-FORMAL_DDPCM := dv/formal/ddpcm
 FORMAL_WORK := $(abspath $(BUILD)/formal)
-FORMAL_TASKS := flow bounds order identity_raw cover format_quarter format_closed format_raw \
-  format_half_0 format_half_1 format_half_2 format_half_3 format_half_4 format_half_5 \
-  encode_quarter decode_quarter decode_half
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_RUNS :=
+include $(sort $(wildcard dv/formal/*/formal.mk))
 
-# The tasks run side by side and each one's status is checked after all have ended.
 formal:
 	@mkdir -p $(FORMAL_WORK)
-	@for task in $(FORMAL_TASKS); do \
-	  echo "sby ddpcm $$task"; \
-	  ( cd $(FORMAL_DDPCM) && $(SBY) -f -d $(FORMAL_WORK)/ddpcm_$$task cz_ddpcm.sby $$task ) \
-	    > $(FORMAL_WORK)/ddpcm_$$task.log 2>&1 & \
-	done; wait
-	@for task in $(FORMAL_TASKS); do \
-	  tail -n 4 $(FORMAL_WORK)/ddpcm_$$task.log; \
-	  grep -qx "PASS.*" $(FORMAL_WORK)/ddpcm_$$task/status 2>/dev/null \
-	    || { echo "ddpcm $$task: no PASS (see $(FORMAL_WORK)/ddpcm_$$task.log)"; exit 1; }; \
-	done
-	@echo "formal proofs passed"
+	@printf '%s\n' $(FORMAL_RUNS) | xargs -P $(FORMAL_JOBS) -I{} sh -c ' \
+	  run={}; file=$${run%%:*}; task=$${run##*:}; dir=$$(dirname $$file); \
+	  name=$$(basename $$dir)_$$task; echo "sby $$name"; \
+	  cd dv/formal/$$dir && $(SBY) -f -d $(FORMAL_WORK)/$$name $$(basename $$file) $$task \
+	    > $(FORMAL_WORK)/$$name.log 2>&1; true'
+	@status=0; for run in $(FORMAL_RUNS); do \
+	  file=$${run%%:*}; task=$${run##*:}; name=$$(basename $$(dirname $$file))_$$task; \
+	  tail -n 4 $(FORMAL_WORK)/$$name.log; \
+	  grep -qx "PASS.*" $(FORMAL_WORK)/$$name/status 2>/dev/null \
+	    || { echo "$$name: no PASS (see $(FORMAL_WORK)/$$name.log)"; status=1; }; \
+	done; \
+	[ $$status = 0 ] && echo "formal proofs passed"; exit $$status
 
 # PROTOCOL MODELS (outside CI)
 -include model/model.mk
@@ -114,6 +115,8 @@ SYN_TOP_axi := cz_axi_mst
 SYN_TOP_clear := cz_clear
 SYN_TOP_sb := cz_sb
 SYN_TOP_codec := cz_ddpcm_enc cz_ddpcm_dec
+SYN_TOP_join := cz_pkt_join
+SYN_TOP_pwr := cz_pwr
 SYN_CHIP_UNITS := tile clear sb meta ds axi cmd hiz export
 SYN_INST_cmd := u_cmd
 SYN_INST_meta := u_meta_cache
