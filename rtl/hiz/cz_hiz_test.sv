@@ -477,6 +477,7 @@ module cz_hiz_test
   always_comb begin
     out_d.req.tc = bound_q.c.tm.tc;
     out_d.req.entry = bound_q.c.tm.entry;
+    out_d.req.stamp = bound_q.c.tm.stamp;
     out_d.req.answer = answer_eod ? HIZ_REJECT : answer;
     out_d.req.no_fill = answer_eod ? '0 : no_fill;
     out_d.req.use_stencil = !answer_eod && bound_q.c.stencil_enable;

@@ -18,6 +18,11 @@ module cz_meta_cache
     input  logic       lk_ready_i,
     output tile_meta_t lk_o,
 
+    // Stamp and lookup limit of the tile cache state history
+    input  hist_stamp_t hist_stamp_i,
+    input  hist_stamp_t hist_limit_i,
+    output hist_stamp_t hist_lookups_o,
+
     input  logic      widen_valid_i,
     output logic      widen_ready_o,
     input  meta_upd_t widen_i,
@@ -106,13 +111,14 @@ module cz_meta_cache
   logic maint_busy;
   logic accept_open;
   logic lk_room;
+  logic hist_credit_q;
   logic tag_in_ready;
   meta_slot_t slot;
   logic slot_valid;
   logic upd_take;
 
   assign accept_open = tag_in_ready && !maint_valid_i && !maint_busy;
-  assign lk_ready_o = accept_open && lk_room;
+  assign lk_ready_o = accept_open && lk_room && hist_credit_q;
   assign widen_ready_o = accept_open && upd_grant[UpdWiden];
   assign evict_ready_o = accept_open && upd_grant[UpdEvict];
   assign clrupd_ready_o = accept_open && upd_grant[UpdClear];
@@ -120,6 +126,7 @@ module cz_meta_cache
 
   assign slot.lk_valid = lk_valid_i && lk_ready_o;
   assign slot.lk = lk_i;
+  assign slot.lk_stamp = hist_stamp_i;
   assign slot.upd_valid = upd_take;
   assign slot.upd = upd_sel;
   assign slot_valid = slot.lk_valid || slot.upd_valid;
@@ -163,6 +170,28 @@ module cz_meta_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) lk_held_q <= '0;
     else lk_held_q <= lk_held_d;
+  end
+
+  // ===========================================================================
+  // HISTORY CREDIT
+  // ===========================================================================
+  // Each lookup takes the tile cache's count of write-back updates as its
+  // stamp. It is taken only while the count of lookups before it is within the
+  // tile cache's limit, so the history still holds every record its
+  // reservation can need. The limit is a clock old when it arrives and this
+  // check is registered, so two lookups of slack are kept.
+  hist_stamp_t lk_count_q;
+
+  assign hist_lookups_o = lk_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_count_q <= '0;
+      hist_credit_q <= 1'b0;
+    end else begin
+      if (lk_take) lk_count_q <= lk_count_q + 1'b1;
+      hist_credit_q <= stamp_le(lk_count_q + hist_stamp_t'(2), hist_limit_i);
+    end
   end
 
   // ===========================================================================
@@ -377,6 +406,7 @@ module cz_meta_cache
   `CZ_ASSERT(wr_req_aligned, mem_wr_req_valid_o |-> mem_wr_req_o.addr[5:0] == '0)
   `CZ_ASSERT_KNOWN(lk_ready_known, lk_ready_o)
   `CZ_COVER(lookup_and_update, lk_valid_i && lk_ready_o && upd_take)
+  `CZ_COVER(history_credit_held, lk_valid_i && accept_open && lk_room && !hist_credit_q)
   `CZ_COVER(maint_while_traffic, maint_valid_i && (lk_valid_i || upd_any))
 
 endmodule

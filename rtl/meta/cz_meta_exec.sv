@@ -64,6 +64,7 @@ module cz_meta_exec
     logic lk_valid;
     logic lk_read;
     tile_ctx_t lk;
+    hist_stamp_t lk_stamp;
     entry_addr_t lk_addr;
     logic upd_valid;
     meta_upd_t upd;
@@ -296,6 +297,7 @@ module cz_meta_exec
     e1_d.lk_valid = issue_lk;
     e1_d.lk_read = head.lk_loc.read;
     e1_d.lk = head.lk;
+    e1_d.lk_stamp = head.lk_stamp;
     e1_d.lk_addr = '{set: head.lk_loc.set, way: head.lk_loc.way, pos: head.lk_loc.pos};
     e1_d.upd_valid = issue_upd;
     e1_d.upd = head.upd;
@@ -347,6 +349,7 @@ module cz_meta_exec
   // before the result can be presented.
   always_comb begin
     out_d.tc = e2_q.lk;
+    out_d.stamp = e2_q.lk_stamp;
     out_d.entry = '0;
     if (e2_q.lk_read) begin
       out_d.entry = lk_entry;

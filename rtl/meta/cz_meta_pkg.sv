@@ -27,6 +27,7 @@ package cz_meta_pkg;
   typedef struct packed {
     logic lk_valid;
     tile_ctx_t lk;
+    hist_stamp_t lk_stamp;
     logic upd_valid;
     meta_upd_t upd;
   } meta_slot_t;
@@ -44,6 +45,7 @@ package cz_meta_pkg;
   typedef struct packed {
     logic lk_valid;
     tile_ctx_t lk;
+    hist_stamp_t lk_stamp;
     loc_t lk_loc;
     logic upd_valid;
     meta_upd_t upd;

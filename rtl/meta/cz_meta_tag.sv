@@ -317,6 +317,7 @@ module cz_meta_tag
     out_valid_o = ck_valid_q && op_resolved[OpLk] && op_resolved[OpUpd];
     out_o.lk_valid = ck_q.lk_valid;
     out_o.lk = ck_q.lk;
+    out_o.lk_stamp = ck_q.lk_stamp;
     out_o.lk_loc.read = op_valid[OpLk];
     out_o.lk_loc.set = op_set_v[OpLk];
     out_o.lk_loc.way = op_way[OpLk];

@@ -46,6 +46,7 @@ package cz_pkg;
   localparam int unsigned CtxCountWidth = 40;  // passed samples per context
   localparam int unsigned TcReadLatency = 3;  // tile cache word read, accept to data
   localparam int unsigned JobQueueDepth = 64;  // reserved tiles waiting for packets
+  localparam int unsigned HistStampWidth = 8;  // tile cache history and lookup counts, wrapping
 
   localparam int unsigned CmdFifoDepth = 64;
   localparam int unsigned ApbAddrWidth = 12;
@@ -65,6 +66,7 @@ package cz_pkg;
   typedef logic [PktSamples-1:0][DepthWidth-1:0] pkt_depth_t;
   typedef logic [PktSamples-1:0][StencilWidth-1:0] pkt_stencil_t;
   typedef logic [QuadSamples-1:0][DepthWidth-1:0] quad_depth_t;
+  typedef logic [HistStampWidth-1:0] hist_stamp_t;
 
   // ===========================================================================
   // ENCODINGS
@@ -337,6 +339,7 @@ package cz_pkg;
   typedef struct packed {
     tile_ctx_t   tc;
     meta_entry_t entry;
+    hist_stamp_t stamp;  // tile cache write-backs whose update the entry holds
   } tile_meta_t;
 
   // Tile after the HiZ test, toward the reservation
@@ -348,6 +351,7 @@ package cz_pkg;
     logic use_stencil;  // reserve and fill a stencil line
     hiz_t widen_min;  // range to merge at commit
     hiz_t widen_max;
+    hist_stamp_t stamp;  // stamp of the lookup
   } rsv_req_t;
 
   // Reservation done, in tile order; rejects and end-of-draw beats pass through
@@ -637,6 +641,13 @@ package cz_pkg;
 
   function automatic int unsigned msaa_samples(msaa_e msaa);
     return 1 << msaa;
+  endfunction
+
+  // Order of two wrapping counts that are less than half the range apart
+  function automatic logic stamp_le(hist_stamp_t a, hist_stamp_t b);
+    hist_stamp_t diff;
+    diff = b - a;
+    return !diff[HistStampWidth-1];
   endfunction
 
 endpackage

@@ -6,4 +6,5 @@ rtl/tile/cz_tile_slots.sv
 rtl/tile/cz_tile_decoder.sv
 rtl/tile/cz_tile_fill.sv
 rtl/tile/cz_tile_evict.sv
+rtl/tile/cz_tile_hist.sv
 rtl/tile/cz_tile_cache.sv

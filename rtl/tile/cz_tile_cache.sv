@@ -17,6 +17,11 @@ module cz_tile_cache
     input  logic      rsvd_ready_i,
     output rsv_done_t rsvd_o,
 
+    // Lookup stamp and limit toward the metadata cache
+    output hist_stamp_t hist_stamp_o,
+    output hist_stamp_t hist_limit_o,
+    input  hist_stamp_t hist_lookups_i,
+
     input  logic     rd_valid_i,
     output logic     rd_ready_o,
     input  tc_addr_t rd_addr_i,
@@ -101,10 +106,21 @@ module cz_tile_cache
   logic ev_empty;
   logic drop;
   tile_index_t lk_tile;
+  hist_stamp_t lk_stamp;
+  logic lk_check;
   logic lk_wait;
   block_mask_t lk_ovr_blocks;
   block_states_t lk_ovr_states;
   logic lk_ovr_sten;
+  logic rsv_leave;
+  logic maint_fence;
+  logic lookups_quiet;
+  logic hist_push;
+  logic [HistIdxWidth-1:0] hist_index;
+  logic hist_set;
+  logic [HistIdxWidth-1:0] hist_set_index;
+  block_states_t hist_set_states;
+  logic hist_retire;
   logic gat_done_valid;
   slot_t gat_done_slot;
 
@@ -133,6 +149,7 @@ module cz_tile_cache
 
   logic slots_idle;
   logic banks_idle;
+  logic hist_idle;
 
   // Reads wait for the slot's fills and for room in the bank's write buffer
   assign rd_ready_o = rd_slot_ready && rd_space;
@@ -182,11 +199,16 @@ module cz_tile_cache
       .evict_o         (ev_job),
       .evict_empty_i   (ev_empty),
       .lk_tile_o       (lk_tile),
+      .lk_stamp_o      (lk_stamp),
+      .lk_check_o      (lk_check),
       .lk_wait_i       (lk_wait),
       .lk_ovr_blocks_i (lk_ovr_blocks),
       .lk_ovr_states_i (lk_ovr_states),
       .lk_ovr_sten_i   (lk_ovr_sten),
       .drop_o          (drop),
+      .leave_o         (rsv_leave),
+      .fence_o         (maint_fence),
+      .quiet_i         (lookups_quiet),
       .idle_o          (slots_idle)
   );
 
@@ -254,12 +276,14 @@ module cz_tile_cache
       .job_ready_o       (ev_ready),
       .job_i             (ev_job),
       .empty_o           (ev_empty),
-      .drop_i            (drop),
       .lk_tile_i         (lk_tile),
       .lk_wait_o         (lk_wait),
-      .lk_ovr_blocks_o   (lk_ovr_blocks),
-      .lk_ovr_states_o   (lk_ovr_states),
-      .lk_ovr_sten_o     (lk_ovr_sten),
+      .hist_push_o       (hist_push),
+      .hist_index_i      (hist_index),
+      .hist_set_o        (hist_set),
+      .hist_set_index_o  (hist_set_index),
+      .hist_set_states_o (hist_set_states),
+      .hist_retire_o     (hist_retire),
       .gat_req_o         (gat_req),
       .gat_row_o         (gat_row),
       .gat_grant_i       (gat_grant),
@@ -280,6 +304,37 @@ module cz_tile_cache
       .evict_valid_o     (evict_valid_o),
       .evict_ready_i     (evict_ready_i),
       .evict_o           (evict_o)
+  );
+
+  // ===========================================================================
+  // STATE HISTORY
+  // ===========================================================================
+  cz_tile_hist u_hist (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (hist_push),
+      .push_tile_i    (ev_job.tile),
+      .push_blocks_i  (ev_job.blocks),
+      .push_sten_i    (ev_job.sten),
+      .push_index_o   (hist_index),
+      .set_i          (hist_set),
+      .set_index_i    (hist_set_index),
+      .set_states_i   (hist_set_states),
+      .retire_i       (hist_retire),
+      .drop_i         (drop),
+      .lk_check_i     (lk_check),
+      .lk_tile_i      (lk_tile),
+      .lk_stamp_i     (lk_stamp),
+      .lk_ovr_blocks_o(lk_ovr_blocks),
+      .lk_ovr_states_o(lk_ovr_states),
+      .lk_ovr_sten_o  (lk_ovr_sten),
+      .leave_i        (rsv_leave),
+      .fence_i        (maint_fence),
+      .lookups_i      (hist_lookups_i),
+      .stamp_o        (hist_stamp_o),
+      .limit_o        (hist_limit_o),
+      .quiet_o        (lookups_quiet),
+      .idle_o         (hist_idle)
   );
 
   // ===========================================================================
@@ -322,7 +377,7 @@ module cz_tile_cache
       .idle_o          (banks_idle)
   );
 
-  assign idle_o = slots_idle && fill_empty && ev_empty && banks_idle;
+  assign idle_o = slots_idle && fill_empty && ev_empty && banks_idle && hist_idle;
 
   // ===========================================================================
   // CHECKS
@@ -333,80 +388,5 @@ module cz_tile_cache
   `CZ_ASSERT(read_latency, rd_accept |-> ##TcReadLatency rd_data_valid_o)
   `CZ_COVER(read_stalled_by_fill, rd_valid_i && !rd_slot_ready)
   `CZ_COVER(read_stalled_by_buffer, rd_valid_i && rd_slot_ready && !rd_space)
-
-`ifndef SYNTHESIS
-  // ===========================================================================
-  // STATE HISTORY AGE
-  // ===========================================================================
-  // Jobs that write are numbered in push order, which is also the order of
-  // their metadata updates. An entry read by the metadata cache can lack
-  // only the jobs from the first one whose update was not yet accepted at the
-  // read (its base), and the history holds the last HistDepth of them. The
-  // read itself is not visible here. At most LookupWindow tiles are ahead of
-  // it, so it comes after request k - LookupWindow - 1 was accepted, and the
-  // base recorded at that accept is a lower bound.
-  // Maintenance drains the pipe, so requests after it start from a fence.
-  localparam int unsigned SeqRing = 256;
-
-  int unsigned hist_pushed_q;  // jobs that write, pushed
-  int unsigned hist_updated_q;  // their updates accepted
-  int unsigned req_count_q;  // requests accepted
-  int unsigned out_count_q;  // requests reserved or passed
-  int unsigned fence_req_q;
-  int unsigned fence_base_q;
-  int unsigned base_at_accept_q[SeqRing];
-  int unsigned lookup_base;
-  int unsigned lookup_age;
-  int unsigned lookup_age_max_q;
-  logic job_writes_pushed;
-  logic update_of_writer;
-  logic reserved;
-
-  assign job_writes_pushed = ev_valid && ev_ready && ((ev_job.blocks != '0) || ev_job.sten);
-  assign update_of_writer = evict_valid_o && evict_ready_i &&
-      ((evict_o.block_mask != '0) || !evict_o.stencil_cleared);
-  assign reserved = rsvd_valid_o && rsvd_ready_i && (rsvd_o.req.answer != HIZ_REJECT) &&
-      !rsvd_o.req.tc.tile.end_of_draw;
-
-  always_comb begin
-    if (out_count_q <= fence_req_q + LookupWindow) lookup_base = fence_base_q;
-    else lookup_base = base_at_accept_q[(out_count_q-LookupWindow-1)%SeqRing];
-    lookup_age = hist_pushed_q - lookup_base;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_pushed_q <= 0;
-      hist_updated_q <= 0;
-      req_count_q <= 0;
-      out_count_q <= 0;
-      fence_req_q <= 0;
-      fence_base_q <= 0;
-      lookup_age_max_q <= 0;
-    end else begin
-      if (job_writes_pushed) hist_pushed_q <= hist_pushed_q + 1;
-      if (update_of_writer) hist_updated_q <= hist_updated_q + 1;
-      if (rsv_valid_i && rsv_ready_o) begin
-        req_count_q <= req_count_q + 1;
-        base_at_accept_q[req_count_q%SeqRing] <= hist_updated_q;
-      end
-      if (rsvd_valid_o && rsvd_ready_i) out_count_q <= out_count_q + 1;
-      if (maint_done_o) begin
-        fence_req_q  <= req_count_q;
-        fence_base_q <= hist_updated_q;
-      end
-      if (reserved && lookup_age > lookup_age_max_q) lookup_age_max_q <= lookup_age;
-    end
-  end
-
-  `CZ_ASSERT(history_covers_lookup, reserved |-> lookup_age <= HistDepth)
-  `CZ_ASSERT(history_ordered, hist_updated_q <= hist_pushed_q)
-  `CZ_COVER(history_half_used, reserved && lookup_age > HistDepth / 2)
-
-  final begin
-    $display("tile cache: oldest lookup entry reserved was %0d of %0d history records behind",
-             lookup_age_max_q, HistDepth);
-  end
-`endif
 
 endmodule

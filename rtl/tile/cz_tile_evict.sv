@@ -14,13 +14,16 @@ module cz_tile_evict
     output logic       job_ready_o,
     input  evict_job_t job_i,
     output logic       empty_o,
-    input  logic       drop_i,
 
-    input  tile_index_t   lk_tile_i,
-    output logic          lk_wait_o,
-    output block_mask_t   lk_ovr_blocks_o,
-    output block_states_t lk_ovr_states_o,
-    output logic          lk_ovr_sten_o,
+    input  tile_index_t lk_tile_i,
+    output logic        lk_wait_o,
+
+    output logic                             hist_push_o,
+    input  logic          [HistIdxWidth-1:0] hist_index_i,
+    output logic                             hist_set_o,
+    output logic          [HistIdxWidth-1:0] hist_set_index_o,
+    output block_states_t                    hist_set_states_o,
+    output logic                             hist_retire_o,
 
     output bank_mask_t                                      gat_req_o,
     output row_t                                            gat_row_o,
@@ -137,69 +140,25 @@ module cz_tile_evict
   // ===========================================================================
   // STATE HISTORY
   // ===========================================================================
-  // A lookup can read the metadata entry before the eviction update of its
-  // tile and reach the reservation much later, so the states written by every
-  // job are kept in a ring that outlives the table. Up to 31 younger jobs can
-  // be in the table when the lookup is made, and each of the 22 tiles that can
-  // sit between the metadata cache input and this stage can push one more.
-  // A push takes its blocks out of older records of the tile, so each block
-  // of a tile has at most one record. The states are written when the job's
-  // encoding ends, which is before its update and so before any reservation
-  // of a victim tile stops waiting.
-  localparam int unsigned HistIdxWidth = $clog2(HistDepth);
-
-  typedef struct packed {
-    tile_index_t tile;
-    block_mask_t blocks;
-    block_states_t states;
-    logic sten;
-  } hist_t;
-
-  hist_t [HistDepth-1:0] hist_q, hist_d;
-  logic [HistDepth-1:0] hist_valid_q, hist_valid_d;
-  logic [HistIdxWidth-1:0] hist_ptr_q;
+  // Every job that writes leaves a record in the history (cz_tile_hist). Its
+  // states are filled in when its encoding ends, at the record index kept for
+  // the job here.
   logic [HistIdxWidth-1:0] hist_set_rdata;
   logic [TableDepth-1:0] hist_has_q;
   logic hist_push;
   logic hist_set;
-  logic [HistIdxWidth-1:0] hist_set_idx;
-  block_states_t hist_set_states;
 
   assign hist_push = job_push && job_writes(job_i);
-
-  always_comb begin
-    hist_valid_d = hist_valid_q;
-    hist_d = hist_q;
-    if (hist_set) hist_d[hist_set_idx].states = hist_set_states;
-    if (hist_push) begin
-      for (int unsigned h = 0; h < HistDepth; h++) begin
-        if (hist_q[h].tile == job_i.tile) hist_d[h].blocks = hist_q[h].blocks & ~job_i.blocks;
-      end
-      hist_valid_d[hist_ptr_q] = 1'b1;
-      hist_d[hist_ptr_q] = '{
-          tile: job_i.tile,
-          blocks: job_i.blocks,
-          states: '0,
-          sten: job_i.sten
-      };
-    end
-    if (drop_i) hist_valid_d = '0;
-  end
+  assign hist_push_o = hist_push;
+  assign hist_set_o = hist_set;
+  assign hist_set_index_o = hist_set_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_valid_q <= '0;
-      hist_ptr_q   <= '0;
-      hist_has_q   <= '0;
+      hist_has_q <= '0;
     end else begin
-      hist_valid_q <= hist_valid_d;
-      if (hist_push) hist_ptr_q <= hist_ptr_q + 1'b1;
       if (job_push) hist_has_q[wr_ptr_q[IdxWidth-1:0]] <= hist_push;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    hist_q <= hist_d;
   end
 
   // History record of each job, read a clock ahead of its encoding end
@@ -213,7 +172,7 @@ module cz_tile_evict
       .rdata_o(hist_set_rdata),
       .we_i   (job_push),
       .waddr_i(wr_ptr_q[IdxWidth-1:0]),
-      .wdata_i(hist_ptr_q)
+      .wdata_i(hist_index_i)
   );
 
   // ===========================================================================
@@ -228,18 +187,6 @@ module cz_tile_evict
         lk_wait_o = 1'b1;
     end
 
-    lk_ovr_blocks_o = '0;
-    lk_ovr_states_o = '0;
-    lk_ovr_sten_o   = 1'b0;
-    for (int unsigned h = 0; h < HistDepth; h++) begin
-      if (hist_valid_q[h] && (hist_q[h].tile == lk_tile_i)) begin
-        lk_ovr_blocks_o = lk_ovr_blocks_o | hist_q[h].blocks;
-        lk_ovr_sten_o   = lk_ovr_sten_o | hist_q[h].sten;
-        for (int unsigned s = 0; s < MaxBlocks; s++) begin
-          if (hist_q[h].blocks[s]) lk_ovr_states_o[s] = lk_ovr_states_o[s] | hist_q[h].states[s];
-        end
-      end
-    end
   end
 
   // ===========================================================================
@@ -483,8 +430,7 @@ module cz_tile_evict
   assign enc_done = enc_take && enc_out_user.last;
   assign edn_ptr_d = edn_ptr_q + ptr_t'(enc_done);
   assign hist_set = enc_done && hist_has_q[edn_ptr_q[IdxWidth-1:0]];
-  assign hist_set_idx = hist_set_rdata;
-  assign hist_set_states = acc_states;
+  assign hist_set_states_o = acc_states;
 
   always_ff @(posedge clk_i) begin
     if (enc_take) begin
@@ -874,6 +820,7 @@ module cz_tile_evict
   assign upd_job = table_q[upd_ptr_q[IdxWidth-1:0]];
   assign evict_valid_o = (upd_ptr_q != rsp_ptr_q);
   assign upd_ptr_d = upd_ptr_q + ptr_t'(evict_valid_o && evict_ready_i);
+  assign hist_retire_o = evict_valid_o && evict_ready_i && job_writes(upd_job);
 
   always_comb begin
     evict_o = '0;

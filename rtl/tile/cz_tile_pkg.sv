@@ -18,10 +18,8 @@ package cz_tile_pkg;
   localparam int unsigned BeatWidth = AxiDataWidth;
   localparam int unsigned StencilTileBytes = MaxBlocks * BlockSamples;  // 256
   localparam int unsigned EvictJobs = 32;  // write-back table
-  localparam int unsigned HistDepth = 64;  // state history records
-  // Tiles between the metadata cache's read of an entry and the reservation
-  // stage (16 result places in the metadata cache, 6 HiZ test stages)
-  localparam int unsigned LookupWindow = 22;
+  localparam int unsigned HistDepth = 48;  // state history records
+  localparam int unsigned HistIdxWidth = $clog2(HistDepth);
 
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [$clog2(NumBanks)-1:0] bank_t;

@@ -55,11 +55,16 @@ module cz_tile_slots
     output evict_job_t    evict_o,
     input  logic          evict_empty_i,
     output tile_index_t   lk_tile_o,
+    output hist_stamp_t   lk_stamp_o,
+    output logic          lk_check_o,
     input  logic          lk_wait_i,
     input  block_mask_t   lk_ovr_blocks_i,
     input  block_states_t lk_ovr_states_i,
     input  logic          lk_ovr_sten_i,
     output logic          drop_o,
+    output logic          leave_o,
+    output logic          fence_o,
+    input  logic          quiet_i,
 
     output logic idle_o
 );
@@ -149,6 +154,9 @@ module cz_tile_slots
   assign rsv_ready_o = live_q && (m_state_q == M_IDLE) && (!r_valid_q || r_leave);
   assign r_load = rsv_valid_i && rsv_ready_o;
   assign lk_tile_o = r_req_q.tc.tile_index;
+  assign lk_stamp_o = r_req_q.stamp;
+  assign lk_check_o = r_compare;
+  assign leave_o = r_leave;
 
   // Hit decode
   // Each group registers its own hit and index with its match bits. At most
@@ -386,7 +394,11 @@ module cz_tile_slots
   logic m_slot_valid;
 
   assign m_slot = slot_t'(m_slot_q);
-  assign maint_ready_o = live_q && (m_state_q == M_IDLE) && !r_valid_q;
+  // Maintenance waits until no lookup is between the metadata cache and this
+  // stage, and none can be taken, because a walk pushes records that no
+  // lookup limit has counted
+  assign maint_ready_o = live_q && (m_state_q == M_IDLE) && !r_valid_q && quiet_i;
+  assign fence_o = maint_valid_i || (m_state_q != M_IDLE);
 
   always_comb begin
     m_drop = (m_op_q.op != MAINT_FLUSH);

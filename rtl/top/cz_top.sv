@@ -128,6 +128,7 @@ module cz_top
   rsv_req_t rsv;
   logic rsvd_valid, rsvd_ready;
   rsv_done_t rsvd;
+  hist_stamp_t hist_stamp, hist_limit, hist_lookups;
   logic widen_valid, widen_ready;
   meta_upd_t widen;
   logic job_valid, job_ready;
@@ -293,6 +294,9 @@ module cz_top
       .lk_valid_o        (lk_valid),
       .lk_ready_i        (lk_ready),
       .lk_o              (lk),
+      .hist_stamp_i      (hist_stamp),
+      .hist_limit_i      (hist_limit),
+      .hist_lookups_o    (hist_lookups),
       .widen_valid_i     (widen_valid),
       .widen_ready_o     (widen_ready),
       .widen_i           (widen),
@@ -368,6 +372,9 @@ module cz_top
       .rsvd_valid_o      (rsvd_valid),
       .rsvd_ready_i      (rsvd_ready),
       .rsvd_o            (rsvd),
+      .hist_stamp_o      (hist_stamp),
+      .hist_limit_o      (hist_limit),
+      .hist_lookups_i    (hist_lookups),
       .rd_valid_i        (tc_rd_valid),
       .rd_ready_o        (tc_rd_ready),
       .rd_addr_i         (tc_rd_addr),

@@ -106,6 +106,7 @@ module tb_cz_hiz;
     tile_ctx_t tc;
     meta_entry_t snap;
     int snap_ord;
+    hist_stamp_t stamp;
   } tile_rec_t;
 
   typedef struct {
@@ -512,6 +513,7 @@ module tb_cz_hiz;
         t = sent_q.pop_front();
         if (rsv.tc !== t.tc) fail($sformatf("tile order: seq %0d", t.seq));
         if (rsv.entry !== t.snap) fail($sformatf("entry not passed: seq %0d", t.seq));
+        if (rsv.stamp !== t.stamp) fail($sformatf("stamp not passed: seq %0d", t.seq));
         if (t.tc.tile.end_of_draw) begin
           if (rsv.answer !== HIZ_REJECT || rsv.no_fill !== '0 || rsv.use_stencil !== 1'b0)
             fail($sformatf("eod fields: seq %0d", t.seq));
@@ -667,8 +669,10 @@ module tb_cz_hiz;
         seq_next++;
         tiles_to_send--;
         lk_valid <= 1'b1;
+        t.stamp = hist_stamp_t'(t.seq * 37);
         lk.tc <= t.tc;
         lk.entry <= t.snap;
+        lk.stamp <= t.stamp;
         sent_q.push_back(t);
       end
 

@@ -16,6 +16,7 @@ module tb_cz_meta_cache;
   tile_ctx_t lk_in;
   logic lk_out_valid, lk_out_ready;
   tile_meta_t lk_out;
+  hist_stamp_t hist_stamp, hist_limit, hist_lookups;
   logic [2:0] upd_valid, upd_ready;
   meta_upd_t upd[3];
   logic maint_valid, maint_ready, maint_done;
@@ -42,6 +43,9 @@ module tb_cz_meta_cache;
       .lk_valid_o        (lk_out_valid),
       .lk_ready_i        (lk_out_ready),
       .lk_o              (lk_out),
+      .hist_stamp_i      (hist_stamp),
+      .hist_limit_i      (hist_limit),
+      .hist_lookups_o    (hist_lookups),
       .widen_valid_i     (upd_valid[0]),
       .widen_ready_o     (upd_ready[0]),
       .widen_i           (upd[0]),
@@ -208,8 +212,13 @@ module tb_cz_meta_cache;
   // ===========================================================================
   typedef struct {
     tile_ctx_t tc;
+    hist_stamp_t stamp;
     int seq;
   } exp_t;
+
+  // History limit and lookup count of the clock before, for the credit check
+  hist_stamp_t prev_limit, prev_lookups;
+  int credit_closed;
 
   // A lookup may show the entry after any prefix of the updates of its tile
   // accepted between its own accept and its first presentation. Only the last
@@ -292,6 +301,8 @@ module tb_cz_meta_cache;
         e   = exp_q.pop_front();
         got = 64'(lk_out.entry);
         if (lk_out.tc !== e.tc) fail("lookup order");
+        if (lk_out.stamp !== e.stamp)
+          fail($sformatf("lookup stamp got %0d exp %0d", lk_out.stamp, e.stamp));
         ok = (got === cand[e.seq][$]);
         if (!ok && got[23:0] == 24'h0 && got[47:24] == 24'hFFFFFF) begin
           foreach (cand[e.seq][k]) if (got[63:48] === cand[e.seq][k][63:48]) ok = 1'b1;
@@ -311,6 +322,10 @@ module tb_cz_meta_cache;
         exp_t e;
         if (!lk_in.tile.end_of_draw) touch(int'(lk_in.tile_index));
         e.tc = lk_in;
+        e.stamp = hist_stamp;
+        if (hist_lookups !== hist_stamp_t'(lookup_seq)) fail("lookup count");
+        if (!stamp_le(prev_lookups + hist_stamp_t'(2), prev_limit))
+          fail("lookup taken beyond the history limit");
         e.seq = lookup_seq;
         lookup_seq = lookup_seq + 1;
         cand[e.seq].push_back(lk_in.tile.end_of_draw ? '0 : ref_entry[int'(lk_in.tile_index)]);
@@ -449,6 +464,16 @@ module tb_cz_meta_cache;
       wr_ready <= ($urandom_range(0, 99) < wr_ready_pct);
       lk_out_ready <= ($urandom_range(0, 99) < out_ready_pct);
 
+      // History stamp moves on, and the limit closes now and then outside the rate phase
+      prev_limit   = hist_limit;
+      prev_lookups = hist_lookups;
+      if ($urandom_range(0, 3) == 0) hist_stamp <= hist_stamp + 1'b1;
+      hist_limit <= hist_lookups + hist_stamp_t'(40);
+      if (mode != 1 && $urandom_range(0, 9) == 0) begin
+        hist_limit <= hist_lookups + hist_stamp_t'($urandom_range(0, 2));
+        credit_closed++;
+      end
+
       // Stimulus
       if (mode != 2) begin
         if ((!lk_in_valid || lk_in_ready) && ($urandom_range(0, 99) < lk_pct)) begin
@@ -502,6 +527,11 @@ module tb_cz_meta_cache;
     surface.meta_base = MetaBase;
     lk_in_valid = 1'b0;
     lk_in = '0;
+    hist_stamp = '0;
+    hist_limit = '0;
+    prev_limit = '0;
+    prev_lookups = '0;
+    credit_closed = 0;
     upd_valid = '0;
     upd = '{default: '0};
     maint_valid = 1'b0;

@@ -7,6 +7,7 @@ rtl/tile/cz_tile_slots.sv
 rtl/tile/cz_tile_decoder.sv
 rtl/tile/cz_tile_fill.sv
 rtl/tile/cz_tile_evict.sv
+rtl/tile/cz_tile_hist.sv
 rtl/tile/cz_tile_cache.sv
 -f dv/model/model.f
 dv/unit/tile/tb_cz_tile_cache.sv

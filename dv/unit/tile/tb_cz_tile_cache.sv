@@ -22,6 +22,7 @@ module tb_cz_tile_cache;
   rsv_req_t rsv;
   logic rsvd_valid, rsvd_ready;
   rsv_done_t rsvd;
+  hist_stamp_t hist_stamp, hist_limit, hist_lookups;
   logic rd_valid, rd_ready;
   tc_addr_t rd_addr;
   logic rd_data_valid;
@@ -70,6 +71,9 @@ module tb_cz_tile_cache;
       .rsvd_valid_o      (rsvd_valid),
       .rsvd_ready_i      (rsvd_ready),
       .rsvd_o            (rsvd),
+      .hist_stamp_o      (hist_stamp),
+      .hist_limit_o      (hist_limit),
+      .hist_lookups_i    (hist_lookups),
       .rd_valid_i        (rd_valid),
       .rd_ready_o        (rd_ready),
       .rd_addr_i         (rd_addr),
@@ -1052,9 +1056,16 @@ module tb_cz_tile_cache;
     // Reservation
     if (rsv_taken) rsv_valid = 1'b0;
     rsv_taken = 1'b0;
-    if (!rsv_valid && gen_on && gen_left > 0 && active.size() + exp_q.size() < MaxActive) begin
+    // A request is a lookup of the metadata model, stamped and counted as the
+    // metadata cache would, and taken only within the history limit
+    if (!rsv_valid && gen_on && gen_left > 0 && active.size() + exp_q.size() < MaxActive &&
+        stamp_le(
+            hist_lookups, hist_limit
+        )) begin
       exp_rsv_t e;
       rsv = make_rsv(e);
+      rsv.stamp = hist_stamp;
+      hist_lookups = hist_lookups + 1'b1;
       rsv_valid = 1'b1;
       exp_q.push_back(e);
       gen_left--;
@@ -1451,6 +1462,7 @@ module tb_cz_tile_cache;
     void'($urandom(seed));
     rsv_valid = 1'b0;
     rsv = '0;
+    hist_lookups = '0;
     rd_valid = 1'b0;
     rd_addr = '0;
     wr_valid = 1'b0;
