@@ -58,6 +58,7 @@
 `include "cz_tile_stress_common.svh"
 `include "test_tile_history_window.svh"
 `include "test_tile_random_ops.svh"
+`include "test_tile_history_interlock.svh"
 `include "cz_maint_stress_common.svh"
 `include "test_decompress_interleaved.svh"
 `include "test_meta_thrash.svh"
