@@ -1,0 +1,4 @@
+cz_pkg.sv
+cz_tile_pkg.sv
+cz_tile_hist.sv
+cz_tile_hist_formal.sv
