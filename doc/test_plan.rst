@@ -358,6 +358,21 @@ Tests
        response of its own write-back
      - State history of the tile cache (refills whose lookup can predate the
        eviction update), metadata conflict misses, stencil flag on refills
+   * - ``tile_history_interlock``
+     - Streams of tiles at 1x D24 (12 layers of 4,096 x 8) and 2x D32F (six
+       layers of 1,024 x 8) in which every new tile evicts a dirty tile and a
+       third of the visits return to a tile evicted one to 40 tiles before.
+       Write responses take 400 to 1,200 cycles while write data and reads
+       see 90 % ready, so the write-back table stays full of jobs that write,
+       and HiZ answers alternate between free running and 10 % ready. At 1x
+       the fresh tiles go round 32 metadata sets with six lines each, so
+       lookups miss and wait for fills. Pass masks, the compressed image
+       against the codec model after FLUSH, and the image after DECOMPRESS
+       are checked. The test fails when no tile is read back within 64 cycles
+       of the last write response of its own write-back. Seeds 1 and 2
+     - Lookup limit of the tile cache state history
+       (``tile_history_lookup_held``), refills whose lookup predates the
+       eviction update
    * - ``tile_random_ops``
      - Random steps on 96 x 48 (4x D32F) and 128 x 64 (2x D24), two layers
        each, more tiles than slots: draws of tiles in every block state and
@@ -752,6 +767,15 @@ refill, because jobs still being encoded have no address yet, and the exact
 count cannot be seen at the ports. At 1x about 80 % of the metadata fill reads
 were of lines filled before.
 
+``tile_history_interlock`` (seeds 1 and 2) passed with ``scripts/regress.py``
+with coverage at the commit that added it, in 370,292 and 365,452 cycles.
+The metadata cache held a lookup back by the lookup limit in 4,457 and 5,881
+cycles, and the oldest lookup at a reservation needed 39 and 42 of the 48
+records. On a copy with a ring of eight records, the limit ignored by the
+metadata cache and ``history_covers_lookup`` removed, seed 1 failed with
+compressed image mismatches in layers 0, 2 and 4 and a depth mismatch
+against the model after DECOMPRESS.
+
 Protocol model counterexamples
 ------------------------------
 
@@ -813,9 +837,10 @@ Two cases of the design review waited for their parts and now have tests.
 Formal proofs
 -------------
 
-``make formal`` runs the codec proofs listed below. The DDPCM codec
-microarchitecture note, section "Formal proofs", gives each property, engine
-and run time, and how the parts combine into decode of encode.
+``make formal`` runs the codec proofs listed below and the state history
+proof after them. The DDPCM codec microarchitecture note, section "Formal
+proofs", gives each codec property, engine and run time, and how the parts
+combine into decode of encode.
 
 .. list-table::
    :header-rows: 1
@@ -857,6 +882,63 @@ is in the known-issues list. ``identity`` (end to end at ``N = 4``, ``W = 16``)
 is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.
+
+State history proof
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/tilehist`` proves the lookup limit of the tile cache state
+history on ``cz_tile_hist`` at ``Depth = 4`` and ``StampWidth = 4``. The
+harness (``cz_tile_hist_formal``) is the environment, with every choice a
+free input each clock. It holds the metadata entries of two tiles, write-back
+jobs that write (up to three waiting for their update, states set and updates
+accepted in push order), lookups taken by the metadata cache's rule (the
+count plus two within the limit, registered), up to four lookups in flight
+whose entry may be refreshed while they wait, and a reservation stage that
+compares only while no job of its tile waits (as for an evicting tag) and
+pushes at most one victim job when it leaves. Maintenance is requested, taken
+when the history reports no lookup in flight, walks with any number of
+pushes, may drop the ring, and ends when every update is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Engine, result
+   * - ``limit``
+     - every reservation compare finds the ring holding every record from its
+       lookup's stamp on, and no lookup is taken between a maintenance accept
+       and its end
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 12 s
+   * - ``refill``
+     - at every reservation compare, the lookup's entry with the history
+       applied equals the metadata entry after the tile's last write-back, in
+       every block state and in the stencil flag
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 153 s
+   * - ``cover``
+     - a lookup held by the limit with lookups and jobs in flight, and a
+       compare whose lookup entry was stale and which the history corrected
+     - smtbmc yices, both reached (depth 24), 24 s
+
+Both proofs rest on invariants stated as further assertions in the harness:
+the counts agree with the environment, every lookup in flight has room for
+the records that the requests ahead of it can push, the limit and the
+registered credit lag the counts by one clock each, and, for ``refill``, the
+ring holds exactly the newest record of each tile and block with the states
+of the job that wrote it. The harness leaves out the metadata cache and HiZ
+pipelines (any order-keeping pipeline with refreshed entries is allowed),
+the slot table, fills and the write-back datapath, clean victims, which
+write no record, and the same-clock ordering of a lookup and an update in
+the metadata cache, which the stamp covers by taking the count before the
+clock's update. The tile index is one bit wide in the environment. The
+times are wall clock of one ``make formal`` run of the three tasks side by
+side on a machine loaded with other runs. The simulation counterparts at full
+size are ``history_covers_lookup`` (the ``limit`` rule) in the unit and
+top-level benches, the metadata cache unit bench's check that no lookup is
+taken beyond the limit, and, for ``refill``, the reference images of the
+tile cache unit bench and the top-level model. On a copy with a ring of eight
+records and the limit ignored by the metadata cache, ``history_covers_lookup``
+fails in ``tile_history_interlock`` (seed 1).
 
 Mutants
 -------

@@ -84,6 +84,14 @@ lookups, so the top level would deadlock. Sixteen places cover the longest
 round trip, which includes a full slot queue of update-only slots, so lookups
 still run at one per clock.
 
+A lookup is also taken only within the tile cache's lookup limit. At the
+accept it takes the tile cache's count of accepted write-back updates as its
+stamp, which travels with the slot and leaves with the result
+(``tile_meta_t.stamp``), and the cache counts the lookups it has taken
+(``hist_lookups_o``). The compare of that count plus two with the limit is
+registered, like the rest of the port ready. The tile cache notes describe
+the rule, under Lookup stamps and the lookup limit.
+
 The lookup and the update of one slot read different macros unless they use
 the same way and position in different sets. That slot then issues its lookup
 and its update in two clocks. It is the only case in which an update takes a
@@ -168,5 +176,8 @@ entries predicts every lookup result. A result must equal the reference as of
 the clock it is first presented, or show the whole range with the other
 fields of one of the values its tile took between its accept and that clock.
 The memory image is compared with the reference after every FLUSH and
-FLUSH_INV. A second phase streams one lookup and one
+FLUSH_INV. The tile cache's history stamp moves on at random, and outside
+the rate phase the lookup limit closes in a tenth of the clocks. Every result
+must carry the stamp of its accept, and no lookup may be taken beyond the
+limit. A second phase streams one lookup and one
 widening per clock on resident lines and measures the rate.

@@ -13,7 +13,7 @@ one row of two banks, so there are 64, 128 or 256 slots. The stencil of a slot
 sits at the same row and banks of the stencil array, with lane i of the
 256-bit word holding packet sample i.
 
-The unit is split into seven modules.
+The unit is split into eight modules.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,9 @@ The unit is split into seven modules.
    * - ``cz_tile_decoder``
      - the DDPCM decoder, its arbiter between fills and the clear engine, the clear engine's result buffer
    * - ``cz_tile_evict``
-     - write-back table (32 jobs), state history, bank gather, encoder, image buffers, write bursts, responses, metadata updates
+     - write-back table (32 jobs), bank gather, encoder, image buffers, write bursts, responses, metadata updates
+   * - ``cz_tile_hist``
+     - state history (48 records), reservation overrides, lookup stamp and lookup limit
    * - ``cz_tile_banks``
      - depth and stencil banks, write buffers, read pipeline with forwarding, bank arbitration
    * - ``cz_tile_pkg``
@@ -121,46 +123,105 @@ reservation, so the metadata cache applies the merge on top of the exact
 bounds.
 
 Every job that writes also leaves a record of its tile, its blocks, their new
-states and its stencil flag in a 64-entry history ring. A push removes its
-blocks from older records of the tile, so each block of a tile has at most one
-record. The states are filled in when the job's encoding ends, which is
-before its update and so before a waiting reservation of that tile looks
-again. A reservation that matches a record takes the recorded state of each
-recorded block, and a stencil that is not cleared, whatever the lookup entry
-says. This covers lookups that read the entry before the update was accepted.
-History is cleared whenever the cache drops its lines, because a clear
-follows.
+states and its stencil flag in a history ring of ``HistDepth`` = 48 records
+(``cz_tile_hist``). A push removes its blocks from older records of the tile,
+so each block of a tile has at most one record. The states are filled in when
+the job's encoding ends, which is before its update and so before a waiting
+reservation of that tile looks again. A reservation that matches a record
+takes the recorded state of each recorded block, and a stencil that is not
+cleared, whatever the lookup entry says. This covers lookups that read the
+entry before the update was accepted. History is cleared whenever the cache
+drops its lines, because a clear follows.
 
-The ring must still hold the record of the oldest job whose update a lookup
-entry lacks when that entry reaches the reservation. We count in jobs that
-write, numbered in push order, which is also the order of their updates.
+Lookup stamps and the lookup limit
+----------------------------------
 
-- When the entry is read, at most 31 jobs younger than the oldest missing one
-  are in the table, because the table holds 32 jobs.
-- After that, only reservations push jobs, one victim job each at most, and
-  only the tiles ahead of the entry reserve before it. At most
-  ``LookupWindow`` = 22 tiles sit between the metadata cache's read and the
-  reservation stage (16 result places in the metadata cache, 6 HiZ stages).
-  Stalls anywhere in between add cycles but no tiles.
-- Maintenance walks push up to 256 jobs, but the commands that start them wait
-  until every earlier draw has retired, so no entry is in flight across a
-  walk.
+The ring must still hold every record that a lookup entry lacks when the
+entry reaches the reservation stage. We keep this by construction with
+counts, none of which depends on a pipeline depth.
 
-A reservation therefore needs at most 31 + 22 + 1 = 54 records, and the ring
-holds 64. The bound holds for any window up to 32 tiles.
+Records are numbered in push order, which is also the order of their
+updates. The history counts the records pushed, the updates of their jobs
+accepted by the metadata cache (retired), and the requests that have left
+the reservation stage. The metadata cache counts the lookups it has taken.
+All four counts are eight bits wide and wrap, and every compare of two of
+them is made on their difference, which stays below 128.
 
-The reservation stage cannot see when the metadata cache read an entry, so
-the simulation check works from the tile order instead. A shadow in
-``cz_tile_cache`` (not synthesized) numbers the jobs that write and counts
-their accepted updates. Each accepted request records that count, and a
-reservation of request k takes the count recorded at request k - 23 as the
-lower bound of its entry's base, or the count at the end of the last
-maintenance when that is later. The assertion ``history_covers_lookup``
-requires the jobs pushed since that base to be at most 64, and the largest
-value seen is printed at the end of the simulation. The check rests on the window of 22 tiles,
-which is a property of the metadata cache and the HiZ tester. An entry that
-carried the job count from the metadata cache itself would remove that
-assumption, at the cost of a field through both units.
+- Each lookup takes the retired count as its stamp when the metadata cache
+  accepts it. The entry it reads holds every update accepted before that
+  clock, so it can lack only the records numbered from its stamp on. The
+  stamp travels with the lookup through the metadata cache and the HiZ
+  tester (``tile_meta_t`` and ``rsv_req_t``).
+- Until the lookup reaches the reservation stage, only the requests ahead of
+  it can push records, one victim job each, when they leave the stage.
+- Lookup n (counted from zero) therefore needs at most
+  (pushed - retired) + (n - left) records when it is compared, and the
+  history sends the largest n for which this is at most 48 as the lookup
+  limit.
+
+The limit is registered, so it is made one smaller to cover a push in the
+clock it takes to arrive. The metadata cache takes a lookup only while its
+lookup count plus two is within the limit, a compare that it also registers.
+The check therefore stays out of the existing paths at the cost of three
+records of slack. A lookup that waits for the limit waits in the command
+front end's output FIFO, and nothing downstream waits for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Content
+   * - ``hist_stamp_o``
+     - tile cache, metadata cache
+     - updates of jobs that write accepted, the stamp of a lookup taken now
+   * - ``hist_limit_o``
+     - tile cache, metadata cache
+     - largest lookup count that may be taken
+   * - ``hist_lookups_i``
+     - metadata cache, tile cache
+     - lookups taken
+
+Maintenance walks push up to 256 records that no limit has counted. From the
+clock after a maintenance request the limit is closed (set to the count of
+requests that have left, which no lookup count is below), and the request
+is taken only two clocks later, when the metadata cache can no longer take a
+lookup, and only when its lookup count equals the count of requests that
+have left, so no lookup is between the two units. The limit opens again when
+the walk and its write-backs have ended, so every lookup taken after it is
+stamped past the last record of the walk. The drop of the ring at the end of
+an invalidating walk is safe for the same reason. In normal operation no
+lookup is in flight then anyway, because the commands that start a walk wait
+until every earlier draw has retired.
+
+Every lookup becomes exactly one request, in order. End-of-draw beats and
+rejected tiles take a place in the count like any other lookup and leave
+the stage without pushing. A reservation that waits for an evicting tag
+compares again, but no record is pushed while it is in the stage, so its
+needs do not grow. Reset clears all four counts together, because the two
+units share the same reset. The ring is larger than the write-back table (48
+records against 32 jobs), so the record of a job that waits for its update is
+never overwritten, and the proof relies on this.
+
+With a ring of 48 records and a full write-back table of jobs that write, a
+lookup is taken with up to 13 lookups ahead of it (48 less 32 less the three
+of slack). Beyond that the limit holds lookups back. Such a stream is limited by
+its write-backs, so the lookups that wait cost no rate (``dr8_miss_stream``
+keeps 0.133 packets per clock).
+
+Checks
+~~~~~~
+
+``cz_tile_hist`` keeps, in simulation only, the number of the oldest record
+still held (it moves on with every push into a full ring and to the pushed
+count at a drop). The assertion ``history_covers_lookup`` requires every
+reservation compare to find its stamp between that number and the retired
+count, and the end of the simulation prints the most records a compare
+needed. Further assertions check that no update is retired before its push,
+no request leaves without a lookup, and that no push meets a drop. The
+metadata cache covers ``history_credit_held`` for a lookup held back by the
+limit. ``dv/formal/tilehist`` proves the rule end to end on a reduced ring
+(see the test plan).
 
 Fills
 -----
@@ -373,7 +434,7 @@ Tables that are read at one index per clock and written whole sit behind
      - flops
      - read by the beat, request, response and update pointers in one clock
    * - state history
-     - 64 x 39
+     - 48 x 39
      - flops
      - every record is compared with the lookup tile and with every push
    * - gather staging
@@ -529,10 +590,11 @@ Limits
 
 - A reservation that needs a slot takes two clocks, so tiles that are not
   rejected are reserved at most every second clock.
-- The state history covers the last 64 jobs that write, which is enough for
-  a lookup window of up to 32 tiles between the metadata cache's read and the
-  reservation stage. A longer window could refill a tile with stale block
-  states. The simulation check of this bound assumes the window of 22 tiles.
+- The state history holds 48 records. With a full write-back table of jobs
+  that write, a lookup is taken only with at most 13 lookups ahead of it
+  between the metadata cache and the reservation stage.
+- The ring must hold more than the three records of slack, or no lookup is
+  ever taken.
 - The unit holds one DDPCM encoder and one decoder, which the clear engine
   shares. Each is a large block of logic (64 samples per clock).
 - ``rd_ready_o`` still depends combinationally on the read address, through
@@ -545,7 +607,9 @@ Verification
 
 The unit testbench (``dv/unit/tile``) drives random reservations over a small
 set of tiles in each mode, with rejects, end-of-draw beats, ``no_fill``
-blocks, stencil on and off, and injected read errors. Each stored block
+blocks, stencil on and off, and injected read errors. Each request reads the
+testbench's metadata model when it is made, takes the history stamp and is
+counted as a lookup, and is made only within the lookup limit. Each stored block
 starts as one plane, two planes split by an edge or random samples, and is
 written to memory in the state that the DDPCM reference model picks, so fills
 read QUARTER, HALF and RAW blocks. Written blocks are decoded with the same
