@@ -909,16 +909,16 @@ pushes, may drop the ring, and ends when every update is accepted.
      - every reservation compare finds the ring holding every record from its
        lookup's stamp on, and no lookup is taken between a maintenance accept
        and its end
-     - smtbmc bitwuzla, full proof by k-induction (depth 2), 12 s
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 7 s
    * - ``refill``
      - at every reservation compare, the lookup's entry with the history
        applied equals the metadata entry after the tile's last write-back, in
        every block state and in the stencil flag
-     - smtbmc bitwuzla, full proof by k-induction (depth 2), 153 s
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 181 s
    * - ``cover``
      - a lookup held by the limit with lookups and jobs in flight, and a
        compare whose lookup entry was stale and which the history corrected
-     - smtbmc yices, both reached (depth 24), 24 s
+     - smtbmc yices, both reached (depth 24), 14 s
 
 Both proofs rest on invariants stated as further assertions in the harness:
 the counts agree with the environment, every lookup in flight has room for
