@@ -888,6 +888,26 @@ the old value through. Note that a multiplier behind an unmatched register
 (for example the tile index products in ``cz_cmd_tile``) keeps the solver from
 finishing, because its two copies see different operands.
 
+Row M04 (reset value of the port tile ``in_tile_q`` in ``cz_cmd_tile``)
+is proved equivalent by the miter ``dv/formal/mutants/M04.sby``, and its
+waiver column reads ``sby:dv/formal/mutants/M04.sby``. The runner renames the
+mutated module to ``cz_cmd_tile_gate``, and the miter
+``cz_cmd_tile_miter`` drives both copies from the same inputs and reset. It
+asserts that the outputs and every register except the port tile agree, and
+that the port tiles agree while ``in_valid_q`` is set. These hold by 1-step
+induction, because every take loads the port tile in both copies and sets
+``in_valid_q`` for the next clock only. With the real multipliers, bitwuzla,
+yices and boolector were still on the first induction step after 3 to 5
+minutes (the earlier eqy config stopped on the same two products). The
+script therefore cuts the multiply-stage inputs ``layer_part_d`` and
+``row_part_d`` in both copies, and the miter assumes what any function of
+the operands gives: each copy holds its product registers while
+``in_valid_q`` is low, and equal operands give equal products. After the cut
+only the shared stride multiplier is left, and bitwuzla proves the miter in
+about 3 s of process time. Without the equal-products assumption the
+induction step fails, and with ``in_valid_q`` also reset to one in the copy
+the base case fails.
+
 Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
 ``it_fresh_q`` left unmatched and ``abc pdr`` on every piece, and the same
 config failed when the reset value of ``it_fresh_q`` was changed. The fill
