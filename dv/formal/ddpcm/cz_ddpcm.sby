@@ -18,6 +18,27 @@ encode_quarter
 encode_half
 decode_quarter
 decode_half
+half_corner_0
+half_corner_1
+half_corner_2
+half_corner_3
+half_quarter_fits
+half_bridge
+half_pair_0
+half_pair_1
+half_pair_2
+half_pair_3
+half_pair_4
+half_pair_5
+decode_half_staged
+decode_half_bridge
+decode_half_rules
+identity_half_0
+identity_half_1
+identity_half_2
+identity_half_3
+identity_half_4
+identity_half_5
 
 [options]
 flow: mode prove
@@ -57,6 +78,67 @@ decode_quarter: mode bmc
 decode_quarter: depth 31
 decode_half: mode bmc
 decode_half: depth 31
+# HALF encoder by assume-guarantee (cz_ddpcm_enc_half_formal). The one block
+# is taken in cycle 2 and enters the skid buffer in cycle 6, and its
+# candidates are checked in cycles 7 to 24, one sample per cycle and then all
+# at once. Every check is tied to a fixed cycle of that block, and the
+# harness asserts that the last one is reached, so depth 25 (cycles 0 to 24)
+# holds every check. The corner and QUARTER fit tasks prove the candidate
+# registers against a staged form of the rules. half_bridge cuts those
+# registers, assumes the staged form and proves the rules' form.
+# half_pair_<k> cuts them too, assumes the rules' form in cycle 24 and proves
+# the state and image of every HALF block whose first covering pair is k.
+half_corner_0: mode bmc
+half_corner_0: depth 25
+half_corner_1: mode bmc
+half_corner_1: depth 25
+half_corner_2: mode bmc
+half_corner_2: depth 25
+half_corner_3: mode bmc
+half_corner_3: depth 25
+half_quarter_fits: mode bmc
+half_quarter_fits: depth 25
+half_bridge: mode bmc
+half_bridge: depth 25
+half_pair_0: mode bmc
+half_pair_0: depth 25
+half_pair_1: mode bmc
+half_pair_1: depth 25
+half_pair_2: mode bmc
+half_pair_2: depth 25
+half_pair_3: mode bmc
+half_pair_3: depth 25
+half_pair_4: mode bmc
+half_pair_4: depth 25
+half_pair_5: mode bmc
+half_pair_5: depth 25
+# HALF decode of encode by assume-guarantee in the same harness. The encoder's
+# output reaches the decoder in cycle 7 and the decoded block is checked in
+# cycle 15. decode_half_staged cuts the encoder's output, so the image is
+# free, and proves the decoder against a staged form of the decode rules.
+# decode_half_bridge cuts the decoded block as well, assumes the staged form
+# and proves the rules' form. identity_half_<k> cuts the candidates, the
+# encoder's output and the decoded block, assumes what the tasks above and
+# format_half_<k> prove, and proves in cycle 25 that the decoded block is the
+# block for every HALF block whose first covering pair is k.
+decode_half_staged: mode bmc
+decode_half_staged: depth 16
+decode_half_bridge: mode bmc
+decode_half_bridge: depth 32
+decode_half_rules: mode bmc
+decode_half_rules: depth 32
+identity_half_0: mode bmc
+identity_half_0: depth 33
+identity_half_1: mode bmc
+identity_half_1: depth 33
+identity_half_2: mode bmc
+identity_half_2: depth 33
+identity_half_3: mode bmc
+identity_half_3: depth 33
+identity_half_4: mode bmc
+identity_half_4: depth 33
+identity_half_5: mode bmc
+identity_half_5: depth 33
 vcd off
 
 [engines]
@@ -79,6 +161,27 @@ encode_quarter: smtbmc yices -- --noincr
 encode_half: smtbmc bitwuzla -- --noincr
 decode_quarter: smtbmc bitwuzla -- --noincr
 decode_half: smtbmc bitwuzla -- --noincr
+half_corner_0: smtbmc bitwuzla
+half_corner_1: smtbmc bitwuzla
+half_corner_2: smtbmc bitwuzla
+half_corner_3: smtbmc bitwuzla
+half_quarter_fits: smtbmc bitwuzla
+half_bridge: smtbmc yices -- --noincr
+half_pair_0: smtbmc bitwuzla
+half_pair_1: smtbmc bitwuzla
+half_pair_2: smtbmc bitwuzla
+half_pair_3: smtbmc bitwuzla
+half_pair_4: smtbmc bitwuzla
+half_pair_5: smtbmc bitwuzla
+decode_half_staged: smtbmc bitwuzla
+decode_half_bridge: smtbmc yices -- --noincr
+decode_half_rules: smtbmc bitwuzla
+identity_half_0: smtbmc bitwuzla
+identity_half_1: smtbmc bitwuzla
+identity_half_2: smtbmc bitwuzla
+identity_half_3: smtbmc bitwuzla
+identity_half_4: smtbmc bitwuzla
+identity_half_5: smtbmc bitwuzla
 
 [script]
 flow: read_slang -DSYNTHESIS -I . -G Latency=3 -f files.f --top cz_ddpcm_flow_formal
@@ -100,6 +203,27 @@ encode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=6 -G 
 encode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=6 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_encode_formal
 decode_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=1 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
 decode_half: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Bound=8 -G OnlyState=2 -G PinReady=1 -f files.f --top cz_ddpcm_decode_formal
+half_corner_0: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=0 -f files.f --top cz_ddpcm_enc_half_formal
+half_corner_1: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=1 -f files.f --top cz_ddpcm_enc_half_formal
+half_corner_2: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=2 -f files.f --top cz_ddpcm_enc_half_formal
+half_corner_3: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=3 -f files.f --top cz_ddpcm_enc_half_formal
+half_quarter_fits: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=4 -f files.f --top cz_ddpcm_enc_half_formal
+half_bridge: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=5 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_0: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=0 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_1: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=1 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_2: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=2 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_3: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=3 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_4: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=4 -f files.f --top cz_ddpcm_enc_half_formal
+half_pair_5: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=6 -G Pair=5 -f files.f --top cz_ddpcm_enc_half_formal
+decode_half_staged: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=7 -f files.f --top cz_ddpcm_enc_half_formal
+decode_half_bridge: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=8 -f files.f --top cz_ddpcm_enc_half_formal
+decode_half_rules: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=9 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_0: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=0 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_1: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=1 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_2: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=2 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_3: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=3 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_4: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=4 -f files.f --top cz_ddpcm_enc_half_formal
+identity_half_5: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=36 -G Lemma=10 -G Pair=5 -f files.f --top cz_ddpcm_enc_half_formal
 flow: prep -top cz_ddpcm_flow_formal
 bounds: prep -top cz_ddpcm_minmax_formal
 order: prep -top cz_ddpcm_order_formal
@@ -119,6 +243,75 @@ encode_quarter: prep -top cz_ddpcm_encode_formal
 encode_half: prep -top cz_ddpcm_encode_formal
 decode_quarter: prep -top cz_ddpcm_decode_formal
 decode_half: prep -top cz_ddpcm_decode_formal
+half_corner_0: prep -flatten -top cz_ddpcm_enc_half_formal
+half_corner_1: prep -flatten -top cz_ddpcm_enc_half_formal
+half_corner_2: prep -flatten -top cz_ddpcm_enc_half_formal
+half_corner_3: prep -flatten -top cz_ddpcm_enc_half_formal
+half_quarter_fits: prep -flatten -top cz_ddpcm_enc_half_formal
+half_bridge: prep -flatten -top cz_ddpcm_enc_half_formal
+half_bridge: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_bridge: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_bridge: opt_clean
+half_pair_0: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_0: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_0: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_0: opt_clean
+half_pair_1: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_1: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_1: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_1: opt_clean
+half_pair_2: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_2: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_2: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_2: opt_clean
+half_pair_3: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_3: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_3: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_3: opt_clean
+half_pair_4: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_4: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_4: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_4: opt_clean
+half_pair_5: prep -flatten -top cz_ddpcm_enc_half_formal
+half_pair_5: select -assert-count 6 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_5: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q
+half_pair_5: opt_clean
+decode_half_staged: prep -flatten -top cz_ddpcm_enc_half_formal
+decode_half_staged: select -assert-count 2 w:out_state w:out_data
+decode_half_staged: cutpoint -noscopeinfo w:out_state w:out_data
+decode_half_staged: opt_clean
+decode_half_bridge: prep -flatten -top cz_ddpcm_enc_half_formal
+decode_half_bridge: select -assert-count 3 w:out_state w:out_data w:dec_block
+decode_half_bridge: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block
+decode_half_bridge: opt_clean
+decode_half_rules: prep -flatten -top cz_ddpcm_enc_half_formal
+decode_half_rules: select -assert-count 3 w:out_state w:out_data w:dec_block
+decode_half_rules: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block
+decode_half_rules: opt_clean
+identity_half_0: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_0: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_0: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_0: opt_clean
+identity_half_1: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_1: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_1: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_1: opt_clean
+identity_half_2: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_2: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_2: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_2: opt_clean
+identity_half_3: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_3: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_3: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_3: opt_clean
+identity_half_4: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_4: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_4: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_4: opt_clean
+identity_half_5: prep -flatten -top cz_ddpcm_enc_half_formal
+identity_half_5: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_5: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
+identity_half_5: opt_clean
 
 [files]
 files.f
@@ -143,3 +336,4 @@ cz_ddpcm_spec.svh
 cz_ddpcm_format_formal.sv
 cz_ddpcm_encode_formal.sv
 cz_ddpcm_decode_formal.sv
+cz_ddpcm_enc_half_formal.sv

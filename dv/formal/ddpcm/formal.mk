@@ -2,3 +2,7 @@
 FORMAL_RUNS += $(addprefix ddpcm/cz_ddpcm.sby:,flow bounds order identity_raw cover \
   format_quarter format_closed format_raw format_half_0 format_half_1 format_half_2 \
   format_half_3 format_half_4 format_half_5 encode_quarter decode_quarter decode_half)
+# HALF encoder and decoder by assume-guarantee, one block at Width 36
+FORMAL_RUNS += $(addprefix ddpcm/cz_ddpcm.sby:,half_corner_0 half_corner_1 half_corner_2 \
+  half_corner_3 half_quarter_fits half_bridge half_pair_0 half_pair_1 half_pair_2 half_pair_3 \
+  half_pair_4 half_pair_5 decode_half_staged decode_half_bridge decode_half_rules)
