@@ -850,10 +850,22 @@ and run time, and how the parts combine into decode of encode.
    * - ``decode_quarter``, ``decode_half``
      - ``N = 4``, ``W = 36``, one image
      - bounded, depth 36
+   * - ``half_corner_0`` to ``half_corner_3``, ``half_quarter_fits``,
+       ``half_bridge``, ``half_pair_0`` to ``half_pair_5``
+     - ``N = 4``, ``W = 36``, one block, assume-guarantee
+     - bounded, depth 25
+   * - ``decode_half_staged``, ``decode_half_bridge``, ``decode_half_rules``
+     - ``N = 4``, ``W = 36``, one HALF image, assume-guarantee
+     - bounded, depth 16 and 32
 
 ``encode_half`` (one HALF block through the encoder at ``N = 4``,
-``W = 36``) is in the sby file but not decided and not in ``make formal``. It
-is in the known-issues list. ``identity`` (end to end at ``N = 4``, ``W = 16``)
+``W = 36``, as one task) is in the sby file but not decided and not in
+``make formal``. It is in the known-issues list. The ``half_*`` tasks prove
+the same property in stages, each assuming what another proves. The join of
+the HALF guarantees with ``format_half_k`` (``identity_half_0`` to
+``identity_half_5``) is not decided for pair 0 and was not run for the
+others. Those six tasks stay outside ``make formal`` and are in the
+known-issues list. ``identity`` (end to end at ``N = 4``, ``W = 16``)
 is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.

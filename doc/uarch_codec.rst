@@ -235,7 +235,9 @@ is checked against the format rules, the decoder's samples are checked against
 the decode formulas, and the format rules are shown to decode every image they
 produce back to its block. The rules are written once, from the interface
 specification, in ``cz_ddpcm_spec.svh``, and every harness and the simulation
-checker use that file.
+checker use that file. For HALF blocks the encoder and decoder parts are also
+proved in stages inside one harness, each stage assuming what another task
+proves (section "HALF by assume-guarantee").
 
 Proof size
 ~~~~~~~~~~
@@ -288,9 +290,9 @@ Task                      Property                                     Size     
 ``encode_quarter``        one QUARTER block through the encoder:       N=4, W=36    smtbmc yices   bounded,         180 s
                           state and every image bit as the format                                  depth 32
                           rules give, output within 6 cycles
-``encode_half``           the same for one HALF block                  N=4, W=36    smtbmc         not decided,
-                                                                                    bitwuzla       not in
-                                                                                                   ``make formal``
+``encode_half``           the same for one HALF block, as one task     N=4, W=36    smtbmc         not decided,
+                          (proved in stages by the ``half_*`` tasks                 bitwuzla       not in
+                          below)                                                                   ``make formal``
 ``decode_quarter``        one QUARTER image with any bits through the  N=4, W=36    smtbmc         bounded,         432 s
                           decoder: every sample as the decode                       bitwuzla       depth 31
                           formulas give, output within 8 cycles
@@ -314,18 +316,152 @@ At depth 40 the present RTL was not decided by bitwuzla within 54 minutes on
 the loaded machine (it was checking step 33 of 40).
 
 Every task in the table except ``identity`` and ``encode_half`` is part of
-``make formal``. ``encode_half`` is not decided: with the stall logic pinned and
-the image checked field by field, bitwuzla did not decide the first part (the
-state, which needs the QUARTER and HALF decisions of the encoder to match the
-rules) in 5 minutes, and yices did not decide it in 15 minutes. With the
-corner pair also fixed to (0, 1) by an assumption, bitwuzla did not decide it
-in 7 minutes. It stays in the known-issues list. Until it is proved, the encoder's HALF images are checked
-against the format rules in simulation only (below). The decode-of-encode
-identity is therefore proved, in the parts described below, for QUARTER
-blocks at ``W = 36`` and for RAW
-blocks at ``W = 16`` (``identity_raw``). For HALF blocks it rests on
-``decode_half`` and ``format_half_*``, with the encoder side checked in
-simulation.
+``make formal``. ``encode_half`` is not decided as one task: with the stall
+logic pinned and the image checked field by field, bitwuzla did not decide the
+first part (the state, which needs the QUARTER and HALF decisions of the
+encoder to match the rules) in 5 minutes, and yices did not decide it in 15
+minutes. With the corner pair also fixed to (0, 1) by an assumption, bitwuzla
+did not decide it in 7 minutes. The same property is proved in stages by the
+``half_*`` tasks (below), and ``encode_half`` stays in the sby file as the
+undecided single task.
+
+HALF by assume-guarantee
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cz_ddpcm_enc_half_formal`` offers one block to an encoder whose output goes
+on into a decoder, at ``N = 4``, ``W = 36``. The block is a register without
+reset that holds its value, so it starts at any value and is one solver
+variable per sample in every step. The ready is pinned as in the one-block
+harnesses, and free samples enter both pipelines before and after the block.
+The block is taken in cycle 2, enters the encoder's skid buffer in cycle 6
+and the decoder in cycle 7, and leaves the decoder in cycle 14. The harness
+asserts these cycles, and every check is tied to a fixed cycle, so each task's
+depth is its last check plus one.
+
+The HALF tasks form a chain inside SymbiYosys. A task either proves a
+property, its guarantee, or cuts the logic behind that property out of the
+design (Yosys ``cutpoint``, which leaves the signals free in every cycle) and
+assumes the guarantee instead, written with the same expression in the same
+cycle of the same harness. A cut only adds behaviour, so what a task proves
+with the cut also holds for the real logic, whose guarantee another task
+proves.
+
+The candidates are proved against a staged form of the rules first. It forms
+a residual as the RTL does (sample, minus row base, minus column term, or
+differences of differences for QUARTER) with products as repeated sums. The
+corner tasks also check the corner's step registers in cycle 4 and its
+plane, row bases and column terms in cycle 5, so in the later cycles the
+solver meets the same sums on both sides. ``half_bridge`` then proves the
+staged form against the rules' form with yices, which normalizes sums of
+samples. Proved directly against the rules, one corner took bitwuzla 1 to 2
+minutes per sample, and yices did not decide the first sample in 3 minutes.
+
+The decoder side has two staged forms. The first is the decoder's own sum
+(row base, column term, residual), formed for both sides and picked by the
+sample's side bit. The second picks between the two sides' plane values in
+the order of the rules. yices proves the second from the first, because the
+sums differ only in order under the same pick, and bitwuzla proves the rules'
+form from the second, where only the pick moves into the plane. One staged
+form that already moved the pick into the plane was not decided by bitwuzla
+in 2 minutes for the partial samples, and both solvers needed about a minute
+per sample to prove the rules' form from the first form directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Proves
+     - Assumes, with cut
+     - Engine
+     - Depth
+     - Time
+   * - ``half_corner_0`` to ``half_corner_3``
+     - corner registers in the staged form: steps (cycle 4), plane, row bases
+       and column terms (5), the fit bit and low ``kH`` bits of every
+       residual and the plane (7 to 24, one sample per cycle, then all)
+     - nothing
+     - bitwuzla
+     - 25
+     - 13 to 19 s each
+   * - ``half_quarter_fits``
+     - the QUARTER fit bit of every sample in the staged form (7 to 24)
+     - nothing
+     - bitwuzla
+     - 25
+     - 16 s
+   * - ``half_bridge``
+     - every candidate in the rules' form (``spec_corner_plane``,
+       ``spec_plane_at``, ``spec_quarter_residual``)
+     - the staged form of the five tasks above, candidates cut
+     - yices
+     - 25
+     - 21 s
+   * - ``half_pair_0`` to ``half_pair_5``
+     - state HALF and every image bit as ``spec_half_image`` gives for pair
+       ``k``, for every block that is not QUARTER and whose first covering
+       pair is ``k`` (cycle 24)
+     - the rules' form of every candidate (``half_bridge``), candidates cut
+     - bitwuzla
+     - 25
+     - 19 to 28 s each
+   * - ``decode_half_staged``
+     - for any HALF image, the decoder's row bases and column terms (cycle
+       9), partial samples (10), samples (11) and output block (15) in the
+       first staged form
+     - nothing, encoder output cut so the image is free
+     - bitwuzla
+     - 16
+     - 20 s
+   * - ``decode_half_bridge``
+     - the decoded block in the second staged form (15 to 30, one sample per
+       cycle, then all in 31)
+     - the first staged form (``decode_half_staged``), encoder output and
+       decoded block cut
+     - yices
+     - 32
+     - 14 s
+   * - ``decode_half_rules``
+     - the decoded block as ``spec_decode`` gives (15 to 31)
+     - the second staged form (``decode_half_bridge``), same cuts
+     - bitwuzla
+     - 32
+     - 36 s
+   * - ``identity_half_0`` to ``identity_half_5``
+     - the decoded block equals the block (cycle 32), for every block that
+       is not QUARTER and whose first covering pair is ``k``; not decided,
+       not in ``make formal``
+     - ``half_bridge``, ``half_pair_k``, ``decode_half_rules``, and
+       ``format_half_k`` for this block, with candidates, encoder output
+       and decoded block cut
+     - bitwuzla
+     - 33
+     - not decided
+
+The times are the process times that sby reported in one ``make formal`` run
+of the fifteen tasks above that are part of it, three at a time on the shared
+machine (9 minutes of wall clock, about 5 minutes of process time in all).
+
+The six pairs together cover every block that the rules encode as HALF. For
+those blocks the chain proves inside SymbiYosys that the encoder writes the
+state and image ``spec_half_image`` gives for the block's first covering
+pair, and that the decoder returns ``spec_decode`` of any HALF image. The
+encoder's HALF images therefore no longer rest on simulation alone.
+
+The last link, ``identity_half_k``, is not decided. ``format_half_k`` proves,
+for every block and sample, that a sample the pair covers decodes back from
+the pair's HALF image, and ``identity_half_k`` assumes that statement for its
+own block, written with the same functions, beside the guarantees of the
+encoder and decoder tasks. Its assumptions can be met (a copy of
+``identity_half_1`` that compares the decoded block with the block plus one
+fails in about a minute). For ``identity_half_0`` the final check was still
+open after 22 minutes with bitwuzla and 17 minutes with yices, with the
+format lemma assumed only in the last cycle, and an earlier form that assumed
+it in every cycle was stopped after 3 minutes on the same check. With the
+format lemma replaced by the plain equality of the decoded and original
+samples the check was still open after 2 minutes, so the solvers do not
+reduce the two guarantees to the same terms. The other five pairs were not
+run. The join of the HALF parts therefore stays the argument below, and the
+six tasks stay in the sby file and in the known-issues list.
 
 How the parts combine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -337,10 +473,14 @@ form of the block's own plane and full-width differences, which is ``z`` by
 ``format_closed``. ``format_quarter`` checks the same chain directly on every
 block of that shape. For a HALF block the rules take the first covering pair,
 and ``format_half_<pair>`` shows that the pair's image decodes to the block.
-``encode_*`` shows that the encoder writes the rules' state and image, and
-``decode_*`` that the decoder returns the rules' decoded block for any image,
-unused bits included. Together they give decode of encode for one block in
-each format. Every block passes through the same registers, so the identity
+``encode_quarter`` and the ``half_*`` tasks show that the encoder writes the
+rules' state and image, and ``decode_*`` (and for HALF also the
+``decode_half_*`` tasks) that the decoder returns the rules' decoded block for
+any image, unused bits included. Together they give decode of encode for one
+block in each format. Within the HALF harness the encoder and decoder parts
+are joined by assumptions that SymbiYosys checks against the tasks that prove
+them. The join of the encoder, decoder and format parts, in both formats, is
+this argument, because ``identity_half_*`` is not decided. Every block passes through the same registers, so the identity
 for a stream of blocks with stalls rests on ``flow`` and ``order``, which
 show that blocks move through the pipelines intact and in order. That step is
 an argument, not a proof.
@@ -374,7 +514,16 @@ in 199 s.
 We checked that the proofs can fail. With the two bits of every QUARTER
 residual field swapped in the rules, the encoder check with the whole image at
 once fails in 62 s, and with ``y T(x)`` replaced by ``x T(x)`` in the closed
-form, ``format_quarter`` and ``format_closed`` fail.
+form, ``format_quarter`` and ``format_closed`` fail. Each HALF task fails on
+a fault planted in a copy of the repository: ``half_corner_0`` with the row
+base of corner 0 formed by subtraction (in cycle 5), ``half_quarter_fits``
+with a QUARTER column difference formed by addition, ``half_bridge`` with
+the rules' step ``DX`` of the left corners negated, ``half_pair_0`` with the
+encoder's side mask inverted, ``half_pair_2`` when checked against the image
+of the next pair, ``decode_half_staged`` with the decoder's side bit
+inverted, ``decode_half_bridge`` with ``x`` and ``y`` swapped in the rules'
+plane value, and ``decode_half_rules`` with the two sides swapped in the
+rules' HALF decode.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
@@ -414,5 +563,9 @@ are the simulation forms of ``encode_*`` and ``decode_*`` at full size. The
 encoder unit test passed with them (2,997 blocks at ``N = 8``, ``W = 32`` and
 3,001 at ``N = 4``, ``W = 16``, of which 1,148 and 1,428 HALF). With every
 QUARTER residual field of the rules inverted, in a copy built outside the
-repository, ``check_encoding_specified`` fires and stops the test. We
-have not planted a fault for ``check_decoding_specified``.
+repository, ``check_encoding_specified`` fires and stops the test. With the
+encoder's HALF side mask inverted in a copy, it fires in the ``N = 4``
+encoder. With the decoder's HALF side bit inverted in a copy,
+``check_bounds_exact`` stops the test first, and run on with an error limit
+the test also reports ``check_decoding_specified`` and
+``check_decode_identity``.
