@@ -458,7 +458,8 @@ open after 22 minutes with bitwuzla and 17 minutes with yices, with the
 format lemma assumed only in the last cycle, and an earlier form that assumed
 it in every cycle was stopped after 3 minutes on the same check. With the
 format lemma replaced by the plain equality of the decoded and original
-samples the check was still open after 2 minutes, so the solvers do not
+samples the check was still open after 2 minutes, and with every assumption
+moved into the cycle of the check after 5 minutes, so the solvers do not
 reduce the two guarantees to the same terms. The other five pairs were not
 run. The join of the HALF parts therefore stays the argument below, and the
 six tasks stay in the sby file and in the known-issues list.
