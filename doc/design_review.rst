@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second set of cases was raised later against
 the same plan. Rows 19 to 23 come from a review of the compressed block
 formats by a reviewer who had only the requirements and the format section of
-the specification. Every case below was worked through by hand on the plan and
+the specification. Row 24 was found by the scoreboard proofs, not by a review.
+Every case below was worked through by hand on the plan and
 held there. The table gives the fix we adopted and the test or run that covers
 it. Every test named in the table passed in the last run of ``make test``, and
 the test plan describes each one. Rows whose part is not built yet say so.
@@ -217,3 +218,19 @@ the test plan describes each one. Rows whose part is not built yet say so.
      - The specification says a negative zero never reaches the order,
        because it is canonicalized first.
      - Specification text only
+   * - 24
+     - A returned quad waits in the ready-queue head register while late
+       quads on another position arrive one per clock and come back from the
+       shader one cycle after their requests. P takes the chain register first,
+       each release chains the next quad of that position, and the freed tags
+       feed new quads of the stream, so the waiting quad is passed in every
+       clock for as long as the stream lasts. The scoreboard proof at 8 tags
+       found it as 13 releases of recycled tags in 14 cycles, and the pattern
+       has no end.
+     - medium
+     - The table counts the releases that pass an entry in the head register.
+       After four of them S gets no tag until that entry is released, so the
+       chain ends after the entries already linked, at most
+       ``ChainPassLimit + NumEntries - 1`` releases after the entry arrived.
+     - ``make formal`` (``sb_progress``), ``unit/sb`` (chain phase, assertion
+       ``head_pass_bound``)

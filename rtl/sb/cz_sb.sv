@@ -2,7 +2,13 @@
 module cz_sb
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumEntries = cz_pkg::NumSbEntries,
+    parameter  int unsigned NumVisits  = cz_sb_pkg::NumVisitRecords,
+    parameter  int unsigned PassLimit  = cz_sb_pkg::ChainPassLimit,
+    localparam int unsigned TagWidth   = $clog2(NumEntries),
+    localparam int unsigned VisitWidth = $clog2(NumVisits)
+) (
     input logic                   clk_i,
     input logic                   rst_ni,
     input surface_t               surface_i,
@@ -28,6 +34,10 @@ module cz_sb
     output logic idle_o
 );
   `include "cz_assert.svh"
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [VisitWidth-1:0] visit_t;
+  typedef logic [NumEntries-1:0] entry_vec_t;
 
   localparam int unsigned EarlyDepth = 2;
   localparam int unsigned OutDepth = 2;
@@ -67,8 +77,15 @@ module cz_sb
   tag_t rel_tag;
   visit_t rel_visit;
   logic rel_tile;
+  tag_t ret_tag;
 
-  cz_sb_table u_table (
+  assign ret_tag = tag_t'(sh_ret_i.sb_tag);
+
+  cz_sb_table #(
+      .NumEntries(NumEntries),
+      .NumVisits (NumVisits),
+      .PassLimit (PassLimit)
+  ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ent_valid_o   (ent_valid),
@@ -88,7 +105,7 @@ module cz_sb
       .wr_has_pred_i (wr_has_pred),
       .wr_pred_i     (wr_pred),
       .ret_valid_i   (ret_fire),
-      .ret_tag_i     (sh_ret_i.sb_tag),
+      .ret_tag_i     (ret_tag),
       .rel_credit_i  (rel_credit),
       .rel_fire_o    (rel_fire),
       .rel_tag_o     (rel_tag),
@@ -110,7 +127,10 @@ module cz_sb
   ds_req_t early_req;
   logic lookup_busy;
 
-  cz_sb_lookup u_lookup (
+  cz_sb_lookup #(
+      .NumEntries(NumEntries),
+      .NumVisits (NumVisits)
+  ) u_lookup (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .msaa_i            (surface_i.msaa),
@@ -156,7 +176,9 @@ module cz_sb
   // ===========================================================================
   // VISIT RECORDS
   // ===========================================================================
-  cz_sb_visit u_visit (
+  cz_sb_visit #(
+      .NumVisits(NumVisits)
+  ) u_visit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .split_i       (vis_split),
@@ -179,7 +201,9 @@ module cz_sb
   ds_req_t rq_req;
   logic release_busy;
 
-  cz_sb_release u_release (
+  cz_sb_release #(
+      .NumEntries(NumEntries)
+  ) u_release (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .msaa_i      (surface_i.msaa),
@@ -306,7 +330,7 @@ module cz_sb
         shadow_live_q[rel_tag] <= 1'b0;
         shadow_returned_q[rel_tag] <= 1'b0;
       end
-      if (ret_fire) shadow_returned_q[sh_ret_i.sb_tag] <= 1'b1;
+      if (ret_fire) shadow_returned_q[ret_tag] <= 1'b1;
       if (wr_valid) begin
         shadow_live_q[wr_tag] <= 1'b1;
         shadow_returned_q[wr_tag] <= 1'b0;
@@ -327,11 +351,12 @@ module cz_sb
   `CZ_ASSERT(
       release_after_pred,
       rel_fire && shadow_has_pred_q[rel_tag] |-> !(shadow_live_q[rel_pred] && (shadow_gen_q[rel_pred] == shadow_pred_gen_q[rel_tag])))
-  `CZ_ASSERT(return_outstanding,
-             ret_fire |-> shadow_live_q[sh_ret_i.sb_tag] && !shadow_returned_q[sh_ret_i.sb_tag])
-  `CZ_ASSERT(
-      request_outstanding,
-      sh_req_valid_o |-> shadow_live_q[sh_req_o.sb_tag] && !shadow_returned_q[sh_req_o.sb_tag])
+  tag_t req_tag;
+  assign req_tag = tag_t'(sh_req_o.sb_tag);
+
+  `CZ_ASSERT(return_outstanding, ret_fire |-> shadow_live_q[ret_tag] && !shadow_returned_q[ret_tag])
+  `CZ_ASSERT(request_outstanding,
+             sh_req_valid_o |-> shadow_live_q[req_tag] && !shadow_returned_q[req_tag])
   `CZ_ASSERT(table_matches_shadow, ent_valid == shadow_live_q)
   `CZ_ASSERT(idle_no_tag, idle_o |-> (shadow_live_q == '0))
 `endif

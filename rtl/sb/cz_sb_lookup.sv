@@ -2,7 +2,12 @@
 module cz_sb_lookup
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumEntries = cz_pkg::NumSbEntries,
+    parameter  int unsigned NumVisits  = cz_sb_pkg::NumVisitRecords,
+    localparam int unsigned TagWidth   = $clog2(NumEntries),
+    localparam int unsigned VisitWidth = $clog2(NumVisits)
+) (
     input logic                   clk_i,
     input logic                   rst_ni,
     input msaa_e                  msaa_i,
@@ -14,38 +19,38 @@ module cz_sb_lookup
     input  pkt_req_t in_i,
 
     // Entry views
-    input entry_vec_t                  ent_valid_i,
-    input key_t       [NumEntries-1:0] ent_key_i,
-    input quad_idx_t  [NumEntries-1:0] ent_quad_i,
-    input entry_vec_t                  ent_tail_i,
+    input logic      [NumEntries-1:0] ent_valid_i,
+    input key_t      [NumEntries-1:0] ent_key_i,
+    input quad_idx_t [NumEntries-1:0] ent_quad_i,
+    input logic      [NumEntries-1:0] ent_tail_i,
 
     // Release in stage P
-    input logic rel_fire_i,
-    input tag_t rel_tag_i,
+    input logic                rel_fire_i,
+    input logic [TagWidth-1:0] rel_tag_i,
 
     // Tag allocation
-    input  logic alloc_ready_i,
-    output logic alloc_o,
-    input  tag_t alloc_tag_i,
+    input  logic                alloc_ready_i,
+    output logic                alloc_o,
+    input  logic [TagWidth-1:0] alloc_tag_i,
 
     // Entry write in stage W
-    output logic        wr_valid_o,
-    output tag_t        wr_tag_o,
-    output key_t        wr_key_o,
-    output quad_idx_t   wr_quad_o,
-    output visit_t      wr_visit_o,
-    output logic        wr_has_pred_o,
-    output tag_t        wr_pred_o,
-    output sb_payload_t wr_payload_o,
+    output logic                         wr_valid_o,
+    output logic        [  TagWidth-1:0] wr_tag_o,
+    output key_t                         wr_key_o,
+    output quad_idx_t                    wr_quad_o,
+    output logic        [VisitWidth-1:0] wr_visit_o,
+    output logic                         wr_has_pred_o,
+    output logic        [  TagWidth-1:0] wr_pred_o,
+    output sb_payload_t                  wr_payload_o,
 
     // Visit records
-    output logic                    vis_split_o,
-    output logic                    vis_early_o,
-    output logic                    vis_last_o,
-    output logic   [QuadIdxWidth:0] vis_quads_o,
-    input  logic                    vis_split_ok_i,
-    input  visit_t                  vis_visit_i,
-    input  logic                    vis_pass_release_i,
+    output logic                  vis_split_o,
+    output logic                  vis_early_o,
+    output logic                  vis_last_o,
+    output logic [QuadIdxWidth:0] vis_quads_o,
+    input  logic                  vis_split_ok_i,
+    input  logic [VisitWidth-1:0] vis_visit_i,
+    input  logic                  vis_pass_release_i,
 
     // Early queue
     output logic    early_valid_o,
@@ -60,6 +65,10 @@ module cz_sb_lookup
     output logic busy_o
 );
   `include "cz_assert.svh"
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [VisitWidth-1:0] visit_t;
+  typedef logic [NumEntries-1:0] entry_vec_t;
 
   localparam int unsigned ReqCountWidth = $clog2(ShReqDepth + 1);
   localparam int unsigned LaneWidth = $clog2(PktSamples);
@@ -340,7 +349,7 @@ module cz_sb_lookup
           coverage: s_cov
       };
       w_req_q <= '{
-          sb_tag: alloc_tag_i,
+          sb_tag: sb_tag_t'(alloc_tag_i),
           pkt_tag: s_pkt_q.req.tag,
           quad_index: s_quad,
           draw_id: s_draw_q,

@@ -5,23 +5,18 @@ package cz_sb_pkg;
   // ===========================================================================
   // SIZES
   // ===========================================================================
-  localparam int unsigned NumEntries = NumSbEntries;  // 256
-  localparam int unsigned TagWidth = SbTagWidth;
   localparam int unsigned QuadIdxWidth = 3;
   localparam int unsigned PktSlotWidth = 3;
   localparam int unsigned KeyWidth = SlotWidth + PktSlotWidth;  // 11
-  localparam int unsigned NumVisits = 256;  // one per outstanding quad
-  localparam int unsigned VisitWidth = $clog2(NumVisits);
+  localparam int unsigned NumVisitRecords = 256;  // one per outstanding quad
   localparam int unsigned VisitCountWidth = 5;  // up to 16 quads per visit
   localparam int unsigned ShReqDepth = 4;
   localparam int unsigned RelQueueDepth = 4;
   localparam int unsigned SeqWidth = 4;  // release order counters of the merge
+  localparam int unsigned ChainPassLimit = 4;  // chain releases past a waiting ready head
 
-  typedef logic [TagWidth-1:0] tag_t;
   typedef logic [KeyWidth-1:0] key_t;
   typedef logic [QuadIdxWidth-1:0] quad_idx_t;
-  typedef logic [VisitWidth-1:0] visit_t;
-  typedef logic [NumEntries-1:0] entry_vec_t;
   typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [MaxQuadsPerPkt-1:0] quad_mask_t;
 

@@ -2,8 +2,8 @@
 module cz_sb_queue
   import cz_sb_pkg::*;
 #(
+    parameter  int unsigned Depth      = cz_pkg::NumSbEntries,
     parameter  int unsigned Width      = 8,
-    localparam int unsigned Depth      = NumEntries,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,

@@ -15,7 +15,8 @@ module cz_sb_ram #(
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned TileDepth = 128;
+  localparam int unsigned MaxTileDepth = 128;
+  localparam int unsigned TileDepth = (Depth < 2 * MaxTileDepth) ? Depth / 2 : MaxTileDepth;
   localparam int unsigned TileWidth = 64;
   localparam int unsigned NumBanks = Depth / TileDepth;
   localparam int unsigned NumSlices = (Width + TileWidth - 1) / TileWidth;

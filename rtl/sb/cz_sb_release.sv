@@ -2,25 +2,28 @@
 module cz_sb_release
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumEntries = cz_pkg::NumSbEntries,
+    localparam int unsigned TagWidth   = $clog2(NumEntries)
+) (
     input logic  clk_i,
     input logic  rst_ni,
     input msaa_e msaa_i,
 
     // Payload written in stage W
-    input logic        wr_valid_i,
-    input tag_t        wr_tag_i,
-    input sb_payload_t wr_payload_i,
+    input logic                       wr_valid_i,
+    input logic        [TagWidth-1:0] wr_tag_i,
+    input sb_payload_t                wr_payload_i,
 
     // Shader return
     input logic        ret_valid_i,
     input shader_ret_t ret_i,
 
     // Release in stage P
-    output logic credit_o,
-    input  logic rel_fire_i,
-    input  tag_t rel_tag_i,
-    input  logic rel_tile_i,
+    output logic                credit_o,
+    input  logic                rel_fire_i,
+    input  logic [TagWidth-1:0] rel_tag_i,
+    input  logic                rel_tile_i,
 
     // Release queue toward the merge
     output logic    rq_valid_o,
@@ -36,10 +39,13 @@ module cz_sb_release
   // ===========================================================================
   // RAMS
   // ===========================================================================
-  sb_payload_t  payload_rdata;
+  sb_payload_t payload_rdata;
   sb_ret_word_t ret_rdata;
   sb_ret_word_t ret_wdata;
 
+  logic [TagWidth-1:0] ret_tag;
+
+  assign ret_tag   = TagWidth'(ret_i.sb_tag);
   assign ret_wdata = '{coverage: ret_i.coverage, depth: ret_i.depth};
 
   cz_sb_ram #(
@@ -66,7 +72,7 @@ module cz_sb_release
       .raddr_i(rel_tag_i),
       .rdata_o(ret_rdata),
       .we_i   (ret_valid_i),
-      .waddr_i(ret_i.sb_tag),
+      .waddr_i(ret_tag),
       .wdata_i(ret_wdata)
   );
 
@@ -158,6 +164,21 @@ module cz_sb_release
   assign busy_o   = m_valid_q || f_valid_q || (rq_count != '0);
 
   // CHECKS
+`ifndef SYNTHESIS
+  // Return buffer words written and not yet read
+  logic [NumEntries-1:0] ret_unread_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ret_unread_q <= '0;
+    else begin
+      if (rel_fire_i) ret_unread_q[rel_tag_i] <= 1'b0;
+      if (ret_valid_i) ret_unread_q[ret_tag] <= 1'b1;
+    end
+  end
+
+  `CZ_ASSERT(return_no_overwrite, ret_valid_i |-> !ret_unread_q[ret_tag])
+  `CZ_ASSERT(release_reads_return, rel_fire_i |-> ret_unread_q[rel_tag_i])
+`endif
   `CZ_ASSERT(rel_queue_room, f_valid_q |-> rq_push_ready)
   `CZ_ASSERT(release_credit, rel_fire_i |-> credit_o)
   `CZ_COVER(release_discarded, rq_valid_o && (head_cov == '0))

@@ -2,46 +2,57 @@
 module cz_sb_table
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumEntries = cz_pkg::NumSbEntries,
+    parameter  int unsigned NumVisits  = cz_sb_pkg::NumVisitRecords,
+    parameter  int unsigned PassLimit  = cz_sb_pkg::ChainPassLimit,
+    localparam int unsigned TagWidth   = $clog2(NumEntries),
+    localparam int unsigned VisitWidth = $clog2(NumVisits)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Entry views for the lookup
-    output entry_vec_t                  ent_valid_o,
-    output key_t       [NumEntries-1:0] ent_key_o,
-    output quad_idx_t  [NumEntries-1:0] ent_quad_o,
-    output entry_vec_t                  ent_tail_o,
-    output entry_vec_t                  ent_returned_o,
-    output entry_vec_t                  ent_waiting_o,
+    output logic      [NumEntries-1:0] ent_valid_o,
+    output key_t      [NumEntries-1:0] ent_key_o,
+    output quad_idx_t [NumEntries-1:0] ent_quad_o,
+    output logic      [NumEntries-1:0] ent_tail_o,
+    output logic      [NumEntries-1:0] ent_returned_o,
+    output logic      [NumEntries-1:0] ent_waiting_o,
 
     // Tag allocation in stage S
-    output logic alloc_ready_o,
-    input  logic alloc_i,
-    output tag_t alloc_tag_o,
+    output logic                alloc_ready_o,
+    input  logic                alloc_i,
+    output logic [TagWidth-1:0] alloc_tag_o,
 
     // Entry write in stage W
-    input logic      wr_valid_i,
-    input tag_t      wr_tag_i,
-    input key_t      wr_key_i,
-    input quad_idx_t wr_quad_i,
-    input visit_t    wr_visit_i,
-    input logic      wr_has_pred_i,
-    input tag_t      wr_pred_i,
+    input logic                       wr_valid_i,
+    input logic      [  TagWidth-1:0] wr_tag_i,
+    input key_t                       wr_key_i,
+    input quad_idx_t                  wr_quad_i,
+    input logic      [VisitWidth-1:0] wr_visit_i,
+    input logic                       wr_has_pred_i,
+    input logic      [  TagWidth-1:0] wr_pred_i,
 
     // Shader return
-    input logic ret_valid_i,
-    input tag_t ret_tag_i,
+    input logic                ret_valid_i,
+    input logic [TagWidth-1:0] ret_tag_i,
 
     // Release in stage P
-    input  logic   rel_credit_i,
-    output logic   rel_fire_o,
-    output tag_t   rel_tag_o,
-    output visit_t rel_visit_o
+    input  logic                  rel_credit_i,
+    output logic                  rel_fire_o,
+    output logic [  TagWidth-1:0] rel_tag_o,
+    output logic [VisitWidth-1:0] rel_visit_o
 );
   `include "cz_assert.svh"
 
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [VisitWidth-1:0] visit_t;
+  typedef logic [NumEntries-1:0] entry_vec_t;
+
   localparam int unsigned FreshWidth = TagWidth + 1;
   localparam int unsigned QueueCountWidth = $clog2(NumEntries + 1);
+  localparam int unsigned PassWidth = $clog2(PassLimit + 1);
 
   // ===========================================================================
   // ENTRY STATE
@@ -74,8 +85,7 @@ module cz_sb_table
   logic freed_push_ready;
   logic [QueueCountWidth-1:0] freed_count;
 
-  assign fresh_left = !fresh_q[TagWidth];
-  assign alloc_ready_o = fresh_left || freed_valid;
+  assign fresh_left  = !fresh_q[TagWidth];
   assign alloc_tag_o = fresh_left ? fresh_q[TagWidth-1:0] : freed_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,6 +94,7 @@ module cz_sb_table
   end
 
   cz_sb_queue #(
+      .Depth(NumEntries),
       .Width(TagWidth)
   ) u_freed (
       .clk_i       (clk_i),
@@ -162,6 +173,7 @@ module cz_sb_table
   assign queue_pop  = queue_valid && (!head_valid_q || head_pop);
 
   cz_sb_queue #(
+      .Depth(NumEntries),
       .Width($bits(ready_t))
   ) u_ready (
       .clk_i       (clk_i),
@@ -186,6 +198,24 @@ module cz_sb_table
     end else if (head_pop) begin
       head_valid_q <= 1'b0;
     end
+  end
+
+  // ===========================================================================
+  // ALLOCATION HOLD
+  // ===========================================================================
+  // A chain whose successors keep returning would pass the ready-queue head
+  // forever. After PassLimit passes in a row the allocation holds, so the chain
+  // can only drain the entries already linked, and then the head is released.
+  logic [PassWidth-1:0] pass_q;
+  logic alloc_hold;
+
+  assign alloc_hold = (pass_q == PassWidth'(PassLimit));
+  assign alloc_ready_o = (fresh_left || freed_valid) && !alloc_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pass_q <= '0;
+    else if (!head_valid_q || head_pop) pass_q <= '0;
+    else if (rel_fire_o && !alloc_hold) pass_q <= pass_q + 1'b1;
   end
 
   // ===========================================================================
@@ -255,6 +285,20 @@ module cz_sb_table
   assign unused_counts = ^{freed_count, ready_count};
 
   // CHECKS
+`ifndef SYNTHESIS
+  // Releases of other entries while one entry waits in the head register. The
+  // allocation holds after PassLimit of them, and then only the other valid
+  // entries can pass.
+  int unsigned head_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_passed_q <= 0;
+    else if (!head_valid_q || head_pop) head_passed_q <= 0;
+    else if (rel_fire_o) head_passed_q <= head_passed_q + 1;
+  end
+
+  `CZ_ASSERT(head_pass_bound, head_passed_q <= PassLimit + NumEntries - 1)
+`endif
   `CZ_ASSERT(freed_no_overflow, rel_fire_o |-> freed_push_ready)
   `CZ_ASSERT(ready_no_overflow, ready_push |-> ready_push_ready)
   `CZ_ASSERT(alloc_has_tag, alloc_i |-> alloc_ready_o)
@@ -275,6 +319,7 @@ module cz_sb_table
             ret_valid_i && rel_fire_o && rel_has_succ && (rel_succ == ret_tag_i))
   `CZ_COVER(link_meets_release,
             wr_valid_i && wr_has_pred_i && rel_fire_o && (rel_tag_o == wr_pred_i))
-  `CZ_COVER(tags_exhausted, !alloc_ready_o)
+  `CZ_COVER(tags_exhausted, !fresh_left && !freed_valid)
+  `CZ_COVER(chain_holds_allocation, alloc_hold)
 
 endmodule

@@ -2,26 +2,30 @@
 module cz_sb_visit
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumVisits  = cz_sb_pkg::NumVisitRecords,
+    localparam int unsigned VisitWidth = $clog2(NumVisits)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Packet leaving stage R
-    input  logic                    split_i,        // toward the split stage
-    input  logic                    early_i,        // toward the early queue
-    input  logic                    last_i,         // last packet of its tile
-    input  logic   [QuadIdxWidth:0] quads_i,        // covered quads of a split packet
-    output logic                    split_ok_o,     // a record is open or free
-    output visit_t                  visit_o,        // record of a split packet
-    output logic                    pass_release_o, // an early last packet releases the tile
+    input  logic                  split_i,        // toward the split stage
+    input  logic                  early_i,        // toward the early queue
+    input  logic                  last_i,         // last packet of its tile
+    input  logic [QuadIdxWidth:0] quads_i,        // covered quads of a split packet
+    output logic                  split_ok_o,     // a record is open or free
+    output logic [VisitWidth-1:0] visit_o,        // record of a split packet
+    output logic                  pass_release_o, // an early last packet releases the tile
 
     // Release in stage P
-    input  logic   rel_fire_i,
-    input  visit_t rel_visit_i,
-    output logic   rel_tile_o    // this release carries the tile release
+    input  logic                  rel_fire_i,
+    input  logic [VisitWidth-1:0] rel_visit_i,
+    output logic                  rel_tile_o    // this release carries the tile release
 );
   `include "cz_assert.svh"
 
+  typedef logic [VisitWidth-1:0] visit_t;
   typedef logic [VisitCountWidth-1:0] count_t;
 
   logic [NumVisits-1:0] busy_d, busy_q;

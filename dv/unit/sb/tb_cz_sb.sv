@@ -68,6 +68,7 @@ module tb_cz_sb;
   int hot_tiles;  // tiles the visits are drawn from
   bit gen_enable;
   bit return_oldest;  // return the oldest held quad once
+  bit return_in_order;  // ready quads come back in request order
   bit pattern;  // alternate late and converted visits on one tile
   bit out_bursts;  // out_ready in runs of one to eight cycles
   int out_run;
@@ -757,7 +758,7 @@ module tb_cz_sb;
           pick   = $urandom_range(0, ready_count - 1);
           foreach (pool[n]) begin
             if (pool[n].ready <= cycle) begin
-              if (pick == 0) chosen = n;
+              if (return_in_order ? (chosen < 0) : (pick == 0)) chosen = n;
               pick--;
             end
           end
@@ -813,6 +814,7 @@ module tb_cz_sb;
     hot_tiles = 3;
     pattern = 1'b0;
     out_bursts = 1'b0;
+    return_in_order = 1'b0;
   endfunction
 
   task automatic wait_drained(string name);
@@ -1051,6 +1053,35 @@ module tb_cz_sb;
     $display("tb_cz_sb: freed tag behind a released tail done, cycle %0d", cycle);
   endtask
 
+  // A quad waits at the ready-queue head while a stream of late quads on one
+  // other position, each back from the shader at once and in order, chains
+  // release after release. The waiting quad must leave before the stream does.
+  task automatic run_chain_passes();
+    int waiting;
+    int stream_last;
+    default_knobs();
+    in_pct = 100;
+    out_pct = 100;
+    req_pct = 100;
+    return_in_order = 1'b1;
+    @(negedge clk);
+    surface.msaa = MSAA_4X;
+    lat_fixed[case_packet(4, 0, quad_lanes(0), 1'b1, 1)*8] = 0;
+    waiting = case_packet(4, 1, quad_lanes(0), 1'b1, 1);
+    lat_fixed[waiting*8] = 0;
+    for (int k = 0; k < 1500; k++) begin
+      stream_last = case_packet(4, 0, quad_lanes(0), 1'b1, 1);
+      lat_fixed[stream_last*8] = 0;
+    end
+    visit_budget = visits_made;
+    wait_drained("chain_passes");
+    if (qk_depart[waiting*8] > qk_depart[stream_last*8])
+      fail("quad at the ready-queue head left after the whole chained stream");
+    $display(
+        "tb_cz_sb: chained stream passed the waiting quad, which left %0d cycles before its end",
+        qk_depart[stream_last*8] - qk_depart[waiting*8]);
+  endtask
+
   initial begin
     real late_rate_4x, late_rate_1x, early_rate_4x, early_rate_1x;
     int hold_cycles;
@@ -1089,6 +1120,7 @@ module tb_cz_sb;
     run_cases(MSAA_1X);
     run_early_held();
     run_freed_tag();
+    run_chain_passes();
     if ($test$plusargs("cases_only")) begin
       $display("TEST PASSED");
       $finish;
