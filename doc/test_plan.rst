@@ -858,6 +858,29 @@ is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.
 
+``make formal`` also runs the scoreboard tasks of ``dv/formal/sb``. The
+scoreboard microarchitecture note, section "Formal proofs", gives each
+property, the harness and the run times. All of them are bounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Size
+     - Kind
+   * - ``order``
+     - 4 tags, 2 visit records, 4 quad positions
+     - bounded, depth 17
+   * - ``tags``, ``buffer``
+     - 4 tags, 2 visit records
+     - bounded, depth 20
+   * - ``progress``
+     - 8 tags, 8 visit records
+     - bounded, depth 26
+   * - ``cover``
+     - 4 tags, 2 visit records
+     - cover, depth 17
+
 Mutants
 -------
 

@@ -261,6 +261,17 @@ entry and for those in M and F (depth four). When P releases ``X`` it:
 - counts the release in the release counter ``RL`` and in the visit record;
 - reads both RAMs at ``X``.
 
+The chain register goes first, so a position whose successors keep returning
+in time can release from the chain in every clock. Without a limit such a
+chain passes the ready-queue head forever. The table therefore counts the
+releases that pass an entry waiting in the head register. After four of them
+(``ChainPassLimit``) it reports no free tag to S until the head is released.
+No entry can then be linked behind the chain, so the chain ends after the
+entries already linked, at most ``ChainPassLimit + NumEntries - 1`` releases
+after the head entry arrived, and the head goes next. The hold acts only while
+a chain passes a waiting head, and the rates that ``unit/sb`` measures stay at
+one per clock with it.
+
 M receives the RAM outputs and registers them, and F pushes the two words into
 the four-entry release queue, which keeps 581 bits per entry rather than a
 whole request. The ``ds_req_t`` is built at the queue head. It has ``is_quad``
@@ -351,7 +362,18 @@ Assertions
 only when it is valid, returned and not waiting, that a release never overtakes
 its predecessor (with a shadow predecessor pointer and a generation count per
 tag), that a return hits a valid entry that has not returned, and valid and
-ready stability on all four streaming ports.
+ready stability on all four streaming ports. ``cz_sb_release`` checks that a
+return never writes a return-buffer word that has not been read since its
+last write, and that every release reads a written word. ``cz_sb_table`` checks
+that at most ``PassLimit + NumEntries - 1`` releases pass an entry in the head
+register (``head_pass_bound``).
+
+The simulation checker ``cz_sb_check`` is bound into every ``cz_sb`` of the unit
+and top-level builds. It keeps, for every quad position, the packet tags of
+the packets that touch it in arrival order, and asserts that every request on
+``out_o`` is the oldest packet on each position it touches (``position_order``).
+An early request touches the positions of its covered quads and a released
+quad touches its own.
 
 Synthesis
 ---------
@@ -414,6 +436,138 @@ The scoreboard is budgeted at about 100,000 cells. The mapped netlist of
 Most of the cells are in the entry table (47,013 with the tag queues) and the
 lookup pipeline (41,603).
 
+Parameters
+----------
+
+``cz_sb`` takes three parameters, whose defaults are the shipped sizes. The
+formal proofs set them smaller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NumEntries``
+     - 256 (``NumSbEntries``)
+     - Entries and tags, a power of two of at least 4
+   * - ``NumVisits``
+     - 256 (``NumVisitRecords``)
+     - Visit records, a power of two
+   * - ``PassLimit``
+     - 4 (``ChainPassLimit``)
+     - Chain releases past a waiting ready-queue head before S is held
+
+The RAMs keep two banks at any size, with banks of at most 128 words. Tags on
+the shader ports stay 8 bits wide, and a smaller build uses their low bits.
+
+Formal proofs
+-------------
+
+``dv/formal/sb`` proves the scoreboard at reduced sizes with SymbiYosys. The
+harness ``cz_sb_formal`` drives ``cz_sb`` at 4x MSAA from tile slot 0, with two
+packet slots and one lane in each quad, so there are four quad positions. Each
+packet is late (context 0) or early (context 1), may end its visit, and holds
+under backpressure, and a visit uses each packet slot once. The shader is free:
+it takes requests under any backpressure and returns any quad it holds, in any
+order, after any delay, with lane 0 kept or discarded. The output ready is free
+as well. The harness keeps its own shadow state rather than a copy of the RTL:
+
+- Two packets A and B, marked by the solver in arrival order, carry bits 0 and
+  1 of the packet tag, and one quad position is chosen by the solver at reset.
+  ``order`` asserts that when both touch that position, B's request on it
+  never leaves before A's and neither leaves twice, that A's early request
+  never leaves after B's, and that a released quad of A or B carries the
+  returned lane ANDed with its request lane. A and B can each be late, early or
+  converted, so the property covers conversions and the early packet that
+  waits behind a late packet in S.
+- ``tags`` keeps a live and a returned bit per tag from the entry write in W,
+  the shader return and the release in P. It asserts that W writes only a tag
+  that is not live, that P releases only a live tag that has returned, that a
+  shader request names a live tag that the shader does not hold, and that
+  ``idle_o`` means no live tag.
+- ``buffer`` keeps an unread bit per return-buffer word from the RAM's write
+  and read ports and asserts that a write never hits an unread word and that
+  every read hits one.
+- ``progress`` tracks a tag chosen by the solver while it waits in the
+  ready-queue head register, which it reaches only after it has returned and
+  its predecessor has been released. It asserts that at most
+  ``PassLimit + NumEntries - 1`` other releases pass it (11 at 8 tags).
+
+Every property is bounded, because pdr did not close at these sizes (see
+below) and k-induction would need invariants we have not written. The depths are the largest that fit the CI budget
+on this machine. In the ``cover`` run at 4 tags every tag is in use with a
+packet waiting behind S by step 8, a freed tag is allocated again and the chain
+register releases by step 10, and B leaves the tracked position after A by
+step 14 in each of the three cases (A late and B converted, A late and B
+early, A early and B late). ``order`` at depth 17 therefore covers the first
+use of every tag and the reuse of freed tags in S and W, but not the output of
+a tag's second use. ``tags`` and ``buffer`` at depth 20 also cover the second
+release of a tag. ``progress`` at depth 26 covers a head entry that arrives by
+step 14 and is passed by a full chain. The same task without the allocation
+hold fails at step 22.
+
+.. list-table:: Tasks of ``make formal`` (``dv/formal/sb/cz_sb.sby``)
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Result
+     - Process time
+   * - ``order``
+     - 4 tags, 2 visit records
+     - smtbmc bitwuzla
+     - bounded, depth 17
+     - 297 s
+   * - ``tags``
+     - 4 tags, 2 visit records
+     - smtbmc bitwuzla
+     - bounded, depth 20
+     - 235 s
+   * - ``buffer``
+     - 4 tags, 2 visit records
+     - smtbmc bitwuzla
+     - bounded, depth 20
+     - 266 s
+   * - ``progress``
+     - 8 tags, 8 visit records, ``PassLimit`` 4
+     - smtbmc bitwuzla
+     - bounded, depth 26
+     - 47 s
+   * - ``cover``
+     - 4 tags, 2 visit records
+     - smtbmc bitwuzla
+     - all six reached by step 14, depth 17
+     - 91 s
+
+An earlier form of the ``progress`` check, which counted the cycles a tag
+spends in the head register with the output always ready, found the
+starvation of design review case 24 before the allocation hold existed. At 8
+tags a tag waited 14 cycles of a 24-cycle trace while 13 releases of recycled
+tags passed it. The pass count is the bound we prove. In cycles, the wait of a
+head entry with the output always ready is its passes plus the cycles in
+which P has no release credit. The credit returns as the release queue drains
+past the early packets that are due, of which the early queue holds at most
+two, so we estimate at most about three cycles per pass. We have not proved
+this cycle bound. An entry deeper in the ready queue waits for the entries
+ahead of it in turn.
+
+We ran ``abc pdr`` on ``order``, ``tags`` and ``buffer`` at 4 tags, and on all
+three together at 8 tags, and stopped each run after one to three minutes of
+process time on the loaded machine. None had closed (``tags`` at 4 tags had
+proved one of its five assertions at frame 15), so they are not in
+``make formal``. An unbounded proof would need the invariant that every tag is
+in exactly one of the fresh range, the freed-tag queue, W and the valid
+entries, stated over the queue RAMs.
+
+The full-size twins run in ``make test``: ``position_order`` in
+``cz_sb_check``, ``tag_alloc_once``, ``tag_release_once``,
+``tag_release_returned``, ``return_outstanding``, ``request_outstanding`` and
+``idle_no_tag`` in ``cz_sb``, ``return_no_overwrite`` and
+``release_reads_return`` in ``cz_sb_release``, and ``head_pass_bound`` in
+``cz_sb_table``.
+
 Decisions where the contract is silent
 --------------------------------------
 
@@ -432,8 +586,10 @@ Decisions where the contract is silent
 - Packets are taken in arrival order. An early packet behind a late or
   converted packet therefore waits until that packet has entered S, which
   needs a free tag and room in the shader request queue. With all 256 tags in
-  use this is a wait for a shader return. We propose that the specification
-  name this exception in its ordering rules.
+  use this is a wait for a shader return. While the chain holds the
+  allocation it is also a wait for the chain to end, which needs no return.
+  We propose that the specification name this exception in its ordering
+  rules.
 
 Verification
 ------------
@@ -456,7 +612,9 @@ is written from the specification and checks:
 
 Two targeted phases alternate a late quad with a converted visit on one tile,
 so that an early last packet leaves R in the cycle in which P releases the
-visit's last quad.
+visit's last quad. A chain phase streams late quads on one position, each
+back from the shader at once and in order, next to one quad on another
+position, which must leave before the stream does.
 
 The cycle model of this pipeline (``make model``) found four hazards, each
 with one of the same-cycle rules above taken out: a link behind a tail that P

@@ -2,3 +2,4 @@ dv/tb/cz_tb_if.sv
 -f dv/model/model.f
 dv/tb/cz_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/formal/sb/cz_sb_check.sv
