@@ -901,6 +901,11 @@ work folder and runs eqy there, with a limit of 600 s. Only an eqy PASS makes
 the row ``equivalent``, which counts as passed and not as one of the two
 waivers. Any other end, a time-out included, is reported as ``proof-failed``.
 
+A row may instead name an sby miter, ``sby:dv/formal/mutants/<ID>.sby``. The
+run then writes the mutated file with its module renamed to ``<name>_gate``
+into the work folder, next to ``gold``, and runs sby there with the same limit.
+A PASS of the miter counts like an eqy PASS.
+
 A proof config reads the module and its submodules with ``CZ_NO_ASSERT``
 defined. Both designs are simulated through one reset cycle and the resulting
 state is written back as initial values (``sim -w``), so the proof starts from
@@ -929,3 +934,17 @@ Row M36 left it when the decoder's correction stopped using
 slot table's hit reduction moved into slot groups, so its line is gone.
 The scoreboard, codec and power controller rows (M31 to M42) were drawn in
 the landing where their own tests first passed.
+
+Row M34 (reset value of the returned flags in ``cz_sb_table``) is proved
+equivalent by ``dv/formal/mutants/M34.sby``. The config first checks that
+``cz_sb`` reads no returned flag of the table. The miter
+``cz_sb_table_miter`` then runs the table and the mutated copy side by side at
+4 tags and 2 visit records, with free inputs and a free reset, and compares
+every output the scoreboard reads where it reads it (keys and quads of valid
+entries, the tag when one can be allocated, the release tag and visit on a
+release). The one input rule is that the write payload holds between writes,
+as the lookup's W registers do. Without that rule pdr finds a difference in
+seven cycles, through a successor pointer written while no write is valid. With
+it, ``abc pdr`` proves the miter in 38 s of process time. The same miter fails
+in four cycles when the allocation leaves a tag's flag set instead of clearing
+it.

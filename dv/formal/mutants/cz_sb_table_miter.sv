@@ -1,42 +1,52 @@
-// Scoreboard table beside a copy with a changed reset value, for an induction proof of equivalence.
+// Scoreboard table beside a copy with a changed reset value, for an equivalence proof at a small size.
 module cz_sb_table_miter
   import cz_pkg::*;
   import cz_sb_pkg::*;
-(
+#(
+    parameter  int unsigned NumEntries = 4,
+    parameter  int unsigned NumVisits  = 2,
+    localparam int unsigned TagWidth   = $clog2(NumEntries),
+    localparam int unsigned VisitWidth = $clog2(NumVisits)
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic      alloc_i,
-    input logic      wr_valid_i,
-    input tag_t      wr_tag_i,
-    input key_t      wr_key_i,
-    input quad_idx_t wr_quad_i,
-    input visit_t    wr_visit_i,
-    input logic      wr_has_pred_i,
-    input tag_t      wr_pred_i,
-    input logic      ret_valid_i,
-    input tag_t      ret_tag_i,
-    input logic      rel_credit_i
+    input logic                       alloc_i,
+    input logic                       wr_valid_i,
+    input logic      [  TagWidth-1:0] wr_tag_i,
+    input key_t                       wr_key_i,
+    input quad_idx_t                  wr_quad_i,
+    input logic      [VisitWidth-1:0] wr_visit_i,
+    input logic                       wr_has_pred_i,
+    input logic      [  TagWidth-1:0] wr_pred_i,
+    input logic                       ret_valid_i,
+    input logic      [  TagWidth-1:0] ret_tag_i,
+    input logic                       rel_credit_i
 );
 
+  // Every output the scoreboard reads. The returned flags are left out, because
+  // the scoreboard does not read them (the config checks that).
   typedef struct packed {
-    entry_vec_t                 valid;
-    key_t [NumEntries-1:0]      key;
-    quad_idx_t [NumEntries-1:0] quad;
-    entry_vec_t                 tail;
-    entry_vec_t                 waiting;
-    logic                       alloc_ready;
-    tag_t                       alloc_tag;
-    logic                       rel_fire;
-    tag_t                       rel_tag;
-    visit_t                     rel_visit;
+    logic [NumEntries-1:0]                   valid;
+    logic [NumEntries-1:0][KeyWidth-1:0]     key;
+    logic [NumEntries-1:0][QuadIdxWidth-1:0] quad;
+    logic [NumEntries-1:0]                   tail;
+    logic [NumEntries-1:0]                   waiting;
+    logic                                    alloc_ready;
+    logic [TagWidth-1:0]                     alloc_tag;
+    logic                                    rel_fire;
+    logic [TagWidth-1:0]                     rel_tag;
+    logic [VisitWidth-1:0]                   rel_visit;
   } view_t;
 
   view_t gold_view, gate_view;
-  entry_vec_t gold_returned, gate_returned;
+  logic [NumEntries-1:0] gold_returned, gate_returned;
 
   // Inputs, including reset, are free in every cycle and shared by both copies
-  cz_sb_table u_gold (
+  cz_sb_table #(
+      .NumEntries(NumEntries),
+      .NumVisits (NumVisits)
+  ) u_gold (
       .clk_i,
       .rst_ni,
       .ent_valid_o   (gold_view.valid),
@@ -63,7 +73,10 @@ module cz_sb_table_miter
       .rel_visit_o   (gold_view.rel_visit)
   );
 
-  cz_sb_table_gate u_gate (
+  cz_sb_table_gate #(
+      .NumEntries(NumEntries),
+      .NumVisits (NumVisits)
+  ) u_gate (
       .clk_i,
       .rst_ni,
       .ent_valid_o   (gate_view.valid),
@@ -95,9 +108,9 @@ module cz_sb_table_miter
   // table sees the payload of the last one. Before the first write after reset
   // no entry is valid and the payload is free.
   logic written_q;
-  tag_t last_tag_q;
+  logic [TagWidth-1:0] last_tag_q;
   logic last_has_pred_q;
-  tag_t last_pred_q;
+  logic [TagWidth-1:0] last_pred_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) written_q <= 1'b0;
@@ -120,64 +133,46 @@ module cz_sb_table_miter
     end
   end
 
-  // STATE OUTSIDE THE RETURNED FLAGS
-  logic same_state;
-
-  assign same_state =
-      (u_gold.valid_q == u_gate.valid_q) && (u_gold.tail_q == u_gate.tail_q) &&
-      (u_gold.waiting_q == u_gate.waiting_q) && (u_gold.has_succ_q == u_gate.has_succ_q) &&
-      (u_gold.key_q == u_gate.key_q) && (u_gold.quad_q == u_gate.quad_q) &&
-      (u_gold.succ_q == u_gate.succ_q) && (u_gold.visit_q == u_gate.visit_q) &&
-      (u_gold.fresh_q == u_gate.fresh_q) && (u_gold.chain_valid_q == u_gate.chain_valid_q) &&
-      (u_gold.chain_q == u_gate.chain_q) && (u_gold.head_valid_q == u_gate.head_valid_q) &&
-      (u_gold.head_q == u_gate.head_q) &&
-      (u_gold.u_freed.mem_q == u_gate.u_freed.mem_q) &&
-      (u_gold.u_freed.rd_ptr_q == u_gate.u_freed.rd_ptr_q) &&
-      (u_gold.u_freed.wr_ptr_q == u_gate.u_freed.wr_ptr_q) &&
-      (u_gold.u_freed.count_q == u_gate.u_freed.count_q) &&
-      (u_gold.u_ready.mem_q == u_gate.u_ready.mem_q) &&
-      (u_gold.u_ready.rd_ptr_q == u_gate.u_ready.rd_ptr_q) &&
-      (u_gold.u_ready.wr_ptr_q == u_gate.u_ready.wr_ptr_q) &&
-      (u_gold.u_ready.count_q == u_gate.u_ready.count_q);
-
-  // LINKED SUCCESSORS
-  // The flags of the two copies may differ only on tags that no entry links to,
-  // because a link is made in the clock that writes its successor and clears the flag.
-  logic same_linked;
-
-  always_comb begin
-    same_linked = 1'b1;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (u_gold.has_succ_q[e] &&
-          (u_gold.returned_q[u_gold.succ_q[e]] != u_gate.returned_q[u_gold.succ_q[e]]))
-        same_linked = 1'b0;
-    end
-  end
-
-  // Flops without reset power up alike in both copies
+  // Both copies start in reset
   logic init_q = 1'b1;
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-      assume (u_gold.key_q == u_gate.key_q);
-      assume (u_gold.quad_q == u_gate.quad_q);
-      assume (u_gold.succ_q == u_gate.succ_q);
-      assume (u_gold.visit_q == u_gate.visit_q);
-      assume (u_gold.u_freed.mem_q == u_gate.u_freed.mem_q);
-      assume (u_gold.u_ready.mem_q == u_gate.u_ready.mem_q);
-    end
+    if (init_q) assume (!rst_ni);
   end
 
   // CHECKS
+  // Flops without reset start free and unlike in the two copies, so each output
+  // is compared where the scoreboard reads it: keys and quads of valid entries,
+  // the tag when one can be allocated, the release tag and visit on a release.
+  view_t gold_read, gate_read;
+
+  function automatic view_t read_view(view_t view);
+    view_t seen;
+    seen = view;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (!view.valid[e]) begin
+        seen.key[e]  = '0;
+        seen.quad[e] = '0;
+      end
+    end
+    if (!view.alloc_ready) seen.alloc_tag = '0;
+    if (!view.rel_fire) begin
+      seen.rel_tag   = '0;
+      seen.rel_visit = '0;
+    end
+    return seen;
+  endfunction
+
+  assign gold_read = read_view(gold_view);
+  assign gate_read = read_view(gate_view);
+
+  logic unused_returned;
+  assign unused_returned = ^{gold_returned, gate_returned};
+
   always_comb begin
-    assert (gold_view == gate_view);
-    assert (same_state);
-    assert (same_linked);
-    assert (written_q || (u_gold.valid_q == '0));
-    assert (!written_q || (u_gold.returned_q[last_tag_q] == u_gate.returned_q[last_tag_q]));
+    if (!init_q) assert (gold_read == gate_read);
   end
 
 endmodule
