@@ -870,16 +870,16 @@ property, the harness and the run times. All of them are bounded.
      - Kind
    * - ``order``
      - 4 tags, 2 visit records, 4 quad positions
-     - bounded, depth 17
+     - bounded, depth 16
    * - ``tags``, ``buffer``
      - 4 tags, 2 visit records
-     - bounded, depth 20
+     - bounded, depth 19
    * - ``progress``
      - 8 tags, 8 visit records
      - bounded, depth 26
    * - ``cover``
      - 4 tags, 2 visit records
-     - cover, depth 17
+     - cover, depth 15
 
 Mutants
 -------

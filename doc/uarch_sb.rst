@@ -495,17 +495,18 @@ as well. The harness keeps its own shadow state rather than a copy of the RTL:
   ``PassLimit + NumEntries - 1`` other releases pass it (11 at 8 tags).
 
 Every property is bounded, because pdr did not close at these sizes (see
-below) and k-induction would need invariants we have not written. The depths are the largest that fit the CI budget
-on this machine. In the ``cover`` run at 4 tags every tag is in use with a
-packet waiting behind S by step 8, a freed tag is allocated again and the chain
-register releases by step 10, and B leaves the tracked position after A by
-step 14 in each of the three cases (A late and B converted, A late and B
-early, A early and B late). ``order`` at depth 17 therefore covers the first
-use of every tag and the reuse of freed tags in S and W, but not the output of
-a tag's second use. ``tags`` and ``buffer`` at depth 20 also cover the second
-release of a tag. ``progress`` at depth 26 covers a head entry that arrives by
-step 14 and is passed by a full chain. The same task without the allocation
-hold fails at step 22.
+below) and k-induction would need invariants we have not written. The depths
+are set by the CI budget. In the ``cover`` run at 4 tags every tag is in use
+with a packet waiting behind S by step 8, a freed tag is allocated again and
+the chain register releases by step 10, and B leaves the tracked position
+after A by step 14 in each of the three cases (A late and B converted, A late
+and B early, A early and B late). ``order`` at depth 16 therefore covers the
+first use of every tag and the reuse of freed tags in S and W, but not the
+output of a tag's second use. ``tags`` and ``buffer`` at depth 19 leave room
+for a tag allocated again at step 10 to return and be released a second time,
+which takes about six cycles. ``progress`` at depth 26 covers a head entry
+that arrives by step 14 and is passed by a full chain. The same task without
+the allocation hold fails at step 22.
 
 .. list-table:: Tasks of ``make formal`` (``dv/formal/sb/cz_sb.sby``)
    :header-rows: 1
@@ -518,28 +519,33 @@ hold fails at step 22.
    * - ``order``
      - 4 tags, 2 visit records
      - smtbmc bitwuzla
-     - bounded, depth 17
-     - 297 s
+     - bounded, depth 16
+     - 110 s
    * - ``tags``
      - 4 tags, 2 visit records
      - smtbmc bitwuzla
-     - bounded, depth 20
-     - 235 s
+     - bounded, depth 19
+     - 113 s
    * - ``buffer``
      - 4 tags, 2 visit records
      - smtbmc bitwuzla
-     - bounded, depth 20
-     - 266 s
+     - bounded, depth 19
+     - 104 s
    * - ``progress``
      - 8 tags, 8 visit records, ``PassLimit`` 4
      - smtbmc bitwuzla
      - bounded, depth 26
-     - 47 s
+     - 58 s
    * - ``cover``
      - 4 tags, 2 visit records
      - smtbmc bitwuzla
-     - all six reached by step 14, depth 17
-     - 91 s
+     - all six reached by step 14, depth 15
+     - 99 s
+
+The process times come from ``make formal`` runs of these tasks three at a
+time on the shared machine under load. Depth 17 for ``order`` and depth 20 for
+``tags`` and ``buffer`` also passed, but took 297 to 442 s each, too close to
+the budget of a task.
 
 An earlier form of the ``progress`` check, which counted the cycles a tag
 spends in the head register with the output always ready, found the

@@ -8,11 +8,11 @@ cover
 [options]
 ~cover: mode bmc
 cover: mode cover
-order: depth 17
-tags: depth 20
-buffer: depth 20
+order: depth 16
+tags: depth 19
+buffer: depth 19
 progress: depth 26
-cover: depth 17
+cover: depth 15
 
 [engines]
 smtbmc bitwuzla

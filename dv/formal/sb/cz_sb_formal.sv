@@ -70,7 +70,6 @@ module cz_sb_formal
   shader_req_t sh_req;
   logic sh_ret_ready;
   shader_ret_t sh_ret;
-  logic late_quad;
   logic idle;
 
   // 4x MSAA, context 0 late Z, context 1 early
@@ -122,7 +121,6 @@ module cz_sb_formal
       .sh_ret_valid_i(sh_ret_valid_i),
       .sh_ret_ready_o(sh_ret_ready),
       .sh_ret_i      (sh_ret),
-      .late_quad_o   (late_quad),
       .idle_o        (idle)
   );
 
@@ -392,6 +390,6 @@ module cz_sb_formal
   end
 
   logic unused;
-  assign unused = ^{late_quad, out_req, sh_req};
+  assign unused = ^{out_req, sh_req};
 
 endmodule
