@@ -340,9 +340,6 @@ Ports
    * - ``idle_o``
      - out
      - No packet in a stage or queue and no valid entry
-   * - ``late_quad_o``
-     - out
-     - One clock per quad allocated
 
 Assertions
 ----------

@@ -24,7 +24,6 @@ module cz_sb
     output logic        sh_ret_ready_o,
     input  shader_ret_t sh_ret_i,
 
-    output logic late_quad_o,
     output logic idle_o
 );
   `include "cz_assert.svh"
@@ -149,7 +148,6 @@ module cz_sb
       .sh_req_valid_o    (sh_req_valid_o),
       .sh_req_ready_i    (sh_req_ready_i),
       .sh_req_o          (sh_req_o),
-      .late_quad_o       (late_quad_o),
       .busy_o            (lookup_busy)
   );
 

@@ -56,7 +56,6 @@ module cz_sb_lookup
     input  logic        sh_req_ready_i,
     output shader_req_t sh_req_o,
 
-    output logic late_quad_o,
     output logic busy_o
 );
   `include "cz_assert.svh"
@@ -230,7 +229,6 @@ module cz_sb_lookup
   assign s_last_fire = s_fire && (s_left_next == '0);
   assign s_take = !s_valid_q || s_last_fire;
   assign alloc_o = s_fire;
-  assign late_quad_o = s_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

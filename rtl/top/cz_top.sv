@@ -144,7 +144,6 @@ module cz_top
   pkt_req_t join_req;
   logic sb_out_valid, sb_out_ready;
   ds_req_t sb_out;
-  logic sb_late_quad;
 
   // DATAPATH
   logic ds_req_valid, ds_req_ready;
@@ -451,7 +450,6 @@ module cz_top
       .sh_ret_valid_i(sh_ret_valid_i),
       .sh_ret_ready_o(sh_ret_ready),
       .sh_ret_i      (sh_ret_i),
-      .late_quad_o   (sb_late_quad),
       .idle_o        (sb_idle)
   );
 
@@ -604,10 +602,6 @@ module cz_top
     perf_evt.quad_late = quad_late;
     perf_evt.stall = pkt_valid_i && !pkt_ready;
   end
-
-  // PERF_QUADS_LATE counts quads when the datapath tests them
-  logic unused_sb_late_quad;
-  assign unused_sb_late_quad = sb_late_quad;
 
   // POWER CONTROLLER
   // Every valid or strobe toward a unit wakes it in the same cycle. Strobes

@@ -25,7 +25,6 @@ module tb_cz_sb;
   logic sh_ret_valid;
   logic sh_ret_ready;
   shader_ret_t sh_ret;
-  logic late_quad;
   logic idle;
 
   cz_sb dut (
@@ -45,7 +44,6 @@ module tb_cz_sb;
       .sh_ret_valid_i(sh_ret_valid),
       .sh_ret_ready_o(sh_ret_ready),
       .sh_ret_i      (sh_ret),
-      .late_quad_o   (late_quad),
       .idle_o        (idle)
   );
 
