@@ -347,9 +347,7 @@ binary, runs with ``+verilator+rand+reset+2`` and the seed, and keeps the log
 in ``build/tb/logs/<test>_<seed>.log``. Its exit code is 0 only when the log
 holds ``TEST PASSED`` and no error, assertion failure or fatal message.
 Errors do not stop the run, so one log shows every failing check. Parallel
-runs share one build, which a lock file serializes. With ``CZ_STANDIN=1`` the
-script builds against an empty stand-in of ``cz_top`` in ``build/tb_standin``
-to compile the testbench alone, and such a run always exits with 3.
+runs share one build, which a lock file serializes.
 
 .. list-table:: Directed tests
    :header-rows: 1

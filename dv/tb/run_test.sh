@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Usage: dv/tb/run_test.sh TESTNAME [SEED]
-# CZ_STANDIN=1 builds against the empty stand-in of cz_top; such a run never passes.
 set -u
 
 test_name=${1:?usage: run_test.sh TESTNAME [SEED]}
@@ -8,17 +7,12 @@ seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-if [[ ${CZ_STANDIN:-0} == 1 ]]; then
-  build=build/tb_standin
-  rtl_list=(rtl/pkg/cz_pkg.sv dv/tb/cz_top_standin.sv)
-else
-  build=build/tb
-  if [[ ! -f rtl/cz_top.f ]]; then
-    echo "run_test.sh: rtl/cz_top.f not found, cannot build the design" >&2
-    exit 2
-  fi
-  rtl_list=(-f rtl/cz_top.f)
+build=build/tb
+if [[ ! -f rtl/cz_top.f ]]; then
+  echo "run_test.sh: rtl/cz_top.f not found, cannot build the design" >&2
+  exit 2
 fi
+rtl_list=(-f rtl/cz_top.f)
 binary=$build/Vtb_top
 
 # Rebuild when any source is newer than the binary; the lock keeps parallel
@@ -58,10 +52,6 @@ verdict=fail
 if [[ $status == 0 ]] && grep -q '^TEST PASSED' "$log" &&
   ! grep -qE '%Error|%Fatal|Assertion failed|^TEST FAILED' "$log"; then
   verdict=pass
-fi
-if [[ ${CZ_STANDIN:-0} == 1 ]]; then
-  echo "$test_name seed $seed: stand-in build, result does not count (log $log)"
-  exit 3
 fi
 if [[ $verdict == pass ]]; then
   echo "$test_name seed $seed: PASSED"
