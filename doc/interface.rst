@@ -272,7 +272,7 @@ and 16 depths.
 
 The block takes a return in every cycle in which it is out of reset, because
 each of the 256 scoreboard tags has its own place in the return buffer, so
-``sh_ret_ready_o`` is high except during reset. A return with a tag the shader
+``sh_ret_ready_o`` is high except during reset (see `Reset`_). A return with a tag the shader
 does not hold is a protocol error. The shader must be reset together with the
 block: quads sent before a reset are never returned after it.
 
@@ -965,14 +965,20 @@ Reset
 -----
 
 The block has one clock domain, so a reset resets all of it. While ``rst_ni``
-is low and for two cycles after it rises, every ready output of the streaming
+is low and for three cycles after it rises, every ready output of the streaming
 ports is low, every valid output is low, ``apb_pready_o`` is low, ``irq_o`` is
-low and ``qactive_o`` is low. After reset every register holds its reset value,
+low and ``qactive_o`` is low. The block ignores its input valids,
+``apb_psel_i`` and its input readies for the same time, so no port transfers
+anything while the logic behind it is in reset. Two of these cycles are the
+reset synchronizer, and the third is a register that opens the ports once the
+synchronized reset has been released. After reset every register holds its reset value,
 the command FIFO is empty, no surface is set, every context is free, and both
 caches are empty. Dirty data in the caches at reset is lost, and memory is not
 written. Outstanding AXI transactions are abandoned, so the AXI subordinate
 must be reset together with the block. The first transfer on any port can
-happen in the first cycle in which the corresponding ready is high.
+happen in the fourth cycle after ``rst_ni`` rises, the first in which the
+corresponding ready can be high. An APB access whose setup phase starts on
+the edge where ``rst_ni`` rises completes in that cycle.
 
 A reset returns the Q-channel to Q_RUN in every state: ``qaccept_no`` is high
 and ``qdeny_o`` low while ``rst_ni`` is low and after it, even when the block
@@ -1109,7 +1115,8 @@ behave as follows.
 
 ``qactive_o`` is high, in every state, while the block holds work (a unit not
 idle, a word in the command FIFO, an open draw) or a tile, packet or shader
-return valid is offered, and low during reset. It is combinational from these
+return valid is offered, and low during reset and the three cycles after it.
+It is combinational from these
 inputs and the power controller must synchronize it.
 
 Exit

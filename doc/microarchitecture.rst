@@ -49,7 +49,11 @@ Interfaces between units
 
 Every unit has ``clk_i``, its gated clock from ``cz_pwr``, and ``rst_ni``,
 driven by ``cz_reset_sync`` in ``cz_top``, and an ``idle_o`` that is high when
-it holds no work. A unit may be gated whenever ``idle_o`` is high and no valid
+it holds no work. The synchronized reset reaches asynchronous reset pins
+only. Logic that has to know whether the block is out of reset (the port
+gating of ``cz_top``, the clock enables and ``qactive_o`` of ``cz_pwr``, and
+``sh_ret_ready_o`` of ``cz_sb``) reads a flag register instead, which the
+reset clears and which is set one cycle after the release. A unit may be gated whenever ``idle_o`` is high and no valid
 or strobe toward it is high, so ``idle_o`` must cover every state that still
 has to move. Streams use
 valid and ready with the usual rules. Strobes are one cycle long and have no

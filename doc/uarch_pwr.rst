@@ -169,8 +169,11 @@ Reset
 -----
 
 ``cz_pwr`` resets to ``Q_RUN`` with the synchronizer high and the hold
-counters at zero. Every gate is open while the synchronized reset is low, so
-the units see clock edges in reset as they would ungated. Assertion attempts
+counters at zero. A flag register is cleared by the reset and set in the
+first cycle after its release. Every gate is open while the flag is low, so
+the units see clock edges in reset as they would ungated, and ``qactive_o``
+is low for the same time. The gates and ``qactive_o`` take the flag and not
+the reset, so the synchronized reset drives reset pins only. Assertion attempts
 started before a reset in mid-traffic are cut off by those edges, and
 registers without reset load their inputs as without gating. The reported enables
 leave that term out, so PWR_STATUS reads zero from the first cycle after

@@ -239,8 +239,9 @@ pipeline change.
 Returns and release
 -------------------
 
-``sh_ret_ready_o`` is ``rst_ni`` itself, high in every cycle out of reset,
-because each tag has its own place in the return buffer. A return with tag
+``sh_ret_ready_o`` comes from a flop that is cleared by ``rst_ni`` and set
+in the first cycle after its release. It stays high from then on, because
+each tag has its own place in the return buffer. A return with tag
 ``Y`` writes the buffer, sets ``returned`` and, when ``Y`` is not waiting,
 pushes ``Y`` into the ready queue. When P releases ``Y``'s predecessor in the
 same cycle, ``Y`` still reads as waiting on the return side, and P takes ``Y``
@@ -423,9 +424,9 @@ Decisions where the contract is silent
   datapath to canonicalize.
 - The return coverage is cut by the request coverage at the release-queue
   head rather than at the return write. Both give the same mask.
-- ``sh_ret_ready_o`` is taken from ``rst_ni`` without a register, so that the
-  top level, which holds its readies low for two cycles after reset, opens
-  the port in the third cycle as the specification requires.
+- ``sh_ret_ready_o`` is a register of its own rather than ``rst_ni``, so the
+  reset reaches reset pins only. It rises in the cycle in which the top level
+  opens its ports, one cycle after the synchronized reset is released.
 - Packets are taken in arrival order. An early packet behind a late or
   converted packet therefore waits until that packet has entered S, which
   needs a free tag and room in the shader request queue. With all 256 tags in

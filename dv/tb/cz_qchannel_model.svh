@@ -333,7 +333,7 @@ class cz_qchannel_model;
   // follows the command FIFO, which holds exactly the words pushed since the request
   local function void check_active(bit active, bit offered);
     bit expected;
-    if (cycles_out_of_reset <= 2) return;
+    if (cycles_out_of_reset <= 3) return;
     if (offered && !active)
       violation("qactive_o low while a tile, packet or shader return valid is offered");
     if (state != QStopped || !accepted_q || sample_count - push_sample <= 1) return;

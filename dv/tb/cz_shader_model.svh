@@ -104,7 +104,7 @@ class cz_shader_model;
       cycles_out_of_reset++;
 
       // Return handshake
-      if (cycles_out_of_reset > 2 && !vif.cb.return_ready) begin
+      if (cycles_out_of_reset > 3 && !vif.cb.return_ready) begin
         ready_reports++;
         if (ready_reports <= 5)
           tb_error($sformatf("sh_ret_ready_o low %0d cycles after reset", cycles_out_of_reset));

@@ -64,10 +64,23 @@ module cz_pwr
   );
 
   // ===========================================================================
+  // OUT OF RESET
+  // ===========================================================================
+  // Low in reset and for one cycle after it. The enables and qactive_o take
+  // this flag, so the reset net reaches reset pins only.
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_q <= 1'b0;
+    else run_q <= 1'b1;
+  end
+
+  // ===========================================================================
   // CLOCK ENABLES
   // ===========================================================================
-  // Every unit is clocked during reset, so assertion attempts and pipeline
-  // registers without reset see the reset edges as they would ungated.
+  // Every unit is clocked during reset and the cycle after it, so assertion
+  // attempts and pipeline registers without reset see the reset edges as they
+  // would ungated.
   //
   // The command front end receives strobes from every other unit, so it runs
   // whenever any of them runs. Its register access term is kept out of the
@@ -88,10 +101,10 @@ module cz_pwr
   for (genvar u = 0; u < NumPwrUnits; u++) begin : g_unit
     if (u == Cmd) begin : g_cmd
       assign work[u] = !idle_i[u] || wake_i[u] || others_on;
-      assign gate_en[u] = clk_en_o[u] || apb_psel_i || !rst_ni;
+      assign gate_en[u] = clk_en_o[u] || apb_psel_i || !run_q;
     end else begin : g_other
       assign work[u] = !idle_i[u] || wake_i[u];
-      assign gate_en[u] = clk_en_o[u] || !rst_ni;
+      assign gate_en[u] = clk_en_o[u] || !run_q;
     end
 
     assign hold_busy[u] = (hold_q[u] != '0);
@@ -158,7 +171,7 @@ module cz_pwr
 
   assign qaccept_no = accept_n_q;
   assign qdeny_o = deny_q;
-  assign qactive_o = rst_ni && (!units_idle || cmd_pending_i || draw_open_i || ext_valid_i);
+  assign qactive_o = run_q && (!units_idle || cmd_pending_i || draw_open_i || ext_valid_i);
 
   assign quiesce_o = (state_q != Q_RUN) && (state_q != Q_DENIED);
   assign flush_valid_o = (state_q == Q_FLUSH);
@@ -209,6 +222,8 @@ module cz_pwr
     `CZ_ASSERT(pwr_off_after_idle, block_idle && (idle_run_q >= IdleRunWidth'(16)) |-> !clk_en_o[u])
   end
   `CZ_ASSERT(pwr_apb_clocked, apb_psel_i |-> gate_en[Cmd])
+  `CZ_ASSERT(pwr_clocked_until_run, !run_q |-> (&gate_en))
+  `CZ_ASSERT(pwr_inactive_until_run, !run_q |-> !qactive_o)
   `CZ_ASSERT(pwr_cmd_covers_units, (|(clk_en_o & ~(NumPwrUnits'(1) << Cmd))) |-> clk_en_o[Cmd])
 
   // Handshake outputs move only in response to the request

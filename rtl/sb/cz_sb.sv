@@ -34,11 +34,17 @@ module cz_sb
   // ===========================================================================
   // RETURN PORT
   // ===========================================================================
-  // Ready follows the reset itself, because a register behind it would keep
-  // the port closed for one more cycle than the specification allows.
+  // Ready rises one cycle after reset release from a flag of its own, so the
+  // reset net reaches reset pins only.
+  logic ret_open_q;
   logic ret_fire;
 
-  assign sh_ret_ready_o = rst_ni;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ret_open_q <= 1'b0;
+    else ret_open_q <= 1'b1;
+  end
+
+  assign sh_ret_ready_o = ret_open_q;
   assign ret_fire = sh_ret_valid_i && sh_ret_ready_o;
 
   // ===========================================================================
@@ -273,6 +279,7 @@ module cz_sb
   `CZ_ASSERT_HANDSHAKE(sh_req_hs, sh_req_valid_o, sh_req_ready_i, sh_req_o)
   `CZ_ASSERT_HANDSHAKE(sh_ret_hs, sh_ret_valid_i, sh_ret_ready_o, sh_ret_i)
   `CZ_ASSERT(ret_ready_stays, sh_ret_ready_o |=> sh_ret_ready_o)
+  `CZ_ASSERT(ret_closed_until_open, !ret_open_q |-> !ret_fire)
   `CZ_ASSERT(merge_window, early_head_valid |-> 32'(seq_t'(early_head.rl - ro_q)) <= RelQueueDepth)
   `CZ_ASSERT_KNOWN(in_ready_known, in_ready_o)
   `CZ_ASSERT_KNOWN(out_valid_known, out_valid_o)

@@ -85,7 +85,16 @@ module cz_top
 
 
   // PORT GATING
-  // Ports take and offer nothing until the synchronized reset has been released.
+  // Ports take and offer nothing until the cycle after the synchronized reset
+  // has been released. The flag gates both sides of every handshake, so no
+  // unit sees a transfer the port did not show.
+  logic ports_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) ports_open_q <= 1'b0;
+    else ports_open_q <= 1'b1;
+  end
+
   logic
       apb_pready,
       irq,
@@ -101,19 +110,46 @@ module cz_top
       axi_w_valid,
       axi_b_ready;
 
-  assign apb_pready_o = rst_n && apb_pready;
-  assign irq_o = rst_n && irq;
-  assign tile_ready_o = rst_n && tile_ready;
-  assign hiz_valid_o = rst_n && hiz_valid;
-  assign pkt_ready_o = rst_n && pkt_ready;
-  assign res_valid_o = rst_n && res_valid;
-  assign sh_req_valid_o = rst_n && sh_req_valid;
-  assign sh_ret_ready_o = rst_n && sh_ret_ready;
-  assign axi_ar_valid_o = rst_n && axi_ar_valid;
-  assign axi_r_ready_o = rst_n && axi_r_ready;
-  assign axi_aw_valid_o = rst_n && axi_aw_valid;
-  assign axi_w_valid_o = rst_n && axi_w_valid;
-  assign axi_b_ready_o = rst_n && axi_b_ready;
+  assign apb_pready_o = ports_open_q && apb_pready;
+  assign irq_o = ports_open_q && irq;
+  assign tile_ready_o = ports_open_q && tile_ready;
+  assign hiz_valid_o = ports_open_q && hiz_valid;
+  assign pkt_ready_o = ports_open_q && pkt_ready;
+  assign res_valid_o = ports_open_q && res_valid;
+  assign sh_req_valid_o = ports_open_q && sh_req_valid;
+  assign sh_ret_ready_o = ports_open_q && sh_ret_ready;
+  assign axi_ar_valid_o = ports_open_q && axi_ar_valid;
+  assign axi_r_ready_o = ports_open_q && axi_r_ready;
+  assign axi_aw_valid_o = ports_open_q && axi_aw_valid;
+  assign axi_w_valid_o = ports_open_q && axi_w_valid;
+  assign axi_b_ready_o = ports_open_q && axi_b_ready;
+
+  logic
+      apb_psel,
+      tile_valid,
+      hiz_ready,
+      pkt_valid,
+      res_ready,
+      sh_req_ready,
+      sh_ret_valid,
+      axi_ar_ready,
+      axi_r_valid,
+      axi_aw_ready,
+      axi_w_ready,
+      axi_b_valid;
+
+  assign apb_psel = ports_open_q && apb_psel_i;
+  assign tile_valid = ports_open_q && tile_valid_i;
+  assign hiz_ready = ports_open_q && hiz_ready_i;
+  assign pkt_valid = ports_open_q && pkt_valid_i;
+  assign res_ready = ports_open_q && res_ready_i;
+  assign sh_req_ready = ports_open_q && sh_req_ready_i;
+  assign sh_ret_valid = ports_open_q && sh_ret_valid_i;
+  assign axi_ar_ready = ports_open_q && axi_ar_ready_i;
+  assign axi_r_valid = ports_open_q && axi_r_valid_i;
+  assign axi_aw_ready = ports_open_q && axi_aw_ready_i;
+  assign axi_w_ready = ports_open_q && axi_w_ready_i;
+  assign axi_b_valid = ports_open_q && axi_b_valid_i;
 
   // SHARED STATE
   surface_t surface;
@@ -222,7 +258,7 @@ module cz_top
   cz_cmd u_cmd (
       .clk_i              (unit_clk[PWR_CMD]),
       .rst_ni             (rst_n),
-      .apb_psel_i         (apb_psel_i),
+      .apb_psel_i         (apb_psel),
       .apb_penable_i      (apb_penable_i),
       .apb_pwrite_i       (apb_pwrite_i),
       .apb_paddr_i        (apb_paddr_i),
@@ -233,7 +269,7 @@ module cz_top
       .apb_prdata_o       (apb_prdata_o),
       .apb_pslverr_o      (apb_pslverr_o),
       .irq_o              (irq),
-      .tile_valid_i       (tile_valid_i),
+      .tile_valid_i       (tile_valid),
       .tile_ready_o       (tile_ready),
       .tile_i             (tile_i),
       .tile_valid_o       (tile_ctx_valid),
@@ -339,7 +375,7 @@ module cz_top
       .rsvd_ready_o           (rsvd_ready),
       .rsvd_i                 (rsvd),
       .hiz_valid_o            (hiz_valid),
-      .hiz_ready_i            (hiz_ready_i),
+      .hiz_ready_i            (hiz_ready),
       .hiz_o                  (hiz_o),
       .widen_valid_o          (widen_valid),
       .widen_ready_i          (widen_ready),
@@ -423,7 +459,7 @@ module cz_top
       .job_valid_i(job_valid),
       .job_ready_o(job_ready),
       .job_i      (job),
-      .pkt_valid_i(pkt_valid_i),
+      .pkt_valid_i(pkt_valid),
       .pkt_ready_o(pkt_ready),
       .pkt_i      (pkt_i),
       .req_valid_o(join_valid),
@@ -445,9 +481,9 @@ module cz_top
       .out_ready_i   (sb_out_ready),
       .out_o         (sb_out),
       .sh_req_valid_o(sh_req_valid),
-      .sh_req_ready_i(sh_req_ready_i),
+      .sh_req_ready_i(sh_req_ready),
       .sh_req_o      (sh_req_o),
-      .sh_ret_valid_i(sh_ret_valid_i),
+      .sh_ret_valid_i(sh_ret_valid),
       .sh_ret_ready_o(sh_ret_ready),
       .sh_ret_i      (sh_ret_i),
       .idle_o        (sb_idle)
@@ -487,7 +523,7 @@ module cz_top
       .tc_wr_data_o      (tc_wr_data),
       .tc_wr_stencil_o   (tc_wr_stencil),
       .res_valid_o       (res_valid),
-      .res_ready_i       (res_ready_i),
+      .res_ready_i       (res_ready),
       .res_o             (res_o),
       .release_valid_o   (release_valid),
       .release_o         (release_tile),
@@ -568,18 +604,18 @@ module cz_top
       .wr_rsp_ready_i (wr_rsp_ready),
       .wr_rsp_o       (wr_rsp),
       .axi_ar_valid_o (axi_ar_valid),
-      .axi_ar_ready_i (axi_ar_ready_i),
+      .axi_ar_ready_i (axi_ar_ready),
       .axi_ar_o       (axi_ar_o),
-      .axi_r_valid_i  (axi_r_valid_i),
+      .axi_r_valid_i  (axi_r_valid),
       .axi_r_ready_o  (axi_r_ready),
       .axi_r_i        (axi_r_i),
       .axi_aw_valid_o (axi_aw_valid),
-      .axi_aw_ready_i (axi_aw_ready_i),
+      .axi_aw_ready_i (axi_aw_ready),
       .axi_aw_o       (axi_aw_o),
       .axi_w_valid_o  (axi_w_valid),
-      .axi_w_ready_i  (axi_w_ready_i),
+      .axi_w_ready_i  (axi_w_ready),
       .axi_w_o        (axi_w_o),
-      .axi_b_valid_i  (axi_b_valid_i),
+      .axi_b_valid_i  (axi_b_valid),
       .axi_b_ready_o  (axi_b_ready),
       .axi_b_i        (axi_b_i),
       .axi_err_valid_o(axi_err_valid),
@@ -592,15 +628,15 @@ module cz_top
   // PERFORMANCE EVENTS
   always_comb begin
     perf_evt = '0;
-    perf_evt.tile_in = tile_valid_i && tile_ready && !tile_i.end_of_draw;
+    perf_evt.tile_in = tile_valid && tile_ready && !tile_i.end_of_draw;
     perf_evt.tile_reject = tile_answer_evt_valid && (tile_answer_evt == HIZ_REJECT);
     perf_evt.tile_accept = tile_answer_evt_valid && (tile_answer_evt == HIZ_ACCEPT);
     perf_evt.tile_fine = tile_answer_evt_valid && (tile_answer_evt == HIZ_FINE);
-    perf_evt.packet = pkt_valid_i && pkt_ready;
+    perf_evt.packet = pkt_valid && pkt_ready;
     perf_evt.samples_tested = samples_tested;
     perf_evt.samples_passed = samples_passed;
     perf_evt.quad_late = quad_late;
-    perf_evt.stall = pkt_valid_i && !pkt_ready;
+    perf_evt.stall = pkt_valid && !pkt_ready;
   end
 
   // POWER CONTROLLER
@@ -671,6 +707,27 @@ module cz_top
   `CZ_ASSERT_KNOWN(top_sh_ret_ready_known, sh_ret_ready_o)
   `CZ_ASSERT_KNOWN(top_irq_known, irq)
   `CZ_ASSERT(top_flush_alone, !(dec_clr_valid && pwr_flush_valid))
+
+  // No handshake on either side of a port before it opens
+  `CZ_ASSERT(top_closed_apb, !ports_open_q |-> !apb_pready_o && !(apb_psel && apb_penable_i))
+  `CZ_ASSERT(top_closed_tile,
+             !ports_open_q |-> !(tile_valid_i && tile_ready_o) && !(tile_valid && tile_ready))
+  `CZ_ASSERT(top_closed_hiz,
+             !ports_open_q |-> !(hiz_valid_o && hiz_ready_i) && !(hiz_valid && hiz_ready))
+  `CZ_ASSERT(top_closed_packet,
+             !ports_open_q |-> !(pkt_valid_i && pkt_ready_o) && !(pkt_valid && pkt_ready))
+  `CZ_ASSERT(top_closed_result,
+             !ports_open_q |-> !(res_valid_o && res_ready_i) && !(res_valid && res_ready))
+  `CZ_ASSERT(
+      top_closed_shader,
+      !ports_open_q |-> !(sh_req_valid_o && sh_req_ready_i) && !(sh_req_valid && sh_req_ready) && !(sh_ret_valid_i && sh_ret_ready_o) && !(sh_ret_valid && sh_ret_ready))
+  `CZ_ASSERT(
+      top_closed_axi_read,
+      !ports_open_q |-> !(axi_ar_valid_o && axi_ar_ready_i) && !(axi_ar_valid && axi_ar_ready) && !(axi_r_valid_i && axi_r_ready_o) && !(axi_r_valid && axi_r_ready))
+  `CZ_ASSERT(
+      top_closed_axi_write,
+      !ports_open_q |-> !(axi_aw_valid_o && axi_aw_ready_i) && !(axi_aw_valid && axi_aw_ready) && !(axi_w_valid_o && axi_w_ready_i) && !(axi_w_valid && axi_w_ready) && !(axi_b_valid_i && axi_b_ready_o) && !(axi_b_valid && axi_b_ready))
+  `CZ_ASSERT(top_closed_irq, !ports_open_q |-> !irq_o && !qactive_o)
   `CZ_ASSERT(top_quiesced_no_tile, quiesce |-> !tile_ready)
   `CZ_ASSERT(top_quiesced_axi_quiet, !qaccept_no |-> !axi_ar_valid && !axi_aw_valid && !axi_w_valid)
   `CZ_ASSERT(top_gated_no_answer, !unit_clk_en[PWR_HIZ] |-> !hiz_valid)
