@@ -205,7 +205,7 @@ synth-timing: synth-sdc
 	CZ_SYN_LIBS="$$($(SYN_FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES://')" \
 	CZ_SYN_NETLIST=$(SYN_NETLIST) CZ_SYN_SDC=$(SYN_SDC) CZ_SYN_TOP=$(SYN_TOP) \
 	  $(STA) -no_init -no_splash -exit syn/synth_timing.tcl > $(SYN_TIMING) 2>&1
-	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== WORST REGISTER PATH" "== SUMMARY" "== UNITS" "Startpoint:" "^tns " "^wns " "^worst slack "; do \
+	@for section in "== WORST PATH" "== WORST ENDPOINTS" "== WORST REGISTER PATH" "== SUMMARY" "== UNITS" "Startpoint:" "^tns " "^wns " "^worst slack " "^recovery removal checks "; do \
 	  grep -q "$$section" $(SYN_TIMING) || { echo "timing report lacks '$$section'"; exit 1; }; \
 	done
 	@! grep -E "^(Error|\[ERROR)|^Warning: .*(not found|unknown)" $(SYN_TIMING)

@@ -127,12 +127,13 @@ and the SDC, and writes ``build/syn/<top>_timing.rpt`` with these sections:
   register,
 - the worst hold path,
 - TNS, WNS, the worst slack and the number of violating endpoints,
+- whether recovery and removal checks were on (``recovery removal checks
+  off``), which the summary repeats,
 - per instance of the top module, the worst slack, TNS and number of
-  violating endpoints of its registers and ports,
-- in the chip run, the worst path, the 20 worst endpoints, the worst slack
-  and the number of violating endpoints with the reset synchronizer's cells
-  cut (``WITHOUT RESET SYNCHRONIZER``). The summary's figures are those of
-  the full report.
+  violating endpoints of its registers and ports.
+
+No section cuts a cell or a net, so the summary's figures time every data
+pin of the netlist.
 
 At the end ``syn/synth_summary.py`` prints the run time, cells, area,
 register bits, macros and slack, and the same figures per instance of the top
@@ -205,11 +206,18 @@ unit run ``rst_ni`` is the synchronized reset, which drives asynchronous reset
 pins only, and their recovery checks are off before placement. We add no
 exception of our own.
 
+The synchronized reset drives asynchronous reset pins only. Logic that must
+know whether the block is out of reset reads a flag register that the reset
+clears and that is set one cycle after the release, so no data pin is
+reached from the reset net. OpenSTA does not time through the reset-to-output
+arcs of the flops (``sta_preset_clear_arcs_enabled`` keeps its default of
+off), so the reset net's delay reaches no data path.
+
 The timing script turns off recovery and removal checks. Before placement
 the synchronized reset is one unbuffered net that reaches every flop, so
 these checks would only report the missing buffer tree. They are timed again
 after placement. This is a setting of the synthesis report and not part of
-the SDC.
+the SDC, and the summary prints it as ``recovery and removal checks off``.
 
 RAM macros
 ----------

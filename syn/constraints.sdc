@@ -27,6 +27,13 @@ set_output_delay -min $port_min -clock clk_i [all_outputs]
 # path from the pin itself needs timing.
 set_false_path -from [get_ports rst_ni]
 
+# The synchronized reset reaches asynchronous reset pins only, and no data
+# pin. Its release from the synchronizer's last flop is a timed path, so
+# recovery and removal checks apply to every reset pin once placement has
+# buffered the net. No exception here cuts the synchronizer. The synthesis
+# timing report alone turns those checks off, because before placement the
+# net is one unbuffered driver of every flop.
+
 # qreq_ni is asynchronous by the Q-channel protocol and is sampled only by a
 # two-flop synchronizer. Only the chip has this port, so a unit run skips it.
 if {[llength [get_ports -quiet qreq_ni]] > 0} {

@@ -121,9 +121,11 @@ def parse_timing(path):
     tns = re.search(r"^tns max\s+(-?[\d.]+)", text, re.M) or re.search(r"^tns\s+(-?[\d.]+)", text, re.M)
     count = re.search(r"^violating endpoints\s+(\d+)", text, re.M)
     worst = re.search(r"^worst slack max\s+(-?[\d.]+)", text, re.M)
-    if not (wns and tns and count and worst):
-        fail(f"no WNS, TNS, worst slack or violating endpoints in {path}")
-    return float(wns.group(1)), float(tns.group(1)), int(count.group(1)), float(worst.group(1))
+    recovery = re.search(r"^recovery removal checks (on|off)$", text, re.M)
+    if not (wns and tns and count and worst and recovery):
+        fail(f"no WNS, TNS, worst slack, violating endpoints or recovery setting in {path}")
+    return (float(wns.group(1)), float(tns.group(1)), int(count.group(1)), float(worst.group(1)),
+            recovery.group(1))
 
 
 def parse_runtime(path):
@@ -165,7 +167,7 @@ def main():
             macros[name] = macros.get(name, 0) + count
         units[instance] = {"cells": unit_cells, "area": unit_area, "flops": unit_flops,
                            "macros": sum(unit_macros.values())}
-    wns, tns, violating, worst = parse_timing(args.timing)
+    wns, tns, violating, worst, recovery = parse_timing(args.timing)
     minutes = parse_runtime(args.time)
     macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
     print(f"top              {args.top}")
@@ -178,6 +180,10 @@ def main():
     print(f"wns              {wns:.1f} ps")
     print(f"tns              {tns:.1f} ps")
     print(f"violating        {violating}")
+    if recovery == "off":
+        print("recovery         recovery and removal checks off, left to placement")
+    else:
+        print("recovery         recovery and removal checks on")
 
     timing = parse_unit_timing(args.timing)
     if len(units) > 1:

@@ -6,7 +6,9 @@ link_design $::env(CZ_SYN_TOP)
 read_sdc $::env(CZ_SYN_SDC)
 
 # Recovery and removal checks stay off until placement buffers the reset net.
-# In the synthesized netlist one unbuffered net drives every flop's reset pin.
+# In the synthesized netlist the synchronized reset is one unbuffered net to
+# every flop's reset pin, so these checks would only report the missing tree.
+# Data pins are timed in full, and the summary line below states the setting.
 set sta_recovery_removal_checks_enabled 0
 
 puts "== WORST PATH"
@@ -30,6 +32,7 @@ report_tns -digits 1
 report_wns -digits 1
 report_worst_slack -max -digits 1
 puts "violating endpoints [sta::endpoint_violation_count max]"
+puts "recovery removal checks [expr {$sta_recovery_removal_checks_enabled ? {on} : {off}}]"
 
 # Setup slack of every register and output endpoint, summed per instance of
 # the top module. Ports count as the top's own endpoints.
@@ -60,16 +63,4 @@ foreach pin [concat [all_registers -data_pins] [all_outputs]] {
 foreach unit [lsort [dict keys $unit_worst]] {
   puts [format "unit %-16s worst %8.1f tns %10.1f violating %d" $unit \
     [dict get $unit_worst $unit] [dict get $unit_tns $unit] [dict get $unit_count $unit]]
-}
-
-# Before placement the synchronized reset is one unbuffered net to every flop
-# of the chip, and the logic that takes the reset as data inherits its delay.
-# The last section cuts the synchronizer's cells to time the rest of the logic.
-if {[llength [get_cells -quiet u_reset_sync/*]] > 0} {
-  set_disable_timing [get_cells u_reset_sync/*]
-  puts "== WITHOUT RESET SYNCHRONIZER"
-  report_checks -path_delay max -fields {fanout} -digits 1
-  report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
-  report_worst_slack -max -digits 1
-  puts "violating endpoints without reset synchronizer [sta::endpoint_violation_count max]"
 }
