@@ -423,6 +423,18 @@ Tests
        frame, and a full 1x D24 storm with the compressed image and the image
        after DECOMPRESS
      - Reset with the write-back path full
+   * - ``reset_first_cycle``
+     - Three resets (idle, then twice with late quads at the shader and fills
+       on AXI), each followed by CMD_PUSH writes set up on the edge where
+       ``rst_ni`` rises with no CMD_SPACE read, the draw's tiles offered in the
+       cycle after its DRAW_BEGIN push, every ready of the testbench high, and
+       memory and shader answering in the cycle after each request. A monitor
+       checks that every ready and valid output, ``apb_pready_o``, ``irq_o``
+       and ``qactive_o`` stay low for three cycles after the rise, that the
+       first access completes in the fourth, and that every port moves data,
+       and the model checks the results and the image after DECOMPRESS
+     - First transfer on every port after reset, at the earliest cycle the
+       specification allows
 
 Metrics
 -------

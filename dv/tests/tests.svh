@@ -64,3 +64,4 @@
 `include "test_writeback_backpressure.svh"
 `include "test_decompress_reset.svh"
 `include "test_writeback_reset.svh"
+`include "test_reset_first_cycle.svh"
