@@ -2,7 +2,9 @@
 module cz_tile_fill
   import cz_pkg::*;
   import cz_tile_pkg::*;
-(
+#(
+    parameter int unsigned QueueDepth = 32  // miss queue, the reservation window
+) (
     input logic     clk_i,
     input logic     rst_ni,
     // Only the mode, format, bases and clear values are used
@@ -64,7 +66,6 @@ module cz_tile_fill
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned QueueDepth = 32;
   localparam int unsigned PtrWidth = $clog2(QueueDepth) + 1;
   localparam int unsigned StenBeats = 8;
 
@@ -574,7 +575,7 @@ module cz_tile_fill
       pb = 3'(b) - 3'(op_base);
       for (int unsigned j = 0; j < PktSamples; j++) begin
         fdw_depth_o[b][DepthWidth*j+:DepthWidth] =
-            op_block_q[block_sample(msaa, pb, 5'(j%block_lanes(msaa)))];
+            op_block_q[block_sample(msaa, pb, 5'(j)&5'(block_lanes(msaa)-1))];
       end
       for (int unsigned lane = 0; lane < PktSamples; lane++) begin
         fdw_sten_o[b][StencilWidth*lane+:StencilWidth] =

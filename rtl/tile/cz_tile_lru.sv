@@ -2,7 +2,9 @@
 module cz_tile_lru
   import cz_pkg::*;
   import cz_tile_pkg::*;
-(
+#(
+    parameter int unsigned Depth = MaxSlots
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -19,8 +21,10 @@ module cz_tile_lru
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned RamDepth = MaxSlots;
-  localparam int unsigned RamCountWidth = SlotWidth + 1;
+  localparam int unsigned RamDepth = Depth;
+  localparam int unsigned RamCountWidth = $clog2(RamDepth) + 1;
+
+  typedef logic [$clog2(RamDepth)-1:0] ptr_t;
 
   // ===========================================================================
   // HEAD
@@ -35,8 +39,8 @@ module cz_tile_lru
   slot_t ram_rdata;
 
   logic [RamCountWidth-1:0] ram_count_d, ram_count_q;
-  slot_t wr_ptr_d, wr_ptr_q;
-  slot_t rd_ptr_d, rd_ptr_q;
+  ptr_t wr_ptr_d, wr_ptr_q;
+  ptr_t rd_ptr_d, rd_ptr_q;
 
   logic pop;
   logic push;

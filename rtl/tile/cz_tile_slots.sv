@@ -2,7 +2,12 @@
 module cz_tile_slots
   import cz_pkg::*;
   import cz_tile_pkg::*;
-(
+#(
+    // Fewer slots only for proofs at reduced size
+    parameter  int unsigned GroupSlots = 32,
+    parameter  int unsigned NumGroups  = MaxSlots / GroupSlots,
+    localparam int unsigned Slots      = NumGroups * GroupSlots
+) (
     input logic     clk_i,
     input logic     rst_ni,
     // Only the mode, format, bases and clear values are used
@@ -46,9 +51,9 @@ module cz_tile_slots
     input block_mask_t ferr_blocks_i,
     input logic        ferr_sten_i,
 
-    output logic  [MaxSlots-1:0] gather_pending_o,
-    input  logic                 gat_done_valid_i,
-    input  slot_t                gat_done_slot_i,
+    output logic  [Slots-1:0] gather_pending_o,
+    input  logic              gat_done_valid_i,
+    input  slot_t             gat_done_slot_i,
 
     output logic          evict_valid_o,
     input  logic          evict_ready_i,
@@ -68,8 +73,6 @@ module cz_tile_slots
   localparam int unsigned RefWidth = 8;
   localparam int unsigned PendWidth = 3;
   localparam int unsigned CountWidth = SlotWidth + 1;
-  localparam int unsigned GroupSlots = 32;
-  localparam int unsigned NumGroups = MaxSlots / GroupSlots;
   localparam int unsigned IndexWidth = $clog2(GroupSlots);
   localparam int unsigned GroupWidth = $clog2(NumGroups);
 
@@ -89,12 +92,12 @@ module cz_tile_slots
   logic [CountWidth-1:0] slot_count;
 
   assign msaa = surface_i.msaa;
-  assign slot_count = num_slots(msaa);
+  assign slot_count = (num_slots(msaa) > CountWidth'(Slots)) ? CountWidth'(Slots) : num_slots(msaa);
 
   // Slot numbers split into a group and an index within it
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic group_t group_of(slot_t slot);
-    return slot[SlotWidth-1-:GroupWidth];
+    return slot[IndexWidth+:GroupWidth];
   endfunction
 
   function automatic index_t index_of(slot_t slot);
@@ -542,7 +545,9 @@ module cz_tile_slots
     end
   end
 
-  cz_tile_lru u_lru (
+  cz_tile_lru #(
+      .Depth(Slots)
+  ) u_lru (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (drop_o),
