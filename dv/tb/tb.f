@@ -1,3 +1,6 @@
+dv/formal/tile/cz_tile_slots_check.sv
+dv/formal/tile/cz_tile_fill_check.sv
+dv/formal/tile/cz_tile_own_bind.sv
 dv/tb/cz_tb_if.sv
 -f dv/model/model.f
 dv/tb/cz_tb_pkg.sv

@@ -8,5 +8,8 @@ rtl/tile/cz_tile_decoder.sv
 rtl/tile/cz_tile_fill.sv
 rtl/tile/cz_tile_evict.sv
 rtl/tile/cz_tile_cache.sv
+dv/formal/tile/cz_tile_slots_check.sv
+dv/formal/tile/cz_tile_fill_check.sv
+dv/formal/tile/cz_tile_own_bind.sv
 -f dv/model/model.f
 dv/unit/tile/tb_cz_tile_cache.sv

@@ -1,0 +1,124 @@
+// Simulation checker of fill ownership, bound into cz_tile_cache at full size: writes follow the allocation of their job.
+module cz_tile_fill_check
+  import cz_pkg::*;
+  import cz_tile_pkg::*;
+#(
+    parameter  int unsigned QueueDepth = 32,
+    parameter  int unsigned Slots      = MaxSlots,
+    localparam int unsigned PtrWidth   = $clog2(QueueDepth) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocations of the slot table
+    input logic  alloc_i,
+    input slot_t alloc_slot_i,
+
+    // Fill engine events
+    input logic                      job_push_i,
+    input fill_job_t                 job_i,
+    input logic       [PtrWidth-1:0] wr_ptr_i,
+    input logic       [PtrWidth-1:0] dat_ptr_i,
+    input logic       [PtrWidth-1:0] clr_ptr_i,
+    input logic                      stage_done_i,
+    input logic                      dat_buf_i,
+    input logic                      dec_buf_i,
+    input logic                      sten_taken_i,
+    input logic                      dec_push_i,
+    input logic                      dec_pop_i,
+    input logic                      sten_load_i,
+    input logic                      op_valid_i,
+    input slot_t                     op_slot_i,
+    input slot_t                     clr_slot_i,
+    input bank_mask_t                fdw_req_i,
+    input bank_mask_t                fdw_grant_i,
+    input bank_mask_t                cdw_req_i,
+    input bank_mask_t                cdw_grant_i,
+    input logic                      done_a_valid_i,
+    input slot_t                     done_a_slot_i,
+    input logic                      done_b_valid_i,
+    input slot_t                     done_b_slot_i,
+    input logic                      ferr_valid_i,
+    input slot_t                     ferr_slot_i,
+    input logic                      empty_i
+);
+  `include "cz_assert.svh"
+
+`ifndef SYNTHESIS
+  localparam int unsigned IndexWidth = PtrWidth - 1;
+
+  // ===========================================================================
+  // ALLOCATION GENERATIONS
+  // ===========================================================================
+  // Every job carries the generation of its slot at its push, and every
+  // holder of it inside the fill engine carries that number along.
+  int unsigned gen_q[Slots];
+  int unsigned queue_gen_q[QueueDepth];
+  int unsigned stage_gen_q[2];
+  int unsigned dec_gen_q[$];
+  int unsigned sten_gen_q;
+  int unsigned op_gen_q;
+  int unsigned parts_q[Slots];
+  int unsigned parts_total;
+  int unsigned job_gen;
+  int unsigned dat_gen;
+  int unsigned clr_gen;
+  int unsigned dec_gen;
+  int unsigned job_parts;
+
+  always_comb begin
+    job_gen = gen_q[job_i.slot] + ((alloc_i && alloc_slot_i == job_i.slot) ? 1 : 0);
+    dat_gen = queue_gen_q[dat_ptr_i[IndexWidth-1:0]];
+    clr_gen = queue_gen_q[clr_ptr_i[IndexWidth-1:0]];
+    dec_gen = stage_gen_q[dec_buf_i];
+    job_parts = ((job_i.read_blocks != '0) ? 1 : 0) + (job_i.sten_read ? 1 : 0) +
+        (((job_i.clear_blocks != '0) || job_i.sten_clear) ? 1 : 0);
+    parts_total = 0;
+    for (int unsigned s = 0; s < Slots; s++) parts_total = parts_total + parts_q[s];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        gen_q[s]   <= 0;
+        parts_q[s] <= 0;
+      end
+      dec_gen_q.delete();
+    end else begin
+      if (alloc_i) gen_q[alloc_slot_i] <= gen_q[alloc_slot_i] + 1;
+      if (job_push_i) queue_gen_q[wr_ptr_i[IndexWidth-1:0]] <= job_gen;
+      if (stage_done_i) stage_gen_q[dat_buf_i] <= dat_gen;
+      if (sten_taken_i) sten_gen_q <= dat_gen;
+      if (sten_load_i) op_gen_q <= sten_gen_q;
+      else if (dec_pop_i && dec_gen_q.size() != 0) op_gen_q <= dec_gen_q[0];
+      if (dec_pop_i && dec_gen_q.size() != 0) void'(dec_gen_q.pop_front());
+      if (dec_push_i) dec_gen_q.push_back(dec_gen);
+      for (int unsigned s = 0; s < Slots; s++) begin
+        parts_q[s] <= parts_q[s] + ((job_push_i && job_i.slot == slot_t'(s)) ? job_parts : 0) -
+            ((done_a_valid_i && done_a_slot_i == slot_t'(s)) ? 1 : 0) -
+            ((done_b_valid_i && done_b_slot_i == slot_t'(s)) ? 1 : 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CHECKS
+  // ===========================================================================
+  `CZ_ASSERT(own_decoder_order, dec_pop_i |-> dec_gen_q.size() != 0)
+  `CZ_ASSERT(own_fill_write_current,
+             (fdw_req_i & fdw_grant_i) != '0 |-> op_gen_q == gen_q[op_slot_i])
+  `CZ_ASSERT(own_clear_write_current,
+             (cdw_req_i & cdw_grant_i) != '0 |-> clr_gen == gen_q[clr_slot_i])
+  `CZ_ASSERT(own_fill_error_current,
+             ferr_valid_i |-> (sten_load_i ? sten_gen_q : dec_gen) == gen_q[ferr_slot_i])
+  `CZ_ASSERT(own_done_a_current, done_a_valid_i |-> op_valid_i && op_gen_q == gen_q[done_a_slot_i])
+  `CZ_ASSERT(own_done_b_current, done_b_valid_i |-> clr_gen == gen_q[done_b_slot_i])
+  `CZ_ASSERT(own_part_once_a, done_a_valid_i |-> parts_q[done_a_slot_i] != 0)
+  `CZ_ASSERT(own_part_once_b, done_b_valid_i |-> parts_q[done_b_slot_i] != 0)
+  `CZ_ASSERT(
+      own_part_once_ab,
+      done_a_valid_i && done_b_valid_i && done_a_slot_i == done_b_slot_i |-> parts_q[done_a_slot_i] > 1)
+  `CZ_ASSERT(own_parts_drained, empty_i |-> parts_total == 0)
+`endif
+
+endmodule
