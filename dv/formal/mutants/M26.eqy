@@ -34,6 +34,7 @@ gold-match rst_ni
 gold-match /dec_(in_valid|fill_ready|state|data|in_user|out_valid|out_ready|out_block|out_user|ext_busy)/
 gold-match /[a-z0-9_]+_[io]/
 gold-match /[a-z0-9_.]*_q/
+gold-match /cur_(sten|k|s|h|j)/
 
 [collect cz_tile_fill]
 join *
@@ -42,7 +43,11 @@ join *
 use sby
 engine smtbmc bitwuzla
 depth 3
+timeout 60
 
 [strategy pdr]
 use sby
 engine abc pdr
+xprop off
+timeout 150
+pin cz_tile_fill.fdw_depth_o
