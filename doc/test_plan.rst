@@ -858,6 +858,27 @@ is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.
 
+``make formal`` also runs the tile cache ownership proofs of
+``dv/formal/tile``. The tile cache microarchitecture note, section
+"Ownership proofs", gives each property, the environment and the simulation
+checkers that carry the same properties at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Size
+     - Kind
+   * - ``slots``
+     - slot table, two groups of two slots
+     - full proof (k-induction, depth 3)
+   * - ``slots8``
+     - slot table, two groups of four slots
+     - full proof (k-induction, depth 3)
+   * - ``fill``
+     - fill engine, miss queue of two jobs, two slots, decoder cut out
+     - full proof (k-induction, depth 1)
+
 Mutants
 -------
 
@@ -893,11 +914,28 @@ Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
 config failed when the reset value of ``it_fresh_q`` was changed. The fill
 engine then gained a DDPCM decoder, and pdr no longer decided the decoder's
 wide delay-line pieces within the limit. The decoder now sits in
-``cz_tile_decoder``, which the config cuts out with its ports exposed. Run
-that way (the row's config through ``scripts/mutants.py`` with an ``eqy:``
-waiver in a copy of the table), it proved 32 of 74 pieces and was stopped by
-the runner's 600 s limit on the bank write data ``fdw_depth_o``, so the row
-remains a known survivor.
+``cz_tile_decoder``, which the config cuts out with its ports exposed. No test
+can kill the row, because the register is loaded with the fresh value in the
+first clock after reset and read only once that flag is clear.
+
+Two further attempts were run directly on the loaded machine (one eqy or sby
+job beside the other helpers' runs), and neither fits the runner's 600 s
+limit, so the row remains a known survivor.
+
+- ``M26.eqy`` now also matches the beat position wires (``cur_s`` and its
+  neighbours), so the changed register sits only in small pieces, which
+  ``abc pdr`` proved in 3 to 5 s each. The bank write data ``fdw_depth_o``,
+  where bitwuzla found no answer, is given to pdr without X propagation and
+  was proved in 73 s (135 s in a second run). The run proved 41 of 79 pieces
+  in 15 minutes and then stopped, because sby fails with an internal error
+  when its 60 s piece limit falls inside model preparation, here on the
+  stencil write data ``fdw_sten_o``.
+- ``M26.sby`` puts the fill engine beside the mutated copy in one miter
+  (``cz_tile_fill_miter``), with both copies reading the same free decoder
+  outputs and the decoder's inputs asserted equal, and runs abc signal
+  correspondence ahead of pdr. Model preparation alone took 19 minutes (3.5
+  minutes of processor time), and the network has 47,408 latches and 740,333
+  AND nodes.
 
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).

@@ -564,3 +564,114 @@ update against memory, and the whole image after every flush. A sample of a
 failed fill is undefined until it is first read, and from then on it must
 keep the value read, up to memory after the write-back. The testbench
 also measures the read rate on resident slots and the miss streaming rate.
+
+Ownership proofs
+----------------
+
+The proofs in ``dv/formal/tile`` show that a slot holds one tile at a time and
+that no work of an old allocation reaches a slot after it has been given to
+another tile. Each harness takes the smallest set of modules that holds its
+rules and leaves the neighbours as free inputs limited only by their
+interface rules. The slot table is proved at two groups of two slots (task
+``slots``) and two groups of four slots (task ``slots8``), with the module
+parameters ``GroupSlots`` and ``NumGroups`` of ``cz_tile_slots``. A slot count
+below the mode's count replaces it, and the replacement queue takes its depth
+from the same count. The package values are the defaults, so the shipped build
+is unchanged.
+
+The slot table harness (``cz_tile_slots_formal``) proves these properties.
+
+- No two valid slots hold the same tag.
+- A valid slot's tag changes only in an allocation that takes it as the
+  victim and queues its write-back job with the old tag, or when maintenance
+  drops every line.
+- An allocation takes a slot with no pin, no reservation held by the
+  datapath or waiting in the output register, no fill part outstanding and no
+  gather outstanding. The victim register never holds a pinned slot.
+- The pin count of every slot equals the reservations the datapath holds on
+  it plus one in the output register, and its count of fill parts equals the
+  parts pushed for it minus the parts reported done. So every reservation's
+  pin and every fill part is released exactly once.
+
+The harness counts reservations and parts itself from the ports. The
+environment follows the interfaces: the datapath releases and writes only
+slots it holds, and releases a slot only when the slot is readable (no fill
+part and no gather outstanding, which its reads wait for). The fill engine
+reports only parts it was given and is empty only when none is outstanding.
+The write-back engine reports only gathers that are pending and is empty only
+with none pending. Maintenance is requested only when no reservation is held
+or arriving, and the datapath holds at most six reservations at a time. The
+harness leaves out the fill engine, the write-back engine, the banks and the
+history lookup, whose outputs (wait, overrides) are free. The proof is
+unbounded (k-induction, ``smtbmc yices``, depth 3). It carries the
+invariants that make the properties inductive as assertions of their own: the
+registered tag match is current while the stage decides, never-used slots are
+invalid, the victim and every queued entry are distinct allocated slots with
+their queue marks, maintenance runs only with nothing pinned, and a slot
+without pins has no part or gather outstanding.
+
+The same properties run at full size in every simulation that builds the tile
+cache. ``cz_tile_slots_check`` is bound into ``cz_tile_slots`` and checks at
+every allocation that the new tile is in no other valid slot, that a valid
+victim's write-back carries its tag, and that the slot is unpinned and
+settled. It also counts the reservations held by the datapath and compares
+them with every slot's pin count each cycle.
+
+The fill engine harness (``cz_tile_fill_formal``) holds ``cz_tile_fill`` with
+a miss queue of four jobs (parameter ``QueueDepth``) and four slots. The
+decoder is cut out. A stand-in (``cz_tile_decoder_cut``) returns the fill
+blocks in order, each once, with free ready and valid and at most three blocks
+inside, and leaves the clear engine's side free. The slot table is replaced by
+a model that numbers each slot's allocations. A slot may be reallocated at any
+time that no part of it is outstanding, which is the slot table's rule above,
+and every job carries the number of its slot's allocation at its push. The
+harness carries that number beside the job through the queue, the staging
+buffers, the decoder, the stencil register and the scatter register. Jobs take
+the shapes the slot table forms, the banks grant only what is requested, and
+the memory returns beats freely. The properties are these.
+
+- Every bank write of the scatter port and of the clear-value port, every
+  failed-fill mark and every part done belongs to the slot's current
+  allocation. Writes wait for the gather of the slot's old contents.
+- Every part done was outstanding, and none is outstanding when the fill
+  engine reports empty.
+
+``cz_tile_fill_check``, bound into ``cz_tile_cache``, carries the allocation
+number of every job in the same way at full size, with the real decoder and
+slot table, and checks the same properties in every simulation.
+
+The fill harness leaves out the decoder's arithmetic, the slot table, the
+banks and the clear engine. Its proof is unbounded (k-induction,
+``smtbmc yices``, depth 1) with the accounting stated as invariants: for each
+slot, the parts held in queue entries, staging buffers, decoder places, the
+stencil register and the scatter register add up to the harness count, and
+every holder carries its slot's current allocation number. At four jobs and
+four slots the same induction did not finish within 20 minutes, and abc pdr
+did not decide it within 15 minutes, so ``make formal`` runs two jobs and two
+slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Wall time on the shared machine
+   * - ``slots``
+     - two groups of two slots, six reservations held
+     - k-induction, depth 3
+     - 24 s
+   * - ``slots8``
+     - two groups of four slots, six reservations held
+     - k-induction, depth 3
+     - 185 s
+   * - ``fill``
+     - two jobs, two slots, three decoder places
+     - k-induction, depth 1
+     - 83 s
+
+Each harness was run once on a copy with a planted fault, in bounded mode.
+With the slot table's hit ignored (every reservation allocates), the tag
+uniqueness assertion failed at step 7. With the scatter register taking the
+stencil register's slot instead of the decoded block's, the part accounting
+failed at step 6.
