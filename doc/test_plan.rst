@@ -935,7 +935,9 @@ limit, so the row remains a known survivor.
   outputs and the decoder's inputs asserted equal, and runs abc signal
   correspondence ahead of pdr. Model preparation alone took 19 minutes (3.5
   minutes of processor time), and the network has 47,408 latches and 740,333
-  AND nodes.
+  AND nodes. Signal correspondence on that network had not ended after a
+  further 20 minutes (3.5 minutes of processor time), when the run was
+  stopped.
 
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).

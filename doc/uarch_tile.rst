@@ -640,6 +640,37 @@ the memory returns beats freely. The properties are these.
 number of every job in the same way at full size, with the real decoder and
 slot table, and checks the same properties in every simulation.
 
+Each simulation checker was run once in the tile unit test on a copy with a
+planted fault, and the first assertion to fail was the one listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - First failure
+   * - the slot table's hit ignored, so every reservation allocates
+     - ``own_tile_unique``
+   * - the victim's write-back job never pushed
+     - ``own_tag_evicted``
+   * - a hit on the ready victim keeps it ready
+     - ``own_victim_ready_unpinned``
+   * - a hit does not add a pin
+     - ``own_pins_counted``
+   * - the scatter register takes the stencil register's slot
+     - ``own_part_once_a``
+   * - the depth part reported done while its write still waits for banks
+     - ``own_part_once_a``
+   * - the empty flag ignores the scatter register
+     - ``own_parts_drained``
+
+The allocation checks of the writes, failed-fill marks and completions
+(``own_fill_write_current``, ``own_clear_write_current``,
+``own_fill_error_current``, ``own_done_a_current``, ``own_done_b_current``),
+``own_victim_unpinned``, ``own_release_held``, ``own_decoder_order`` and the
+clear-part checks were not the first to fail on any of these faults, so they
+have not been shown to fail in simulation. The fill harness's allocation check
+of the bank writes failed in the induction step on the wrong-slot fault.
+
 The fill harness leaves out the decoder's arithmetic, the slot table, the
 banks and the clear engine. Its proof is unbounded (k-induction,
 ``smtbmc yices``, depth 1) with the accounting stated as invariants: for each
