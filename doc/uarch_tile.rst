@@ -679,10 +679,12 @@ cache. ``cz_tile_slots_check`` is bound into ``cz_tile_slots`` and checks at
 every allocation that the new tile is in no other valid slot, that a valid
 victim's write-back carries its tag, and that the slot is unpinned and
 settled. It also counts the reservations held by the datapath and compares
-them with every slot's pin count each cycle.
+them with every slot's pin count each cycle. It checks the proof's
+maintenance assumption too (``own_maint_alone``): a maintenance request comes
+only with no reservation held, in the output register or offered.
 
 The fill engine harness (``cz_tile_fill_formal``) holds ``cz_tile_fill`` with
-a miss queue of four jobs (parameter ``QueueDepth``) and four slots. The
+a miss queue of two jobs (parameter ``QueueDepth``) and two slots. The
 decoder is cut out. A stand-in (``cz_tile_decoder_cut``) returns the fill
 blocks in order, each once, with free ready and valid and at most three blocks
 inside, and leaves the clear engine's side free. The slot table is replaced by
@@ -741,8 +743,9 @@ banks and the clear engine. Its proof is unbounded (k-induction,
 slot, the parts held in queue entries, staging buffers, decoder places, the
 stencil register and the scatter register add up to the harness count, and
 every holder carries its slot's current allocation number. At four jobs and
-four slots the same induction did not finish within 20 minutes, and abc pdr
-did not decide it within 15 minutes, so ``make formal`` runs two jobs and two
+four slots the same induction was stopped undecided after 8 minutes at depth
+3 and after 1 to 5 minutes at depths 1 and 2, and abc pdr did not decide it
+within 15 minutes, so ``make formal`` runs two jobs and two
 slots.
 
 .. list-table::

@@ -64,7 +64,9 @@ bind cz_tile_slots cz_tile_slots_check u_slots_check (
     .rsvd_ready_i(rsvd_ready_i),
     .rsvd_i(rsvd_o),
     .release_valid_i(release_valid_i),
-    .release_slot_i(release_slot_i)
+    .release_slot_i(release_slot_i),
+    .maint_valid_i(maint_valid_i),
+    .rsv_valid_i(rsv_valid_i)
 );
 
 bind cz_tile_cache cz_tile_fill_check u_fill_check (

@@ -27,7 +27,10 @@ module cz_tile_slots_check
     input logic      rsvd_ready_i,
     input rsv_done_t rsvd_i,
     input logic      release_valid_i,
-    input slot_t     release_slot_i
+    input slot_t     release_slot_i,
+
+    input logic maint_valid_i,
+    input logic rsv_valid_i
 );
   `include "cz_assert.svh"
 
@@ -95,6 +98,23 @@ module cz_tile_slots_check
 
   `CZ_ASSERT(own_release_held, release_valid_i |-> held_q[release_slot_i] != 0)
   `CZ_ASSERT(own_pins_counted, pins_match)
+
+  // ===========================================================================
+  // MAINTENANCE ALONE
+  // ===========================================================================
+  // The slot table proof assumes that maintenance is requested only with no
+  // tile held, none in the output register and none offered. This checks that
+  // assumption at full size.
+  logic none_held;
+
+  always_comb begin
+    none_held = 1'b1;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (held_q[s] != 0) none_held = 1'b0;
+    end
+  end
+
+  `CZ_ASSERT(own_maint_alone, maint_valid_i |-> none_held && !rsvd_valid_i && !rsv_valid_i)
 `endif
 
 endmodule
