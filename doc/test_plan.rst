@@ -858,6 +858,45 @@ is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.
 
+HiZ test proofs
+~~~~~~~~~~~~~~~
+
+``dv/formal/hiz/cz_hiz.sby`` drives ``cz_hiz_test`` with one tile after reset
+at full value width (32-bit depths, 24-bit bounds). The forwarding table is cut
+to two entries, which one tile cannot fill. The surface and the draw contexts
+are free and held while the tile is in the pipeline, and the tile, its entry
+and the reservation ready are free. The harness keeps its own copy of the
+canonical value, the D32F order, the clamp and the answer table, written from
+the Depth values and Hierarchical Z test sections of the interface
+specification (``cz_hiz_spec.svh``), and checks the answer when it leaves.
+
+* The answer equals the table's answer for all eight functions, D24 and D32F,
+  with FINE for an unusable or inverted range and for an exporting draw, and
+  FINE instead of REJECT under the stencil guard. An end-of-draw beat leaves as
+  REJECT.
+* REJECT: no lane depth of the tile's range (canonicalized, then clamped when
+  clamp is on) passes the compare against any storable order inside the bounds.
+  Both are free solver variables, so a counterexample names them.
+* ACCEPT: every such pair passes.
+* The answer leaves within 9 clocks of reset.
+
+The tile goes in at the first clock after reset and its answer leaves at step
+8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla`` (18 s), and
+``cover`` reaches REJECT and ACCEPT in both formats, with clamp, with a
+negative zero and a NaN in the range, and under an inverted clamp (depth 12,
+6 s). Forwarding, the widening of earlier tiles of the same index and the
+merge are not in this proof.
+
+The simulation twin ``dv/unit/hiz/cz_hiz_test_sva.sv`` is bound into every
+``cz_hiz_test`` of ``unit/hiz``. It keeps the accepted tiles with their
+context and checks each request that leaves: tile order, REJECT and ACCEPT
+against the four pairs of range ends and bound ends and one pair drawn
+inside them, and REJECT and ACCEPT only where the answer table gives them
+with the looked-up bounds. Widenings of earlier tiles only widen the bounds,
+so this holds for every tile. The end-of-draw rule is the RTL's own
+``eod_passes_as_reject``.
+
+
 Mutants
 -------
 

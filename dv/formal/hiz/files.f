@@ -1,0 +1,3 @@
+cz_pkg.sv
+cz_hiz_test.sv
+cz_hiz_test_formal.sv
