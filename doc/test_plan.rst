@@ -938,6 +938,25 @@ waiver in a copy of the table), it proved 32 of 74 pieces and was stopped by
 the runner's 600 s limit on the bank write data ``fdw_depth_o``, so the row
 remains a known survivor.
 
+A row can instead name an induction miter, ``sby:dv/formal/mutants/<ID>.sby``.
+The run then copies the mutant's file as ``<module>_gate.sv`` with the module
+renamed, and the miter instantiates both copies on shared inputs.
+
+Row M09 (reset value of ``open_stream_q`` in ``cz_axi_wr``) is proved that way
+by ``M09.sby`` and ``cz_axi_wr_miter.sv``, at full table sizes. The miter
+asserts that every output of the two copies is equal, that every flop of the
+write side is equal except ``open_stream_q``, and that ``open_stream_q`` is
+equal while ``open_valid_q`` is set. Storage without reset (FIFO and table
+contents) starts with the same contents in both copies, and the first cycle
+is in reset, after which reset is free. These assertions together are
+inductive, so ``smtbmc bitwuzla`` closes the proof by k-induction at depth 3.
+``scripts/mutants.py run --only M09`` took 371 s with the ``unit/axi`` run in
+front of it. The same miter fails in induction when the gate instead changes
+the reset value of ``open_valid_q``. The eqy config of the row, with the
+request queues cut out, had proved 43 of 67 pieces and left the piece of
+``err_q`` undecided, because that piece held the response queues and the
+write table without the relation between the copies.
+
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).
 Row M36 left it when the decoder's correction stopped using

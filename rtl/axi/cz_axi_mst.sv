@@ -2,7 +2,10 @@
 module cz_axi_mst
   import cz_pkg::*;
   import cz_axi_pkg::*;
-(
+#(
+    parameter int unsigned MaxReads  = AxiMaxReads,
+    parameter int unsigned MaxWrites = AxiMaxWrites
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -51,8 +54,8 @@ module cz_axi_mst
 );
   `include "cz_assert.svh"
 
-  logic [AxiMaxWrites-1:0] wtab_valid;
-  wr_entry_t [AxiMaxWrites-1:0] wtab;
+  logic [MaxWrites-1:0] wtab_valid;
+  wr_entry_t [MaxWrites-1:0] wtab;
   logic [NumStreams-1:0][ReqQueueDepth-1:0] wq_valid;
   burst_req_t [NumStreams-1:0][ReqQueueDepth-1:0] wq;
   logic [ReqQueueDepth-1:0] arq_valid;
@@ -62,7 +65,10 @@ module cz_axi_mst
   logic rd_idle, wr_idle;
 
   // READ SIDE
-  cz_axi_rd u_rd (
+  cz_axi_rd #(
+      .MaxReads (MaxReads),
+      .MaxWrites(MaxWrites)
+  ) u_rd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .rd_req_valid_i(rd_req_valid_i),
@@ -90,7 +96,9 @@ module cz_axi_mst
   );
 
   // WRITE SIDE
-  cz_axi_wr u_wr (
+  cz_axi_wr #(
+      .MaxWrites(MaxWrites)
+  ) u_wr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .wr_req_valid_i(wr_req_valid_i),

@@ -11,10 +11,6 @@ package cz_axi_pkg;
   localparam int unsigned BurstLenWidth = 4;
   localparam int unsigned BurstCountWidth = BurstLenWidth + 1;  // 1 .. 16
   localparam int unsigned StreamIdxWidth = $clog2(NumStreams);
-  localparam int unsigned WrSlotWidth = $clog2(AxiMaxWrites);
-  localparam int unsigned WrCountWidth = $clog2(AxiMaxWrites + 1);
-  localparam int unsigned RdPtrWidth = $clog2(AxiMaxReads);
-  localparam int unsigned RdCountWidth = $clog2(AxiMaxReads + 1);
   localparam int unsigned ReqQueueDepth = 2;
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatLsb;
 

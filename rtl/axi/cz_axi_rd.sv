@@ -2,7 +2,12 @@
 module cz_axi_rd
   import cz_pkg::*;
   import cz_axi_pkg::*;
-(
+#(
+    parameter  int unsigned MaxReads     = AxiMaxReads,
+    parameter  int unsigned MaxWrites    = AxiMaxWrites,
+    localparam int unsigned RdPtrWidth   = $clog2(MaxReads),
+    localparam int unsigned RdCountWidth = $clog2(MaxReads + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,10 +28,10 @@ module cz_axi_rd
     input  axi_r_t  r_i,
 
     // Writes a read must wait for
-    input logic       [AxiMaxWrites-1:0]                    wtab_valid_i,
-    input wr_entry_t  [AxiMaxWrites-1:0]                    wtab_i,
-    input logic       [  NumStreams-1:0][ReqQueueDepth-1:0] wq_valid_i,
-    input burst_req_t [  NumStreams-1:0][ReqQueueDepth-1:0] wq_i,
+    input logic       [ MaxWrites-1:0]                    wtab_valid_i,
+    input wr_entry_t  [ MaxWrites-1:0]                    wtab_i,
+    input logic       [NumStreams-1:0][ReqQueueDepth-1:0] wq_valid_i,
+    input burst_req_t [NumStreams-1:0][ReqQueueDepth-1:0] wq_i,
 
     // Reads decided but not yet taken on AR, for the write guard
     output logic      [ReqQueueDepth-1:0] arq_valid_o,
@@ -74,7 +79,7 @@ module cz_axi_rd
     // compare and the AR handshake without the write guard seeing the read.
     always_comb begin
       hazard[s] = 1'b0;
-      for (int slot = 0; slot < AxiMaxWrites; slot++) begin
+      for (int slot = 0; slot < MaxWrites; slot++) begin
         if (wtab_valid_i[slot] && range_overlap(head[s].range, wtab_i[slot].range))
           hazard[s] = 1'b1;
       end
@@ -120,7 +125,7 @@ module cz_axi_rd
     if (eligible[grant_idx]) grant[grant_idx] = 1'b1;
   end
 
-  assign issue = |eligible && ar_push_ready && (count_q < RdCountWidth'(AxiMaxReads));
+  assign issue = |eligible && ar_push_ready && (count_q < RdCountWidth'(MaxReads));
   assign last_grant_d = issue ? grant_idx : last_grant_q;
 
   assign ar_push.stream = grant_idx;
@@ -226,7 +231,7 @@ module cz_axi_rd
   // the error pulse leaves one cycle after the last beat.
   localparam int unsigned RingBanks = 2;
   localparam int unsigned RingsPerBank = NumStreams / RingBanks;
-  localparam int unsigned RingDepth = RingsPerBank * AxiMaxReads;
+  localparam int unsigned RingDepth = RingsPerBank * MaxReads;
   localparam int unsigned RingWidth = 64;
   localparam int unsigned RingAddrWidth = $clog2(RingDepth);
 
@@ -312,7 +317,7 @@ module cz_axi_rd
   // ===========================================================================
   // CHECKS
   // ===========================================================================
-  `CZ_ASSERT(rd_outstanding_limit, count_q <= RdCountWidth'(AxiMaxReads))
+  `CZ_ASSERT(rd_outstanding_limit, count_q <= RdCountWidth'(MaxReads))
   `CZ_ASSERT(rd_r_known_stream, r_head_valid |-> 32'(r_head.id) < NumStreams)
   `CZ_ASSERT(rd_r_expected, r_pop |-> count_q != '0)
   `CZ_ASSERT(rd_grant_onehot, $onehot0(grant))
@@ -321,6 +326,6 @@ module cz_axi_rd
   `CZ_ASSERT_KNOWN(rd_ar_valid_known, ar_valid_o)
   `CZ_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
   `CZ_COVER(rd_hazard_wait, |(head_valid & hazard))
-  `CZ_COVER(rd_limit_reached, count_q == RdCountWidth'(AxiMaxReads))
+  `CZ_COVER(rd_limit_reached, count_q == RdCountWidth'(MaxReads))
 
 endmodule

@@ -2,7 +2,10 @@
 module cz_axi_wr
   import cz_pkg::*;
   import cz_axi_pkg::*;
-(
+#(
+    parameter  int unsigned MaxWrites   = AxiMaxWrites,
+    localparam int unsigned WrSlotWidth = $clog2(MaxWrites)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -33,10 +36,10 @@ module cz_axi_wr
     input ar_burst_t [ReqQueueDepth-1:0] arq_i,
 
     // Writes seen by the read guard
-    output logic       [AxiMaxWrites-1:0]                    wtab_valid_o,
-    output wr_entry_t  [AxiMaxWrites-1:0]                    wtab_o,
-    output logic       [  NumStreams-1:0][ReqQueueDepth-1:0] wq_valid_o,
-    output burst_req_t [  NumStreams-1:0][ReqQueueDepth-1:0] wq_o,
+    output logic       [ MaxWrites-1:0]                    wtab_valid_o,
+    output wr_entry_t  [ MaxWrites-1:0]                    wtab_o,
+    output logic       [NumStreams-1:0][ReqQueueDepth-1:0] wq_valid_o,
+    output burst_req_t [NumStreams-1:0][ReqQueueDepth-1:0] wq_o,
 
     // Failed write bursts, held until the shared error port is free
     output logic     err_valid_o,
@@ -96,7 +99,7 @@ module cz_axi_wr
     // already decided but not yet on AR hold the write back.
     always_comb begin
       hazard[s] = 1'b0;
-      for (int slot = 0; slot < AxiMaxWrites; slot++) begin
+      for (int slot = 0; slot < MaxWrites; slot++) begin
         if (wtab_valid_o[slot] && (wtab_o[slot].stream != StreamIdxWidth'(s)) && range_overlap(
                 head[s].range, wtab_o[slot].range
             )) begin
@@ -233,7 +236,9 @@ module cz_axi_wr
   assign alloc_entry.stream = grant_idx;
   assign alloc_entry.range  = head[grant_idx].range;
 
-  cz_axi_wtab u_wtab (
+  cz_axi_wtab #(
+      .MaxWrites(MaxWrites)
+  ) u_wtab (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .alloc_i           (open_new),
@@ -300,7 +305,7 @@ module cz_axi_wr
   w_entry_t w_seq_head;
   // FIFO fill levels are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(AxiMaxWrites+1)-1:0] w_seq_count;
+  logic [$clog2(MaxWrites+1)-1:0] w_seq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BurstLenWidth-1:0] w_beat_d, w_beat_q;
   logic w_out_ready;
@@ -317,7 +322,7 @@ module cz_axi_wr
 
   cz_fifo #(
       .Width($bits(w_entry_t)),
-      .Depth(AxiMaxWrites)
+      .Depth(MaxWrites)
   ) u_w_seq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -379,7 +384,7 @@ module cz_axi_wr
   b_entry_t [NumStreams-1:0] b_rec;
   // FIFO fill levels are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumStreams-1:0][$clog2(AxiMaxWrites+1)-1:0] b_rec_count;
+  logic [NumStreams-1:0][$clog2(MaxWrites+1)-1:0] b_rec_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumStreams-1:0][BurstCountWidth-1:0] pend_d, pend_q;
   logic [NumStreams-1:0] pend_err_d, pend_err_q;
@@ -420,7 +425,7 @@ module cz_axi_wr
   for (genvar s = 0; s < NumStreams; s++) begin : g_rsp
     cz_fifo #(
         .Width($bits(b_entry_t)),
-        .Depth(AxiMaxWrites)
+        .Depth(MaxWrites)
     ) u_b_rec (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

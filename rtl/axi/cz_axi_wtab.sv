@@ -2,7 +2,11 @@
 module cz_axi_wtab
   import cz_pkg::*;
   import cz_axi_pkg::*;
-(
+#(
+    parameter  int unsigned MaxWrites    = AxiMaxWrites,
+    localparam int unsigned WrSlotWidth  = $clog2(MaxWrites),
+    localparam int unsigned WrCountWidth = $clog2(MaxWrites + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -21,25 +25,25 @@ module cz_axi_wtab
     input logic                   release_i,
     input logic [WrSlotWidth-1:0] release_slot_i,
 
-    output logic      [AxiMaxWrites-1:0] valid_o,
-    output wr_entry_t [AxiMaxWrites-1:0] entry_o,
-    output logic                         empty_o
+    output logic      [MaxWrites-1:0] valid_o,
+    output wr_entry_t [MaxWrites-1:0] entry_o,
+    output logic                      empty_o
 );
   `include "cz_assert.svh"
 
-  logic [AxiMaxWrites-1:0] valid_d, valid_q;
-  wr_entry_t [AxiMaxWrites-1:0] entry_d, entry_q;
+  logic [MaxWrites-1:0] valid_d, valid_q;
+  wr_entry_t [MaxWrites-1:0] entry_d, entry_q;
   logic [WrCountWidth-1:0] count_d, count_q;
 
   // FIRST FREE SLOT
   always_comb begin
     free_slot_o = '0;
-    for (int slot = AxiMaxWrites - 1; slot >= 0; slot--) begin
+    for (int slot = MaxWrites - 1; slot >= 0; slot--) begin
       if (!valid_q[slot]) free_slot_o = WrSlotWidth'(slot);
     end
   end
 
-  assign full_o  = (count_q == WrCountWidth'(AxiMaxWrites));
+  assign full_o  = (count_q == WrCountWidth'(MaxWrites));
   assign empty_o = (count_q == '0);
   assign valid_o = valid_q;
   assign entry_o = entry_q;
@@ -72,7 +76,7 @@ module cz_axi_wtab
   end
 
   // CHECKS
-  `CZ_ASSERT(wtab_count_range, count_q <= WrCountWidth'(AxiMaxWrites))
+  `CZ_ASSERT(wtab_count_range, count_q <= WrCountWidth'(MaxWrites))
   `CZ_ASSERT(wtab_alloc_not_full, alloc_i |-> !full_o)
   `CZ_ASSERT(wtab_release_valid, release_i |-> valid_q[release_slot_i])
   `CZ_ASSERT(wtab_extend_valid, extend_i |-> valid_q[extend_slot_i])
