@@ -858,6 +858,104 @@ is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.
 
+AXI manager proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/formal/axi/cz_axi.sby`` runs ``cz_axi_mst`` with two read and two write
+bursts outstanding (``MaxReads = 2``, ``MaxWrites = 2``) between free streams
+and a free AXI subordinate. Reset is held for the first cycle only. The rules
+are written once, in ``cz_axi_mst_check``, as one expression each. The proof
+harness assumes the environment rules and asserts the manager rules.
+
+The environment rules are the stream request contract (length below 16,
+32-byte aligned, inside one 4 KiB page) and the subordinate's side of AXI:
+R and B held with their payload until ready, R only for an ID with an open
+AR and with RLAST on the beat its AR length gives, and B only for an ID with
+a burst whose AW and WLAST have both been taken. The harness tracks one
+write request, one of its data beats with one byte lane, one read request,
+one AW burst and one R beat, each chosen by the solver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked as
+   * - Read requests
+     - The tracked request is the AR whose turn it is on its ID, with its
+       address and length, and no AR is shown for an ID that has no request
+       waiting.
+   * - Read data
+     - The tracked R beat reaches the stream named by its ID, in R order, with
+       its data, ``last`` and error, and no stream beat is shown without an R
+       beat behind it, nor to two streams at once.
+   * - Write responses
+     - No response is shown to a stream that has none owed, and the
+       response whose turn is the tracked request's comes after the B of the
+       burst holding that request, with that B's error.
+   * - Idle
+     - With ``idle_o`` high every request has had its AR or response, every
+       AR its last beat, every AW its B and every data beat its W.
+   * - Read after write
+     - The tracked read, accepted in the cycle of the tracked write or later,
+       is not shown on AR while the two share a 64-byte line and the write's
+       B has not been taken.
+   * - Port guard
+     - From the first cycle of the tracked AW burst on AW until its B, AR
+       shows no burst that shares a line with it, and AW shows no burst of
+       another ID that does.
+   * - Coalescing
+     - The AW that covers the tracked request holds it whole at the right
+       offset, and the tracked byte and strobe leave on W unchanged, in the
+       W burst of that AW, at the request's beat plus its offset, with WLAST
+       on the AW's last beat.
+   * - Handshakes
+     - AR, AW and W hold valid and payload until ready.
+
+Every task is bounded (``abc bmc3``), because no invariant of the tables was
+written for an induction. The depths are what fits the run budget, not what
+the behaviour needs, and reset is never applied again after the first cycle. A
+throwaway run that asserted the negation of "the tracked write gets its
+response after its B" failed first at step 9, so ``responses`` at depth 10
+reaches the response check only for a write with no stall. The same kind of
+run for "the tracked read reaches AR after an overlapping earlier write" found
+no trace up to step 8, so ``guard`` does not reach a read that waits for a B.
+``responses_deep`` and ``guard_deep`` (depth 12, in the sby file but not in
+``make formal``) had proved depths 11 and 9 when they were stopped after 8
+minutes. Both are in the known-issues list. The times below are wall clock of
+one ``make formal`` run of the six AXI and HiZ tasks, three at a time, on a
+loaded machine, and include the AIG conversion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Configuration
+     - Depth
+     - Time
+   * - ``responses``
+     - streams 0 and 1, lengths up to 3, two pages
+     - 10
+     - 155 s
+   * - ``guard``
+     - streams 0 and 1, lengths up to 3, two pages, data held at zero
+     - 8
+     - 114 s
+   * - ``coalesce``
+     - streams 0 and 1, lengths up to 3, two pages
+     - 9
+     - 75 s
+   * - ``handshake``
+     - four streams, full lengths, two pages
+     - 12
+     - 96 s
+
+The same rules run at full size as concurrent assertions in every simulation
+of the manager. ``dv/unit/axi/cz_axi_mst_sva.sv`` is bound into
+``cz_axi_mst`` in ``unit/axi`` and in the top bench, and picks the tracked
+transfers with its own generator, a new one whenever the last is done. The
+environment rules are asserted there, so the AXI memory models are checked
+too.
+
 HiZ test proofs
 ~~~~~~~~~~~~~~~
 
@@ -881,10 +979,10 @@ specification (``cz_hiz_spec.svh``), and checks the answer when it leaves.
 * The answer leaves within 9 clocks of reset.
 
 The tile goes in at the first clock after reset and its answer leaves at step
-8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla`` (18 s), and
+8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla`` (59 s), and
 ``cover`` reaches REJECT and ACCEPT in both formats, with clamp, with a
 negative zero and a NaN in the range, and under an inverted clamp (depth 12,
-6 s). Forwarding, the widening of earlier tiles of the same index and the
+13 s). Forwarding, the widening of earlier tiles of the same index and the
 merge are not in this proof.
 
 The simulation twin ``dv/unit/hiz/cz_hiz_test_sva.sv`` is bound into every

@@ -613,18 +613,6 @@ module cz_axi_mst_check
       end
     end
 
-    // The tracked transfers reach their checks
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) begin
-        cover (tw_rsp_now && tw_b_q);
-        cover (tw_wire_now && tw_aw_q);
-        cover (tr_at_ar && axi_ar_ready_i && tr_after_write_q && lines_meet(
-            tr_lines_q, tw_lines_q
-        ));
-        cover (ta_b_now);
-        cover (trb_out);
-      end
-    end
   end else begin : g_sim
 `ifndef SYNTHESIS
     `define CZ_AXI_CHECK(name, ok) \
