@@ -613,6 +613,50 @@ module cz_axi_mst_check
       end
     end
 
+    // Reachability of the cases the bounded depths must cover. Each flag is
+    // cleared when a new transfer is tracked.
+    logic tr_meets_tw;
+    logic tr_held_q, tw_aw_stall_q, tw_w_stall_q, tw_b_stall_q, tw_rsp_stall_q;
+
+    assign tr_meets_tw = tr_q && tr_after_write_q && tw_q && lines_meet(tr_lines_q, tw_lines_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tr_held_q <= 1'b0;
+        tw_aw_stall_q <= 1'b0;
+        tw_w_stall_q <= 1'b0;
+        tw_b_stall_q <= 1'b0;
+        tw_rsp_stall_q <= 1'b0;
+      end else begin
+        if (tr_pick || tw_pick) tr_held_q <= 1'b0;
+        else if (tr_meets_tw && !tw_b_q) tr_held_q <= 1'b1;
+        if (tw_pick) begin
+          tw_aw_stall_q <= 1'b0;
+          tw_w_stall_q <= 1'b0;
+          tw_b_stall_q <= 1'b0;
+          tw_rsp_stall_q <= 1'b0;
+        end else if (tw_q && !tw_rsp_q) begin
+          if (!tw_aw_q && axi_aw_valid_o && !axi_aw_ready_i) tw_aw_stall_q <= 1'b1;
+          if (!tw_wire_q && axi_w_valid_o && !axi_w_ready_i) tw_w_stall_q <= 1'b1;
+          if (axi_b_valid_i && !axi_b_ready_o) tw_b_stall_q <= 1'b1;
+          if (wr_rsp_valid_o[tw_stream_q] && !wr_rsp_ready_i[tw_stream_q]) tw_rsp_stall_q <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && Group == 5) begin
+        cover (tr_at_ar && axi_ar_ready_i && tr_held_q && tr_meets_tw && tw_b_q);
+        cover (tw_rsp_now);
+        cover (tw_rsp_now && tw_rsp_stall_q);
+        cover (tw_rsp_now && tw_aw_stall_q);
+        cover (tw_rsp_now && tw_w_stall_q);
+        cover (tw_rsp_now && tw_b_resp_q != AxiRespOkay);
+        // B is never back-pressured with two writes outstanding
+        if (MaxWrites > 2) cover (tw_rsp_now && tw_b_stall_q);
+      end
+    end
+
   end else begin : g_sim
 `ifndef SYNTHESIS
     `define CZ_AXI_CHECK(name, ok) \
