@@ -862,18 +862,31 @@ AXI manager proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``dv/formal/axi/cz_axi.sby`` runs ``cz_axi_mst`` with two read and two write
-bursts outstanding (``MaxReads = 2``, ``MaxWrites = 2``) between free streams
-and a free AXI subordinate. Reset is held for the first cycle only. The rules
-are written once, in ``cz_axi_mst_check``, as one expression each. The proof
-harness assumes the environment rules and asserts the manager rules.
+bursts outstanding (``MaxReads = 2``, ``MaxWrites = 2``), or four writes in the
+tasks named ``four``, between free streams and a free AXI subordinate. Reset
+is held for the first cycle only. The rules are written once, in
+``cz_axi_mst_check``, as one expression each. The proof harness assumes the
+environment rules and asserts the manager rules.
 
 The environment rules are the stream request contract (length below 16,
 32-byte aligned, inside one 4 KiB page) and the subordinate's side of AXI:
 R and B held with their payload until ready, R only for an ID with an open
 AR and with RLAST on the beat its AR length gives, and B only for an ID with
-a burst whose AW and WLAST have both been taken. The harness tracks one
-write request, one of its data beats with one byte lane, one read request,
-one AW burst and one R beat, each chosen by the solver.
+a burst whose AW and WLAST have both been taken. B may therefore come in the
+cycle after the later of its AW and WLAST handshakes, which is the earliest
+AXI allows. The harness tracks one write request, one of its data beats with
+one byte lane, one read request, one AW burst and one R beat, each chosen by
+the solver.
+
+A configuration narrows the stimulus with harness parameters: the streams
+that may send requests (``Streams``), the largest length field (``MaxLen``),
+the pages (``PageBits``) and the lines within a page (``LineBits``) that
+addresses may use, and the free data bits (``DataBits``, or none with
+``ZeroData``). The bits outside a configuration are tied to zero in the
+harness instead of being assumed zero, so they become constants before the
+solver runs. This admits the same traces, and ``guard`` and ``coalesce`` now
+take 45 s and 29 s at the depths that took 114 s and 75 s with the bits
+assumed zero.
 
 .. list-table::
    :header-rows: 1
@@ -911,19 +924,53 @@ one AW burst and one R beat, each chosen by the solver.
    * - Handshakes
      - AR, AW and W hold valid and payload until ready.
 
-Every task is bounded (``abc bmc3``), because no invariant of the tables was
-written for an induction. The depths are what fits the run budget, not what
-the behaviour needs, and reset is never applied again after the first cycle. A
-throwaway run that asserted the negation of "the tracked write gets its
-response after its B" failed first at step 9, so ``responses`` at depth 10
-reaches the response check only for a write with no stall. The same kind of
-run for "the tracked read reaches AR after an overlapping earlier write" found
-no trace up to step 8, so ``guard`` does not reach a read that waits for a B.
-``responses_deep`` and ``guard_deep`` (depth 12, in the sby file but not in
-``make formal``) had proved depths 11 and 9 when they were stopped after 8
-minutes. Both are in the known-issues list. The times below are wall clock of
-one ``make formal`` run of the six AXI and HiZ tasks, three at a time, on a
-loaded machine, and include the AIG conversion.
+Reachability
+^^^^^^^^^^^^
+
+A bounded proof only counts where its depth reaches the case it is about.
+The ``cover`` task states the hard cases as one-expression ``cover``
+statements and finds the shortest trace to each. It runs with one stream, one
+beat per request, one page, two lines and no data, and the reset cycle is
+step 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - First step
+   * - Tracked write answered, no stall
+     - 9
+   * - Tracked write answered after its AW waited for ready
+     - 9
+   * - Tracked write answered after a W beat waited for ready
+     - 10
+   * - Tracked write answered after its stream held the response ready low
+     - 10
+   * - Tracked write answered with an error response
+     - 9
+   * - Overlapping read held while the tracked write had no B, then taken on
+       AR after that B
+     - 10
+   * - Tracked write answered after B was back-pressured (four writes, two
+       streams)
+     - 11
+
+The last row is ``cover_four``, which also reaches every other row at the same
+step. The covers, run once by hand at the ``guard`` configuration (two streams,
+lengths up to 3, two pages), gave the same steps. An AW stall costs no step
+because W leaves one cycle after AW. An assertion checked at step 10 needs
+depth 11, so a depth of 11 reaches both hard cases and 12 adds one step of
+margin.
+
+Tasks
+^^^^^
+
+Every proof task in ``make formal`` is bounded (``abc bmc3``). ``responses``
+went from depth 10 to 11 in its own configuration. The tasks named ``small``
+and ``four`` run deeper in smaller configurations and are added beside the
+shallow ones, which stay. The times are wall clock of one ``make formal`` run
+of the nine AXI tasks, three at a time, on a loaded machine, and include the
+AIG conversion. The nine took 5 minutes of wall clock and 662 s summed.
 
 .. list-table::
    :header-rows: 1
@@ -934,20 +981,74 @@ loaded machine, and include the AIG conversion.
      - Time
    * - ``responses``
      - streams 0 and 1, lengths up to 3, two pages
-     - 10
-     - 155 s
+     - 11
+     - 148 s
+   * - ``responses_small``
+     - streams 0 and 1, one beat, one page, two lines, one data bit
+     - 12
+     - 39 s
+   * - ``responses_four``
+     - as ``responses_small``, with four writes
+     - 13
+     - 150 s
    * - ``guard``
-     - streams 0 and 1, lengths up to 3, two pages, data held at zero
+     - streams 0 and 1, lengths up to 3, two pages, no data
      - 8
-     - 114 s
+     - 45 s
+   * - ``guard_small``
+     - stream 0, one beat, one page, two lines, no data
+     - 12
+     - 64 s
    * - ``coalesce``
      - streams 0 and 1, lengths up to 3, two pages
      - 9
-     - 75 s
+     - 29 s
    * - ``handshake``
      - four streams, full lengths, two pages
      - 12
-     - 96 s
+     - 109 s
+   * - ``cover``
+     - stream 0, one beat, one page, two lines, no data
+     - 12
+     - 26 s
+   * - ``cover_four``
+     - as ``cover``, with four writes and streams 0 and 1
+     - 13
+     - 52 s
+
+``responses`` at depth 11 and ``responses_small`` at depth 12 reach a write
+answered after a W or response stall, and ``responses_four`` at depth 13
+reaches one answered after B back-pressure. ``guard_small`` at depth 12
+reaches a read that waits for the B of an overlapping write and is then
+issued. With one stream, the rule that an AW of another ID shows no line of
+the tracked burst is vacuous there, so that rule is checked by ``guard``
+alone, to depth 8. To show the guard rules fire, a throwaway copy of the
+read side that ignored the write table failed both ``guard`` and
+``guard_small`` at step 5 on the read-after-write rule.
+
+Not covered
+^^^^^^^^^^^
+
+* No proof is unbounded. ``abc pdr`` on the guard and response rules in the
+  small configuration (``guard_pdr``, ``responses_pdr``) had reached frames 6
+  and 9 without an invariant when stopped after about 5 minutes each. An
+  induction would need invariants that tie the checker's counts to the
+  request queues, the AR queue and the write table, and those are not
+  written.
+* ``guard`` at two streams stops at depth 8, below the read that waits for a
+  B. ``guard_deep`` (depth 12) had passed depth 8 in 20 s and not depth 9
+  after 4 minutes when it was stopped.
+* ``abc bmc3`` passed depth 12 of the ``responses`` configuration
+  (``responses_deep``) once, after 492 s. That is over the per-task budget,
+  so it is not in ``make formal``.
+* With two writes outstanding B is never back-pressured, because the B
+  buffer holds two responses and a third B needs a third burst. A cover of B
+  back-pressure at two writes stayed unreached to step 19. Only
+  ``responses_four`` reaches it, and none of the guard tasks runs with four
+  writes.
+
+``responses_deep``, ``guard_deep``, ``guard_pdr`` and ``responses_pdr`` are in
+the sby file and in the known-issues list.
 
 The same rules run at full size as concurrent assertions in every simulation
 of the manager. ``dv/unit/axi/cz_axi_mst_sva.sv`` is bound into
