@@ -1014,6 +1014,244 @@ checkers that carry the same properties at full size.
      - fill engine, miss queue of two jobs, two slots, decoder cut out
      - full proof (k-induction, depth 1)
 
+AXI manager proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/formal/axi/cz_axi.sby`` runs ``cz_axi_mst`` with two read and two write
+bursts outstanding (``MaxReads = 2``, ``MaxWrites = 2``), or four writes in the
+tasks named ``four``, between free streams and a free AXI subordinate. Reset
+is held for the first cycle only. The rules are written once, in
+``cz_axi_mst_check``, as one expression each. The proof harness assumes the
+environment rules and asserts the manager rules.
+
+The environment rules are the stream request contract (length below 16,
+32-byte aligned, inside one 4 KiB page) and the subordinate's side of AXI:
+R and B held with their payload until ready, R only for an ID with an open
+AR and with RLAST on the beat its AR length gives, and B only for an ID with
+a burst whose AW and WLAST have both been taken. B may therefore come in the
+cycle after the later of its AW and WLAST handshakes, which is the earliest
+AXI allows. The harness tracks one write request, one of its data beats with
+one byte lane, one read request, one AW burst and one R beat, each chosen by
+the solver.
+
+A configuration narrows the stimulus with harness parameters: the streams
+that may send requests (``Streams``), the largest length field (``MaxLen``),
+the pages (``PageBits``) and the lines within a page (``LineBits``) that
+addresses may use, and the free data bits (``DataBits``, or none with
+``ZeroData``). The bits outside a configuration are tied to zero in the
+harness instead of being assumed zero, so they become constants before the
+solver runs. This admits the same traces, and ``guard`` and ``coalesce`` now
+take 45 s and 29 s at the depths that took 114 s and 75 s with the bits
+assumed zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked as
+   * - Read requests
+     - The tracked request is the AR whose turn it is on its ID, with its
+       address and length, and no AR is shown for an ID that has no request
+       waiting.
+   * - Read data
+     - The tracked R beat reaches the stream named by its ID, in R order, with
+       its data, ``last`` and error, and no stream beat is shown without an R
+       beat behind it, nor to two streams at once.
+   * - Write responses
+     - No response is shown to a stream that has none owed, and the
+       response whose turn is the tracked request's comes after the B of the
+       burst holding that request, with that B's error.
+   * - Idle
+     - With ``idle_o`` high every request has had its AR or response, every
+       AR its last beat, every AW its B and every data beat its W.
+   * - Read after write
+     - The tracked read, accepted in the cycle of the tracked write or later,
+       is not shown on AR while the two share a 64-byte line and the write's
+       B has not been taken.
+   * - Port guard
+     - From the first cycle of the tracked AW burst on AW until its B, AR
+       shows no burst that shares a line with it, and AW shows no burst of
+       another ID that does.
+   * - Coalescing
+     - The AW that covers the tracked request holds it whole at the right
+       offset, and the tracked byte and strobe leave on W unchanged, in the
+       W burst of that AW, at the request's beat plus its offset, with WLAST
+       on the AW's last beat.
+   * - Handshakes
+     - AR, AW and W hold valid and payload until ready.
+
+Reachability
+^^^^^^^^^^^^
+
+A bounded proof only counts where its depth reaches the case it is about.
+The ``cover`` task states the hard cases as one-expression ``cover``
+statements and finds the shortest trace to each. It runs with one stream, one
+beat per request, one page, two lines and no data, and the reset cycle is
+step 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - First step
+   * - Tracked write answered, no stall
+     - 9
+   * - Tracked write answered after its AW waited for ready
+     - 9
+   * - Tracked write answered after a W beat waited for ready
+     - 10
+   * - Tracked write answered after its stream held the response ready low
+     - 10
+   * - Tracked write answered with an error response
+     - 9
+   * - Overlapping read held while the tracked write had no B, then taken on
+       AR after that B
+     - 10
+   * - Tracked write answered after B was back-pressured (four writes, two
+       streams)
+     - 11
+
+The last row is ``cover_four``, which also reaches every other row at the same
+step. The covers, run once by hand at the ``guard`` configuration (two streams,
+lengths up to 3, two pages), gave the same steps. An AW stall costs no step
+because W leaves one cycle after AW. An assertion checked at step 10 needs
+depth 11, so a depth of 11 reaches both hard cases and 12 adds one step of
+margin.
+
+Tasks
+^^^^^
+
+Every proof task in ``make formal`` is bounded (``abc bmc3``). ``responses``
+went from depth 10 to 11 in its own configuration. The tasks named ``small``
+and ``four`` run deeper in smaller configurations and are added beside the
+shallow ones, which stay. The times are wall clock of one ``make formal`` run
+of the nine AXI tasks, three at a time, on a loaded machine, and include the
+AIG conversion. The nine took 5 minutes of wall clock and 662 s summed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Configuration
+     - Depth
+     - Time
+   * - ``responses``
+     - streams 0 and 1, lengths up to 3, two pages
+     - 11
+     - 148 s
+   * - ``responses_small``
+     - streams 0 and 1, one beat, one page, two lines, one data bit
+     - 12
+     - 39 s
+   * - ``responses_four``
+     - as ``responses_small``, with four writes
+     - 13
+     - 150 s
+   * - ``guard``
+     - streams 0 and 1, lengths up to 3, two pages, no data
+     - 8
+     - 45 s
+   * - ``guard_small``
+     - stream 0, one beat, one page, two lines, no data
+     - 12
+     - 64 s
+   * - ``coalesce``
+     - streams 0 and 1, lengths up to 3, two pages
+     - 9
+     - 29 s
+   * - ``handshake``
+     - four streams, full lengths, two pages
+     - 12
+     - 109 s
+   * - ``cover``
+     - stream 0, one beat, one page, two lines, no data
+     - 12
+     - 26 s
+   * - ``cover_four``
+     - as ``cover``, with four writes and streams 0 and 1
+     - 13
+     - 52 s
+
+``responses`` at depth 11 and ``responses_small`` at depth 12 reach a write
+answered after a W or response stall, and ``responses_four`` at depth 13
+reaches one answered after B back-pressure. ``guard_small`` at depth 12
+reaches a read that waits for the B of an overlapping write and is then
+issued. With one stream, the rule that an AW of another ID shows no line of
+the tracked burst is vacuous there, so that rule is checked by ``guard``
+alone, to depth 8. To show the guard rules fire, a throwaway copy of the
+read side that ignored the write table failed both ``guard`` and
+``guard_small`` at step 5 on the read-after-write rule.
+
+Not covered
+^^^^^^^^^^^
+
+* No proof is unbounded. ``abc pdr`` on the guard and response rules in the
+  small configuration (``guard_pdr``, ``responses_pdr``) had reached frames 6
+  and 9 without an invariant when stopped after about 5 minutes each. An
+  induction would need invariants that tie the checker's counts to the
+  request queues, the AR queue and the write table, and those are not
+  written.
+* ``guard`` at two streams stops at depth 8, below the read that waits for a
+  B. ``guard_deep`` (depth 12) had passed depth 8 in 20 s and not depth 9
+  after 4 minutes when it was stopped.
+* ``abc bmc3`` passed depth 12 of the ``responses`` configuration
+  (``responses_deep``) once, after 492 s. That is over the per-task budget,
+  so it is not in ``make formal``.
+* With two writes outstanding B is never back-pressured, because the B
+  buffer holds two responses and a third B needs a third burst. A cover of B
+  back-pressure at two writes stayed unreached to step 19. Only
+  ``responses_four`` reaches it, and none of the guard tasks runs with four
+  writes.
+
+``responses_deep``, ``guard_deep``, ``guard_pdr`` and ``responses_pdr`` are in
+the sby file and in the known-issues list.
+
+The same rules run at full size as concurrent assertions in every simulation
+of the manager. ``dv/unit/axi/cz_axi_mst_sva.sv`` is bound into
+``cz_axi_mst`` in ``unit/axi`` and in the top bench, and picks the tracked
+transfers with its own generator, a new one whenever the last is done. The
+environment rules are asserted there, so the AXI memory models are checked
+too.
+
+HiZ test proofs
+~~~~~~~~~~~~~~~
+
+``dv/formal/hiz/cz_hiz.sby`` drives ``cz_hiz_test`` with one tile after reset
+at full value width (32-bit depths, 24-bit bounds). The forwarding table is cut
+to two entries, which one tile cannot fill. The surface and the draw contexts
+are free and held while the tile is in the pipeline, and the tile, its entry
+and the reservation ready are free. The harness keeps its own copy of the
+canonical value, the D32F order, the clamp and the answer table, written from
+the Depth values and Hierarchical Z test sections of the interface
+specification (``cz_hiz_spec.svh``), and checks the answer when it leaves.
+
+* The answer equals the table's answer for all eight functions, D24 and D32F,
+  with FINE for an unusable or inverted range and for an exporting draw, and
+  FINE instead of REJECT under the stencil guard. An end-of-draw beat leaves as
+  REJECT.
+* REJECT: no lane depth of the tile's range (canonicalized, then clamped when
+  clamp is on) passes the compare against any storable order inside the bounds.
+  Both are free solver variables, so a counterexample names them.
+* ACCEPT: every such pair passes.
+* The answer leaves within 9 clocks of reset.
+
+The tile goes in at the first clock after reset and its answer leaves at step
+8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla`` (59 s), and
+``cover`` reaches REJECT and ACCEPT in both formats, with clamp, with a
+negative zero and a NaN in the range, and under an inverted clamp (depth 12,
+13 s). Forwarding, the widening of earlier tiles of the same index and the
+merge are not in this proof.
+
+The simulation twin ``dv/unit/hiz/cz_hiz_test_sva.sv`` is bound into every
+``cz_hiz_test`` of ``unit/hiz``. It keeps the accepted tiles with their
+context and checks each request that leaves: tile order, REJECT and ACCEPT
+against the four pairs of range ends and bound ends and one pair drawn
+inside them, and REJECT and ACCEPT only where the answer table gives them
+with the looked-up bounds. Widenings of earlier tiles only widen the bounds,
+so this holds for every tile. The end-of-draw rule is the RTL's own
+``eod_passes_as_reject``.
+
+
 Mutants
 -------
 
@@ -1069,6 +1307,21 @@ about 3 s of process time. Without the equal-products assumption the
 induction step fails, and with ``in_valid_q`` also reset to one in the copy
 the base case fails.
 
+Row M09 (reset value of ``open_stream_q`` in ``cz_axi_wr``) is proved that way
+by ``M09.sby`` and ``cz_axi_wr_miter.sv``, at full table sizes. The miter
+asserts that every output of the two copies is equal, that every flop of the
+write side is equal except ``open_stream_q``, and that ``open_stream_q`` is
+equal while ``open_valid_q`` is set. Storage without reset (FIFO and table
+contents) starts with the same contents in both copies, and the first cycle
+is in reset, after which reset is free. These assertions together are
+inductive, so ``smtbmc bitwuzla`` closes the proof by k-induction at depth 3.
+``scripts/mutants.py run --only M09`` took 371 s with the ``unit/axi`` run in
+front of it. The same miter fails in induction when the gate instead changes
+the reset value of ``open_valid_q``. The eqy config of the row, with the
+request queues cut out, had proved 43 of 67 pieces and left the piece of
+``err_q`` undecided, because that piece held the response queues and the
+write table without the relation between the copies.
+
 Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
 ``it_fresh_q`` left unmatched and ``abc pdr`` on every piece, and the same
 config failed when the reset value of ``it_fresh_q`` was changed. The fill
@@ -1078,8 +1331,7 @@ wide delay-line pieces within the limit. The decoder now sits in
 can kill the row, because the register is loaded with the fresh value in the
 first clock after reset and read only once that flag is clear.
 
-Two further attempts were run directly on the loaded machine (one eqy or sby
-job beside the other helpers' runs), and neither fits the runner's 600 s
+Two further attempts were run on a loaded machine, and neither fits the runner's 600 s
 limit, so the row remains a known survivor.
 
 - ``M26.eqy`` now also matches the beat position wires (``cur_s`` and its
