@@ -149,7 +149,7 @@ module cz_tile_hist
       pushed_q  <= '0;
       retired_q <= '0;
       left_q    <= '0;
-      limit_q   <= '0;
+      limit_q   <= stamp_t'(Depth - 1);
       fence_q   <= '0;
     end else begin
       if (push_i) pushed_q <= pushed_q + 1'b1;
@@ -167,7 +167,9 @@ module cz_tile_hist
   // later, so every lookup it took is counted two clocks into the fence
   assign quiet_o = (fence_q == 2'b11) && (lookups_i == left_q);
 
-  // The limit has followed the last change, so the clock may stop
+  // The limit has followed the last change, so the clock may stop. The
+  // limit leaves reset at its value for empty counts, so the history is idle
+  // from the first clock after reset.
   assign idle_o  = (limit_q == limit_d) && (fence_q == '0);
 
   // ===========================================================================
