@@ -117,10 +117,28 @@ half_pair_5: depth 25
 # cycle 15. decode_half_staged cuts the encoder's output, so the image is
 # free, and proves the decoder against a staged form of the decode rules.
 # decode_half_bridge cuts the decoded block as well, assumes the staged form
-# and proves the rules' form. identity_half_<k> cuts the candidates, the
-# encoder's output and the decoded block, assumes what the tasks above and
-# format_half_<k> prove, and proves in cycle 25 that the decoded block is the
-# block for every HALF block whose first covering pair is k.
+# and proves the rules' form.
+#
+# identity_half_<k> joins the guarantees. It cuts out_state and out_data (the
+# encoder's image), dec_block (the decoder's output) and expected (the rules'
+# HALF image of the block, which the rules' decode of that image also reads),
+# and for blocks that are not QUARTER and whose first covering pair is k it
+# assumes exactly what these tasks assert, over the same signals:
+#   cycle 24  choice_ok   half_pair_<k> asserts it in cycle 24, held image
+#                         and state against expected
+#   cycle 24  format_ok   format_half_<k> asserts it for every block, one
+#                         sample per step under the cover of the samples so far:
+#                         spec_decode(BLK_HALF, spec_half_image(block, k))
+#   cycle 31  decoded_ok  decode_half_rules asserts it in cycle 31, all samples
+#                         at once, when the taken state is HALF from cycle 8
+# and asserts in cycle 31 that the decoded block is the block. The chains
+# behind half_pair_<k> (half_corner_*, half_quarter_fits, half_bridge) and
+# decode_half_rules (decode_half_staged, decode_half_bridge) are listed above.
+# The cut comes before prep, because opt folds the inverted side bit of
+# spec_half_image into the decode's select and bypasses expected. bitwuzla runs
+# without the incremental mode, where it leaves the final check open, and
+# without the assumption pre-check, which needs minutes per step to find an
+# image that decodes to a covered block. Depth 32 holds cycle 31.
 decode_half_staged: mode bmc
 decode_half_staged: depth 16
 decode_half_bridge: mode bmc
@@ -128,17 +146,17 @@ decode_half_bridge: depth 32
 decode_half_rules: mode bmc
 decode_half_rules: depth 32
 identity_half_0: mode bmc
-identity_half_0: depth 33
+identity_half_0: depth 32
 identity_half_1: mode bmc
-identity_half_1: depth 33
+identity_half_1: depth 32
 identity_half_2: mode bmc
-identity_half_2: depth 33
+identity_half_2: depth 32
 identity_half_3: mode bmc
-identity_half_3: depth 33
+identity_half_3: depth 32
 identity_half_4: mode bmc
-identity_half_4: depth 33
+identity_half_4: depth 32
 identity_half_5: mode bmc
-identity_half_5: depth 33
+identity_half_5: depth 32
 vcd off
 
 [engines]
@@ -176,12 +194,12 @@ half_pair_5: smtbmc bitwuzla
 decode_half_staged: smtbmc bitwuzla
 decode_half_bridge: smtbmc yices -- --noincr
 decode_half_rules: smtbmc bitwuzla
-identity_half_0: smtbmc bitwuzla
-identity_half_1: smtbmc bitwuzla
-identity_half_2: smtbmc bitwuzla
-identity_half_3: smtbmc bitwuzla
-identity_half_4: smtbmc bitwuzla
-identity_half_5: smtbmc bitwuzla
+identity_half_0: smtbmc --nopresat bitwuzla -- --noincr
+identity_half_1: smtbmc --nopresat bitwuzla -- --noincr
+identity_half_2: smtbmc --nopresat bitwuzla -- --noincr
+identity_half_3: smtbmc --nopresat bitwuzla -- --noincr
+identity_half_4: smtbmc --nopresat bitwuzla -- --noincr
+identity_half_5: smtbmc --nopresat bitwuzla -- --noincr
 
 [script]
 flow: read_slang -DSYNTHESIS -I . -G Latency=3 -f files.f --top cz_ddpcm_flow_formal
@@ -288,30 +306,42 @@ decode_half_rules: prep -flatten -top cz_ddpcm_enc_half_formal
 decode_half_rules: select -assert-count 3 w:out_state w:out_data w:dec_block
 decode_half_rules: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block
 decode_half_rules: opt_clean
-identity_half_0: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_0: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_0: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_0: opt_clean
-identity_half_1: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_1: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_1: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_1: opt_clean
-identity_half_2: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_2: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_2: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_2: opt_clean
-identity_half_3: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_3: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_3: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_3: opt_clean
-identity_half_4: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_4: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_4: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_4: opt_clean
-identity_half_5: prep -flatten -top cz_ddpcm_enc_half_formal
-identity_half_5: select -assert-count 9 w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_5: cutpoint -noscopeinfo w:u_enc.u_half.fit w:u_enc.u_half.residual w:u_enc.u_half.plane_a w:u_enc.u_half.plane_dx w:u_enc.u_half.plane_dy w:u_enc.u_quarter.fit_q w:out_state w:out_data w:dec_block
-identity_half_5: opt_clean
+identity_half_0: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_0: proc
+identity_half_0: flatten
+identity_half_0: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_0: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_0: prep -top cz_ddpcm_enc_half_formal
+identity_half_1: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_1: proc
+identity_half_1: flatten
+identity_half_1: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_1: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_1: prep -top cz_ddpcm_enc_half_formal
+identity_half_2: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_2: proc
+identity_half_2: flatten
+identity_half_2: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_2: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_2: prep -top cz_ddpcm_enc_half_formal
+identity_half_3: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_3: proc
+identity_half_3: flatten
+identity_half_3: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_3: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_3: prep -top cz_ddpcm_enc_half_formal
+identity_half_4: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_4: proc
+identity_half_4: flatten
+identity_half_4: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_4: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_4: prep -top cz_ddpcm_enc_half_formal
+identity_half_5: hierarchy -top cz_ddpcm_enc_half_formal
+identity_half_5: proc
+identity_half_5: flatten
+identity_half_5: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_half_5: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_half_5: prep -top cz_ddpcm_enc_half_formal
 
 [files]
 files.f

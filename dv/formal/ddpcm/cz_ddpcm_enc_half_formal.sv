@@ -376,9 +376,25 @@ module cz_ddpcm_enc_half_formal
   logic dec_bases_ok, dec_partial_ok, dec_sample_ok, decoded_staged_ok, sided_ok, decoded_ok;
   logic identity_ok;
   spec_block_t rules_decoded, format_decoded;
+  logic [SpecCount-1:0] covered, format_ok;
 
+  // The rules' decode of the rules' image reads the image through the
+  // expected wire, so the join can cut that wire once for the choice and
+  // the format lemma together
   assign rules_decoded  = spec_decode(BLK_HALF, taken_image_q);
-  assign format_decoded = spec_decode(BLK_HALF, spec_half_image(block_q, Pair));
+  assign format_decoded = spec_decode(BLK_HALF, expected);
+
+  // The format lemma as format_half_<Pair> proves it in step p: every sample
+  // up to p covered by the pair, then sample p decodes back
+  always_comb begin
+    logic covered_so_far;
+    covered_so_far = 1'b1;
+    for (int p = 0; p < SpecCount; p++) begin
+      covered[p] = spec_pair_covers_sample(block_q, Pair, p);
+      covered_so_far &= covered[p];
+      format_ok[p] = !covered_so_far || format_decoded[p] == block_q[p];
+    end
+  end
 
   always_comb begin
     dec_bases_ok = 1'b1;
@@ -411,6 +427,15 @@ module cz_ddpcm_enc_half_formal
     else if (cycle_q > CycleWidth'(DecodedCycle) && sample_q < SpecCount)
       sample_q <= sample_q + 1'b1;
     if (dec_valid) held_block_q <= dec_block;
+  end
+
+  // The decoder tasks assume a HALF image in every cycle after it is taken
+  logic taken_half_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) taken_half_q <= 1'b1;
+    else if (cycle_q > CycleWidth'(PushCycle + 1) && taken_state_q != BLK_HALF)
+      taken_half_q <= 1'b0;
   end
 
   // ===========================================================================
@@ -479,22 +504,18 @@ module cz_ddpcm_enc_half_formal
         assert (cycle_q != CycleWidth'(EndCycle + 1) || sample_q == SpecCount);
       end
 
-      // Decode of encode for HALF blocks whose first covering pair is Pair,
-      // with the encoder's candidates, its output and the decoder's output
-      // cut. The format rules' lemma for the pair (format_half_<Pair>) is
-      // assumed for this block.
+      // Decode of encode for HALF blocks whose first covering pair is Pair.
+      // The encoder's output, the decoded block and the rules' image are cut,
+      // and each guarantee is assumed in the cycle where its task checks it.
       if (Lemma == Corners + 6) begin
-        if (captured_q && part_q == Parts - 1) begin
-          assume (&candidate_ok);
-          assume (!spec_quarter_fits(block_q));
-          assume (spec_half_pair(block_q) == Pair);
-          assume (choice_ok);
+        assume (!spec_quarter_fits(block_q));
+        assume (spec_half_pair(block_q) == Pair);
+        if (cycle_q == CycleWidth'(LastCycle)) begin
+          assume (choice_ok);  // half_pair_<Pair>
+          assume (&format_ok);  // format_half_<Pair>
         end
-        if (taken_state_q == BLK_HALF && cycle_q == CycleWidth'(EndCycle + 1)) assume (decoded_ok);
-        if (cycle_q == CycleWidth'(EndCycle + 2)) begin
-          for (int p = 0; p < SpecCount; p++) begin
-            assume (!spec_pair_covers_sample(block_q, Pair, p) || format_decoded[p] == block_q[p]);
-          end
+        if (cycle_q == CycleWidth'(EndCycle + 1)) begin
+          if (taken_half_q && taken_state_q == BLK_HALF) assume (decoded_ok);  // decode_half_rules
           assert (identity_ok);
         end
       end

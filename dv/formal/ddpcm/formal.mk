@@ -6,3 +6,6 @@ FORMAL_RUNS += $(addprefix ddpcm/cz_ddpcm.sby:,flow bounds order identity_raw co
 FORMAL_RUNS += $(addprefix ddpcm/cz_ddpcm.sby:,half_corner_0 half_corner_1 half_corner_2 \
   half_corner_3 half_quarter_fits half_bridge half_pair_0 half_pair_1 half_pair_2 half_pair_3 \
   half_pair_4 half_pair_5 decode_half_staged decode_half_bridge decode_half_rules)
+# HALF decode of encode, joining the guarantees above with format_half_<k>
+FORMAL_RUNS += $(addprefix ddpcm/cz_ddpcm.sby:,identity_half_0 identity_half_1 identity_half_2 \
+  identity_half_3 identity_half_4 identity_half_5)
