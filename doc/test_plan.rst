@@ -831,7 +831,7 @@ and run time, and how the parts combine into decode of encode.
      - full proof (k-induction, depth 8)
    * - ``order``
      - ``N = 4``, ``W = 16``
-     - bounded, depth 40
+     - bounded, depth 31
    * - ``identity_raw``
      - ``N = 4``, ``W = 16``, RAW blocks
      - bounded, depth 26
@@ -846,10 +846,10 @@ and run time, and how the parts combine into decode of encode.
      - combinational, depth 16 (one sample per step)
    * - ``encode_quarter``
      - ``N = 4``, ``W = 36``, one block
-     - bounded, depth 36
+     - bounded, depth 32
    * - ``decode_quarter``, ``decode_half``
      - ``N = 4``, ``W = 36``, one image
-     - bounded, depth 36
+     - bounded, depth 31
    * - ``half_corner_0`` to ``half_corner_3``, ``half_quarter_fits``,
        ``half_bridge``, ``half_pair_0`` to ``half_pair_5``
      - ``N = 4``, ``W = 36``, one block, assume-guarantee
@@ -857,15 +857,20 @@ and run time, and how the parts combine into decode of encode.
    * - ``decode_half_staged``, ``decode_half_bridge``, ``decode_half_rules``
      - ``N = 4``, ``W = 36``, one HALF image, assume-guarantee
      - bounded, depth 16 and 32
+   * - ``identity_half_0`` to ``identity_half_5``
+     - ``N = 4``, ``W = 36``, one HALF block, join of the encoder, decoder
+       and format guarantees
+     - bounded, depth 32
 
 ``encode_half`` (one HALF block through the encoder at ``N = 4``,
 ``W = 36``, as one task) is in the sby file but not decided and not in
 ``make formal``. It is in the known-issues list. The ``half_*`` tasks prove
-the same property in stages, each assuming what another proves. The join of
-the HALF guarantees with ``format_half_k`` (``identity_half_0`` to
-``identity_half_5``) is not decided for pair 0 and was not run for the
-others. Those six tasks stay outside ``make formal`` and are in the
-known-issues list. ``identity`` (end to end at ``N = 4``, ``W = 16``)
+the same property in stages, each assuming what another proves.
+``identity_half_0`` to ``identity_half_5`` prove decode of encode for every
+HALF block by assuming the encoder, decoder and format guarantees in the
+cycles where their tasks assert them. For QUARTER blocks the join of
+``encode_quarter``, ``decode_quarter`` and ``format_quarter`` remains an
+argument in the codec note. ``identity`` (end to end at ``N = 4``, ``W = 16``)
 is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.

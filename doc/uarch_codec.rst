@@ -237,7 +237,8 @@ produce back to its block. The rules are written once, from the interface
 specification, in ``cz_ddpcm_spec.svh``, and every harness and the simulation
 checker use that file. For HALF blocks the encoder and decoder parts are also
 proved in stages inside one harness, each stage assuming what another task
-proves (section "HALF by assume-guarantee").
+proves, and a last task in that harness joins the three parts into decode of
+encode for every HALF block (section "HALF by assume-guarantee").
 
 Proof size
 ~~~~~~~~~~
@@ -427,19 +428,20 @@ per sample to prove the rules' form from the first form directly.
      - 32
      - 36 s
    * - ``identity_half_0`` to ``identity_half_5``
-     - the decoded block equals the block (cycle 32), for every block that
-       is not QUARTER and whose first covering pair is ``k``; not decided,
-       not in ``make formal``
-     - ``half_bridge``, ``half_pair_k``, ``decode_half_rules``, and
-       ``format_half_k`` for this block, with candidates, encoder output
-       and decoded block cut
-     - bitwuzla
-     - 33
-     - not decided
+     - the decoded block equals the block (cycle 31), for every block that
+       is not QUARTER and whose first covering pair is ``k``
+     - ``half_pair_k`` and ``format_half_k`` (cycle 24),
+       ``decode_half_rules`` (31), with the encoder output, the decoded
+       block and the rules' image of the block cut
+     - bitwuzla, not incremental
+     - 32
+     - 67 to 91 s each
 
 The times are the process times that sby reported in one ``make formal`` run
-of the fifteen tasks above that are part of it, three at a time on the shared
-machine (9 minutes of wall clock, about 5 minutes of process time in all).
+of the first fifteen tasks above, three at a time on the shared machine (9
+minutes of wall clock, about 5 minutes of process time in all). The
+``identity_half`` times come from separate runs of those six tasks, two to
+four at a time (about 8 minutes of process time in all).
 
 The six pairs together cover every block that the rules encode as HALF. For
 those blocks the chain proves inside SymbiYosys that the encoder writes the
@@ -447,22 +449,61 @@ state and image ``spec_half_image`` gives for the block's first covering
 pair, and that the decoder returns ``spec_decode`` of any HALF image. The
 encoder's HALF images therefore no longer rest on simulation alone.
 
-The last link, ``identity_half_k``, is not decided. ``format_half_k`` proves,
-for every block and sample, that a sample the pair covers decodes back from
-the pair's HALF image, and ``identity_half_k`` assumes that statement for its
-own block, written with the same functions, beside the guarantees of the
-encoder and decoder tasks. Its assumptions can be met (a copy of
-``identity_half_1`` that compares the decoded block with the block plus one
-fails in about a minute). For ``identity_half_0`` the final check was still
-open after 22 minutes with bitwuzla and 17 minutes with yices, with the
-format lemma assumed only in the last cycle, and an earlier form that assumed
-it in every cycle was stopped after 3 minutes on the same check. With the
-format lemma replaced by the plain equality of the decoded and original
-samples the check was still open after 2 minutes, and with every assumption
-moved into the cycle of the check after 5 minutes, so the solvers do not
-reduce the two guarantees to the same terms. The other five pairs were not
-run. The join of the HALF parts therefore stays the argument below, and the
-six tasks stay in the sby file and in the known-issues list.
+The last link, ``identity_half_k``, joins the three guarantees. It cuts the
+encoder's state and image (``out_state``, ``out_data``), the decoder's output
+(``dec_block``) and the rules' HALF image of the block (``expected``), so
+only the two pipelines' valid logic, the rules' decode of the two images and
+the block's cover and choice stay in its cone. It then
+assumes, for blocks that are not QUARTER and whose first covering pair is
+``k``, what the other tasks assert, with the same expression over the same
+signals and in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumed
+     - Cycle
+     - Asserted by
+   * - ``choice_ok``: state HALF, and the held image equals ``expected``
+       (``spec_half_image`` of the block for pair ``k``)
+     - 24
+     - ``half_pair_k``, cycle 24
+   * - ``format_ok``: every sample whose own cover and that of the samples
+       before it hold decodes back, ``spec_decode(BLK_HALF, expected)``
+     - 24
+     - ``format_half_k``, for every block, sample ``p`` in step ``p``
+   * - ``decoded_ok``: the held decoded block equals ``spec_decode`` of the
+       taken image, all samples at once, when the taken state was HALF in
+       every cycle from 8
+     - 31
+     - ``decode_half_rules``, cycle 31
+
+It asserts in cycle 31 that the held decoded block equals the block.
+``format_half_k`` runs in its own harness on free samples, and its statement
+holds for every block, so it holds for this one in any cycle. It is assumed in
+cycle 24 beside ``choice_ok``, because a cut signal is free in each cycle and
+the two must read ``expected`` in the same cycle. ``half_pair_k`` and
+``decode_half_rules`` stand on their own chains (corner tasks, QUARTER fits
+and ``half_bridge``, and the two decoder stages), as listed above.
+
+Two points decided the join. The cut is made before ``prep``, because
+``opt`` folds the inverted side bit of ``spec_half_image`` into the select of
+the rules' decode, and a cut after it left that select reading the rules' fit
+bits of the block. The task then failed on a trace that the uncut logic
+cannot produce. And bitwuzla runs without its incremental mode, where the final check of the
+same task stayed open for more than 5 minutes. The check that the
+assumptions can be met in every step is off (``--nopresat``). From cycle 24
+on the solver must find an image that decodes to a covered block in every
+step, and with that check ``identity_half_0`` also passed but took 268 s of
+process time (8 minutes of wall clock) against 84 s without it, which would
+take the six tasks past the CI budget. A copy of each task that compares the decoded block with the block plus one
+fails at cycle 31 (70 to 103 s of process time). The failing trace meets
+every assumption, so the assumptions can be met through cycle 31 and the
+check can fail.
+
+Earlier forms of the join, with the candidates, the encoder output and the
+decoded block cut but the rules' image and decode left in, stayed open for
+22 minutes (bitwuzla) and 17 minutes (yices) at the final check.
 
 How the parts combine
 ~~~~~~~~~~~~~~~~~~~~~
@@ -478,10 +519,12 @@ and ``format_half_<pair>`` shows that the pair's image decodes to the block.
 rules' state and image, and ``decode_*`` (and for HALF also the
 ``decode_half_*`` tasks) that the decoder returns the rules' decoded block for
 any image, unused bits included. Together they give decode of encode for one
-block in each format. Within the HALF harness the encoder and decoder parts
-are joined by assumptions that SymbiYosys checks against the tasks that prove
-them. The join of the encoder, decoder and format parts, in both formats, is
-this argument, because ``identity_half_*`` is not decided. Every block passes through the same registers, so the identity
+block in each format. For HALF blocks ``identity_half_0`` to
+``identity_half_5`` make this join a proof inside SymbiYosys, by assuming
+the encoder, decoder and format guarantees as the tasks above assert them.
+For QUARTER blocks the join is this argument, because the QUARTER encoder and
+decoder tasks run in separate harnesses with no shared cycle or signal to
+join on. Every block passes through the same registers, so the identity
 for a stream of blocks with stalls rests on ``flow`` and ``order``, which
 show that blocks move through the pipelines intact and in order. That step is
 an argument, not a proof.

@@ -136,9 +136,11 @@ half_pair_5: depth 25
 # decode_half_rules (decode_half_staged, decode_half_bridge) are listed above.
 # The cut comes before prep, because opt folds the inverted side bit of
 # spec_half_image into the decode's select and bypasses expected. bitwuzla runs
-# without the incremental mode, where it leaves the final check open, and
-# without the assumption pre-check, which needs minutes per step to find an
-# image that decodes to a covered block. Depth 32 holds cycle 31.
+# without the incremental mode, where it left the final check open, and
+# without the assumption pre-check, which must find an image that decodes to
+# a covered block in every step from cycle 24 and tripled the run time. A
+# copy that compares against the block plus one fails at cycle 31, so the
+# assumptions can be met. Depth 32 holds cycle 31.
 decode_half_staged: mode bmc
 decode_half_staged: depth 16
 decode_half_bridge: mode bmc
