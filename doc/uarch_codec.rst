@@ -435,13 +435,14 @@ per sample to prove the rules' form from the first form directly.
        block and the rules' image of the block cut
      - bitwuzla, not incremental
      - 32
-     - 67 to 91 s each
+     - 73 to 92 s each
 
 The times are the process times that sby reported in one ``make formal`` run
 of the first fifteen tasks above, three at a time on the shared machine (9
 minutes of wall clock, about 5 minutes of process time in all). The
-``identity_half`` times come from separate runs of those six tasks, two to
-four at a time (about 8 minutes of process time in all).
+``identity_half`` times come from one ``make formal`` run of those six
+tasks, three at a time (about 4 minutes of wall clock, 8 minutes of process
+time in all).
 
 The six pairs together cover every block that the rules encode as HALF. For
 those blocks the chain proves inside SymbiYosys that the encoder writes the
@@ -495,7 +496,7 @@ same task stayed open for more than 5 minutes. The check that the
 assumptions can be met in every step is off (``--nopresat``). From cycle 24
 on the solver must find an image that decodes to a covered block in every
 step, and with that check ``identity_half_0`` also passed but took 268 s of
-process time (8 minutes of wall clock) against 84 s without it, which would
+process time (8 minutes of wall clock) against 84 to 92 s without it, which would
 take the six tasks past the CI budget. A copy of each task that compares the decoded block with the block plus one
 fails at cycle 31 (70 to 103 s of process time). The failing trace meets
 every assumption, so the assumptions can be met through cycle 31 and the
