@@ -496,8 +496,8 @@ same task stayed open for more than 5 minutes. The check that the
 assumptions can be met in every step is off (``--nopresat``). From cycle 24
 on the solver must find an image that decodes to a covered block in every
 step, and with that check ``identity_half_0`` also passed but took 268 s of
-process time (8 minutes of wall clock) against 84 to 92 s without it, which would
-take the six tasks past the CI budget. A copy of each task that compares the decoded block with the block plus one
+process time (8 minutes of wall clock) against 84 to 92 s without it, which
+would take the six tasks past the CI budget. A copy of each task that compares the decoded block with the block plus one
 fails at cycle 31 (70 to 103 s of process time). The failing trace meets
 every assumption, so the assumptions can be met through cycle 31 and the
 check can fail.
