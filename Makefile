@@ -222,6 +222,65 @@ lint-macros:
 	@! grep -E "(warning|error):" $(BUILD)/slang_macros.log
 	@echo "macro build lint clean"
 
+# LAYOUT (outside CI)
+# make pnr RUN=<run> takes one run of the table through the stock flow to a
+# routed layout, times it at WC and BC and checks it with syn/pnr_check.py.
+# make pnr runs the whole table in turn. Every run reads syn/config.mk, and
+# its layout SDC is syn/constraints.sdc with the unit's reset timed from the
+# chip's reset synchronizer (syn/pnr_reset.sdc) instead of false-pathed.
+PNR_WORK ?= $(abspath $(BUILD)/pnr)
+PNR_CORES ?= 4
+PNR_RUNS := hiz export cmd axi join pwr
+PNR_TOP_hiz := $(SYN_TOP_hiz)
+PNR_TOP_export := $(SYN_TOP_export)
+PNR_TOP_cmd := $(SYN_TOP_cmd)
+PNR_TOP_axi := $(SYN_TOP_axi)
+PNR_TOP_join := $(SYN_TOP_join)
+PNR_TOP_pwr := $(SYN_TOP_pwr)
+# Core utilization in percent and the placement density margin default to
+# 45 and 0.20. PNR_PARAMS_<run> sets top parameters as "name value" pairs.
+PNR_UTIL_DEFAULT := 45
+PNR_DENSITY_DEFAULT := 0.20
+PNR_TOP = $(PNR_TOP_$(RUN))
+PNR_DIR = $(PNR_WORK)/$(RUN)
+PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
+	CZ_SYN_TOP=$(PNR_TOP) CZ_SYN_UNIT_SDC=$(PNR_SDC) \
+	CZ_PNR_UTIL=$(or $(PNR_UTIL_$(RUN)),$(PNR_UTIL_DEFAULT)) \
+	CZ_PNR_DENSITY=$(or $(PNR_DENSITY_$(RUN)),$(PNR_DENSITY_DEFAULT)) \
+	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))"
+
+.PHONY: pnr pnr-one pnr-sdc pnr-check
+
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+	@status=0; for run in $(or $(RUN),$(PNR_RUNS)); do \
+	  $(MAKE) --no-print-directory pnr-one RUN=$$run || status=1; \
+	done; exit $$status
+
+pnr-one: pnr-sdc
+	@test -n "$(PNR_TOP)" || { echo "unknown RUN '$(RUN)'"; exit 1; }
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=6_corners
+	@$(MAKE) --no-print-directory pnr-check RUN=$(RUN)
+
+pnr-check:
+	set -o pipefail; $(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) \
+	  | tee $(PNR_DIR)/summary.txt
+
+# The chip's false path on rst_ni is dropped, and the rule fails unless
+# exactly that one line was there to drop.
+pnr-sdc:
+	@test -n "$(PNR_TOP)" || { echo "unknown RUN '$(RUN)'"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@test "$$(grep -cx 'set_false_path -from \[get_ports rst_ni\]' syn/constraints.sdc)" = 1 \
+	  || { echo "syn/constraints.sdc has no single false path on rst_ni to replace"; exit 1; }
+	@{ sed -e 's/^current_design .*/current_design $(PNR_TOP)/' \
+	    -e '/^set_false_path -from \[get_ports rst_ni\]$$/d' syn/constraints.sdc; \
+	  cat syn/pnr_reset.sdc; } > $(PNR_SDC).tmp
+	@cmp -s $(PNR_SDC).tmp $(PNR_SDC) && rm $(PNR_SDC).tmp || mv $(PNR_SDC).tmp $(PNR_SDC)
+
 # PERFORMANCE (outside CI)
 # make perf runs the scene of the traffic target at 1,920 x 1,920
 # (PERF_SCENE=full), or scene_1024 or scene_small, on its own -O3 build, and

@@ -57,3 +57,14 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# LAYOUT
+# make pnr sets CZ_PNR_UTIL and CZ_PNR_DENSITY per run from its table, and
+# CZ_SYN_UNIT_SDC to the unit's layout SDC.
+export CORE_UTILIZATION = $(or $(CZ_PNR_UTIL),45)
+export PLACE_DENSITY_LB_ADDON = $(or $(CZ_PNR_DENSITY),0.20)
+export VERILOG_TOP_PARAMS = $(CZ_PNR_PARAMS)
+# The platform's own script is kept, and ours adds the recovery and removal
+# checks at the asynchronous reset pins. The platform's configuration is read
+# after this file, so the setting needs override.
+override export PLATFORM_TCL = $(CZ_SYN_DIR)/pnr_platform.tcl

@@ -1,0 +1,118 @@
+# Corner-by-corner timing and routing of a finished layout run.
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage 6_final
+if { [info exists ::env(CZ_PNR_STAGE)] } {
+  set stage $::env(CZ_PNR_STAGE)
+}
+set report $::env(REPORTS_DIR)/${stage}_corners.rpt
+set out [open $report w]
+
+proc emit { line } {
+  global out
+  puts $out $line
+  flush $out
+}
+
+load_design $stage.odb $stage.sdc
+if { [string index $stage 0] >= 4 } {
+  set_propagated_clock [all_clocks]
+}
+if { $stage eq "6_final" } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif { [string index $stage 0] >= 5 } {
+  estimate_parasitics -global_routing
+} else {
+  estimate_parasitics -placement
+}
+
+# ROUTING
+# A signal net with two or more pins and no wire is unrouted.
+set block [ord::get_db_block]
+set unrouted 0
+set routed 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+emit "== ROUTING"
+emit "routed nets $routed"
+emit "unrouted nets $unrouted"
+
+# CHECKS PER CORNER
+# Every endpoint's worst path is sorted by its check (setup, hold, recovery,
+# removal), so that reset recovery and removal are reported apart from the
+# data paths.
+emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
+foreach name [sta::scenes] {
+  foreach delay {max min} {
+    foreach path [find_timing_paths -scenes $name -path_delay $delay \
+                    -group_path_count 10000000 -endpoint_path_count 1] {
+      set role [$path check_role]
+      switch -- $role {
+        "output setup" { set role setup }
+        "output hold" { set role hold }
+      }
+      set role [string map {" " _} $role]
+      if { ![info exists count($name,$role)] } {
+        set count($name,$role) 0
+        set tns($name,$role) 0.0
+        set wns($name,$role) 1e30
+        set fail($name,$role) 0
+        lappend roles($name) $role
+      }
+      set slack [expr { [$path slack] * 1e12 }]
+      incr count($name,$role)
+      if { $slack < $wns($name,$role) } {
+        set wns($name,$role) $slack
+      }
+      if { $slack < 0 } {
+        set tns($name,$role) [expr { $tns($name,$role) + $slack }]
+        incr fail($name,$role)
+      }
+    }
+  }
+}
+
+# Any other check found is listed too, so the check script sees it.
+emit "== SUMMARY"
+foreach name [sta::scenes] {
+  set listed {setup hold recovery removal}
+  if { [info exists roles($name)] } {
+    foreach role $roles($name) {
+      if { $role ni $listed } {
+        lappend listed $role
+      }
+    }
+  }
+  foreach role $listed {
+    if { [info exists count($name,$role)] } {
+      emit [format "corner %s %s endpoints %d wns %.1f tns %.1f violators %d" \
+        $name $role $count($name,$role) $wns($name,$role) $tns($name,$role) \
+        $fail($name,$role)]
+    } else {
+      emit "corner $name $role endpoints 0"
+    }
+  }
+}
+close $out
+
+foreach name [sta::scenes] {
+  foreach delay {max min} {
+    report_checks -scenes $name -path_delay $delay -path_group clk_i \
+      -fields {slew cap fanout} -format full_clock_expanded >> $report
+    report_checks -scenes $name -path_delay $delay -path_group asynchronous \
+      -fields {slew cap fanout} -format full_clock_expanded >> $report
+  }
+}
+puts "corner report in $report"
