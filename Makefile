@@ -259,11 +259,15 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-one RUN=$$run || status=1; \
 	done; exit $$status
 
+# A run whose flow stops is still checked, so its table shows what is missing.
 pnr-one: pnr-sdc
-	@test -n "$(PNR_TOP)" || { echo "unknown RUN '$(RUN)'"; exit 1; }
-	$(PNR_FLOW) finish
-	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=6_corners
-	@$(MAKE) --no-print-directory pnr-check RUN=$(RUN)
+	@status=0; \
+	$(PNR_FLOW) finish || status=1; \
+	if [ -s $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.odb ]; then \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=6_corners || status=1; \
+	fi; \
+	$(MAKE) --no-print-directory pnr-check RUN=$(RUN) || status=1; \
+	exit $$status
 
 pnr-check:
 	set -o pipefail; $(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) \
