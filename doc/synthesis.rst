@@ -742,3 +742,107 @@ assertion ``surface_copy_current`` checks that the copy equals the port
 whenever a job is offered or held.
 
 
+
+Layout
+------
+
+The layout runs take units of the design through the stock OpenROAD flow on
+ASAP7, from the synthesized netlist to a routed layout. A unit below about
+40,000 cells is laid out whole. Every run reads ``syn/config.mk``, the same
+configuration that ``make synth`` uses, so synthesis inside a layout run is a
+unit run of ``make synth`` (slang front end, ``-noabc``, hierarchical, WC
+mapping, the fakeram7 and fakeregfile macros). The SDC is
+``syn/constraints.sdc`` with the unit as the current design and the unit's
+reset timed as described below.
+
+Running make pnr
+~~~~~~~~~~~~~~~~
+
+``make pnr RUN=<run>`` runs one row of the table below into
+``build/pnr/<run>`` (``PNR_WORK``) on four cores (``PNR_CORES``), and
+``make pnr`` runs every row in turn. A run has three steps:
+
+- The flow runs to its ``finish`` target, with the unit's top module, core
+  utilization and placement density from the table.
+- ``syn/pnr_timing.tcl`` loads the final layout with its extracted
+  parasitics and writes ``6_final_corners.rpt``. It counts signal nets with
+  two or more pins and no wire, and sorts the worst path of every endpoint
+  by its check (setup, hold, recovery, removal) and corner. The worst paths
+  of each check follow.
+- ``syn/pnr_check.py`` prints the run's table and fails on an unrouted net, a
+  router DRC violation (the route metrics and ``5_route_drc.rpt``), a
+  negative slack of any check at WC or BC, a corner without recovery and
+  removal checks, and any report, metric or line it cannot read.
+
+Per-run settings sit in the Makefile (``PNR_TOP_<run>``, ``PNR_UTIL_<run>``,
+``PNR_DENSITY_<run>`` and ``PNR_PARAMS_<run>`` for top parameters), and the
+configuration maps them to the flow's ``CORE_UTILIZATION``,
+``PLACE_DENSITY_LB_ADDON`` and ``VERILOG_TOP_PARAMS``. Everything else is
+the flow's default for the platform (routing layers M2 to M7, timing repair
+to 100 percent of TNS, hold repair after CTS and after global routing,
+OpenRCX extraction for the final timing).
+
+Reset timing
+~~~~~~~~~~~~
+
+In the chip, ``rst_ni`` of every unit is the output of ``cz_reset_sync``,
+so a unit's reset is a register output and not an asynchronous pin. The
+layout SDC therefore drops the chip's false path on ``rst_ni`` and gives the
+port the delay of the synchronizer's last flop (``DFFASRHQNx1``) and its
+output AND gate, 150 ps maximum (SS) and 30 ps minimum (FF). The flow's
+repair_design and CTS steps then buffer the reset net like any other high
+fanout net. Recovery and removal checks are enabled in OpenSTA
+(``sta_recovery_removal_checks_enabled``) by ``syn/pnr_platform.tcl``, which
+the flow sources wherever it loads the design, so timing repair sees them
+too. The check script fails a run whose corner report has no recovery or no
+removal endpoints.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make pnr RUN=...``)
+     - Top module
+     - Cells in synthesis
+     - Parameters
+     - Core utilization
+   * - ``hiz``
+     - ``cz_hiz``
+     - 23,077
+     - defaults
+     - 45 percent
+   * - ``export``
+     - ``cz_ds_export``
+     - 24,036
+     - defaults
+     - 45 percent
+   * - ``cmd``
+     - ``cz_cmd``
+     - 36,745
+     - defaults
+     - 45 percent
+   * - ``axi``
+     - ``cz_axi_mst``
+     - 48,500
+     - defaults
+     - 45 percent
+   * - ``join``
+     - ``cz_pkt_join``
+     - not measured
+     - defaults
+     - 45 percent
+   * - ``pwr``
+     - ``cz_pwr``
+     - not measured
+     - defaults
+     - 45 percent
+
+Every run is a whole unit at its shipped parameters, so a run leaves out
+only the rest of the chip: the wires between units, the reset synchronizer
+and its buffer tree up to the unit's pin, and the clock tree above the unit.
+A unit's ports keep the chip's port budgets. The tile cache (1.1 M cells),
+the clear engine, the scoreboard, the metadata cache, the depth stage and
+the codecs (96,000 to 270,000 cells) have no layout run yet. They need
+reduced parameters or runs of their submodules.
