@@ -846,3 +846,61 @@ A unit's ports keep the chip's port budgets. The tile cache (1.1 M cells),
 the clear engine, the scoreboard, the metadata cache, the depth stage and
 the codecs (96,000 to 270,000 cells) have no layout run yet. They need
 reduced parameters or runs of their submodules.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures are those printed by ``syn/pnr_check.py`` for each finished run.
+Slacks are the worst slack and the total negative slack over all endpoints
+of the check at the corner, from the final layout with extracted
+parasitics. Run time is the sum of the flow's steps, and peak memory is the
+largest step. The machine was shared with other jobs (a load of 15 to 45 on
+8 cores during the ``hiz`` run), so the run times are long for the size of
+the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``hiz``
+   * - Standard cells after layout
+     - 25,775
+   * - Cell area (um2)
+     - 3,422
+   * - Utilization
+     - 48.4 percent
+   * - Macros
+     - 0
+   * - Setup WNS and TNS, WC (ps)
+     - +488.5, 0.0
+   * - Hold WNS and TNS, WC (ps)
+     - +35.9, 0.0
+   * - Recovery WNS and TNS, WC (ps)
+     - +1,717.0, 0.0
+   * - Removal WNS and TNS, WC (ps)
+     - +81.1, 0.0
+   * - Setup WNS and TNS, BC (ps)
+     - +712.4, 0.0
+   * - Hold WNS and TNS, BC (ps)
+     - +44.6, 0.0
+   * - Recovery WNS and TNS, BC (ps)
+     - +1,924.9, 0.0
+   * - Removal WNS and TNS, BC (ps)
+     - +38.8, 0.0
+   * - Router DRC violations
+     - 0
+   * - Routed and unrouted nets
+     - 25,647 and 0
+   * - Run time
+     - 131 min
+   * - Peak memory
+     - 7.73 GB
+   * - Check
+     - pass
+
+The ``hiz`` layout steps were run with a configuration equal to the
+``hiz`` row (the same ``syn/config.mk``, 45 percent utilization, a
+density margin of 0.20 and the same reset constraints), and its corner
+report and check are those of ``make pnr RUN=hiz``. The worst removal paths
+at both corners go through the hold buffers that the flow put on the reset
+net, and the recovery paths arrive about 700 ps after the clock edge at WC.
