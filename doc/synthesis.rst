@@ -830,12 +830,12 @@ Runs
      - 45 percent
    * - ``join``
      - ``cz_pkt_join``
-     - not measured
+     - 11,474
      - defaults
      - 45 percent
    * - ``pwr``
      - ``cz_pwr``
-     - not measured
+     - 211
      - defaults
      - 45 percent
 
@@ -863,44 +863,69 @@ the units.
 
    * - Figure
      - ``hiz``
+     - ``pwr``
    * - Standard cells after layout
      - 25,775
+     - 347
    * - Cell area (um2)
      - 3,422
+     - 36
    * - Utilization
      - 48.4 percent
+     - 56.9 percent
    * - Macros
+     - 0
      - 0
    * - Setup WNS and TNS, WC (ps)
      - +488.5, 0.0
+     - +308.7, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +35.9, 0.0
+     - +54.4, 0.0
    * - Recovery WNS and TNS, WC (ps)
      - +1,717.0, 0.0
+     - +2,014.5, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +81.1, 0.0
+     - +2.5, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +712.4, 0.0
+     - +382.2, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +44.6, 0.0
+     - +30.6, 0.0
    * - Recovery WNS and TNS, BC (ps)
      - +1,924.9, 0.0
+     - +2,048.7, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +38.8, 0.0
+     - +14.3, 0.0
    * - Router DRC violations
+     - 0
      - 0
    * - Routed and unrouted nets
      - 25,647 and 0
+     - 311 and 0
    * - Run time
      - 131 min
+     - 3 min
    * - Peak memory
      - 7.73 GB
+     - 1.12 GB
    * - Check
+     - pass
      - pass
 
 The ``hiz`` layout steps were run with a configuration equal to the
 ``hiz`` row (the same ``syn/config.mk``, 45 percent utilization, a
-density margin of 0.20 and the same reset constraints), and its corner
-report and check are those of ``make pnr RUN=hiz``. The worst removal paths
+density margin of 0.20 and the same reset constraints) from the same RTL.
+Its corner report and check were then made with the two commands that
+``make pnr RUN=hiz`` runs after the flow. The ``pwr`` column is a run of
+``make pnr RUN=pwr``. The worst removal paths
 at both corners go through the hold buffers that the flow put on the reset
 net, and the recovery paths arrive about 700 ps after the clock edge at WC.
+
+The worst setup path of ``pwr`` is a gated clock. The SDC gives the
+``unit_clk_o`` ports the output budget of every port, so the falling edge of
+``clk_i`` through the unit's clock gates is timed as data to those ports, and
+it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
