@@ -224,8 +224,9 @@ lint-macros:
 
 # PERFORMANCE (outside CI)
 # make perf runs the scene of the traffic target at 1,920 x 1,920
-# (PERF_SCENE=full), or scene_1024 or scene_small, on its own -O3 build, and
-# splits the frame's AXI traffic by cause from the test's trace.
+# (PERF_SCENE=full), its 512 x 512 window (PERF_SCENE=window), or scene_1024
+# or scene_small, on its own -O3 build, and splits the frame's AXI traffic by
+# cause from the test's trace, with the floor of the same tile visits.
 # PERF_ARGS adds plusargs, for example +SCENE_TILE_STRIDE=16 to check the
 # image on one tile in 16.
 PERF_SCENE ?= full
@@ -235,6 +236,7 @@ PERF_BIN := $(PERF_WORK)/tb/Vtb_top
 PERF_LOG := $(PERF_WORK)/scene_$(PERF_SCENE).log
 PERF_TRACE := $(PERF_WORK)/scene_$(PERF_SCENE).trace
 PERF_SIZE_full := 1920
+PERF_SIZE_window := 512
 PERF_SIZE_1024 := 1024
 PERF_SIZE_small := 256
 PERF_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -28,6 +28,11 @@ draws of 64, and the frame ends with FLUSH.
      - 1,920 x 1,920
      - 64 to 1,024
      - The scene of the traffic target
+   * - ``scene_window``
+     - 512 x 512, the window at (704, 704) of the full scene
+     - 64 to 1,024
+     - CI test of the target's scene. The full scene's triangles, clipped to
+       the window
    * - ``scene_1024``
      - 1,024 x 1,024
      - 64 to 1,024
@@ -37,7 +42,22 @@ draws of 64, and the frame ends with FLUSH.
      - 8.5 to 136.5, scaled with the width
      - CI test with every input and output under random backpressure
 
-``scene_full`` and ``scene_1024`` run with every rasterizer and consumer
+``scene_window`` generates the full 1,920 x 1,920 scene from the same seed as
+``scene_full`` and keeps the triangles whose bounding box reaches the window,
+in their shuffled order. Both tests print a checksum of the full triangle
+list, and on seed 1 both print 36ae870e. The rasterizer then works with its
+origin at the window's corner. The origin is subtracted after the vertices
+snap to the 1/256 pixel grid, so every edge function and depth is exactly that
+of the full scene, and the rasterizer's clip to the surface clips each
+triangle to the window. The corner is a multiple of 8, so the window's tiles
+are tiles of the full scene with the same coverage, edges and bounds. Of the
+842 triangles, 150 reach the window. The test also runs two occlusion
+queries, slot 0 over every draw and slot 1 over the first half of the draws,
+and compares both results with the model. Slot 0 is ended after the frame's
+figures are taken, and slot 1 adds one 8-byte write to the query stream of
+the frame.
+
+``scene_full``, ``scene_window`` and ``scene_1024`` run with every rasterizer and consumer
 handshake at full speed and the AXI memory model at its default settings
 (latency 4 to 40 cycles, 80 % ready), because they measure rates as well as
 bytes. ``scene_small`` keeps the random backpressure of the CI tests.
@@ -54,8 +74,10 @@ Running
 -------
 
 ``make perf`` builds the testbench with Verilator ``-O3`` and ``-CFLAGS -O2``
-in ``build/perf`` and runs ``scene_full``. ``PERF_SCENE=1024`` and
-``PERF_SCENE=small`` select the other two tests. The test writes a trace of
+in ``build/perf`` and runs ``scene_full``. ``PERF_SCENE=window``,
+``PERF_SCENE=1024`` and ``PERF_SCENE=small`` select the other tests.
+``scene_window`` and ``scene_small`` also run in ``make test``, on a build
+without coverage, and their METRIC lines go to ``build/metrics.txt``. The test writes a trace of
 every AXI burst, tile beat and HiZ answer of the frame, and
 ``scripts/perf_traffic.py`` splits the traffic by cause from it. A failed
 functional check fails the target, a missed figure does not.
@@ -71,7 +93,12 @@ Results
 -------
 
 Each figure below was measured by ``make perf`` with the ``PERF_SCENE`` given
-in the column head, on seed 1. Bytes are per fine-tested sample.
+in the column head, on seed 1, and the ``window`` and ``small`` figures are
+also printed by ``make test``. Bytes are per fine-tested sample. The written
+block shares count the blocks of the final metadata, and the split of the
+tile writes by format counts every block of every write-back by the chunks
+written for it (one for QUARTER, two for HALF, four for RAW). The split was
+added after the ``full`` and ``1024`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -79,56 +106,73 @@ in the column head, on seed 1. Bytes are per fine-tested sample.
    * - Figure
      - Target
      - ``full``
+     - ``window``
      - ``1024``
      - ``small``
    * - Bytes per sample, all streams
      - at most 1.0
      - 2.396
+     - 2.314
      - 2.357
      - 11.278
    * - Tile stream reads
      -
      - 0.526
+     - 0.506
      - 0.491
      - 5.146
    * - Tile stream writes
      -
      - 1.715
+     - 1.700
      - 1.708
      - 6.093
    * - Metadata stream, reads and writes
      -
      - 0.139
+     - 0.092
      - 0.141
      - 0.026
    * - Clear stream (CLEAR metadata writes)
      -
      - 0.017
+     - 0.015
      - 0.018
      - 0.013
+   * - Tile stream writes of QUARTER, HALF and RAW blocks
+     -
+     - not measured
+     - 0.719, 0.645, 0.336
+     - not measured
+     - 0.149, 0.788, 5.156
    * - Written blocks QUARTER, HALF, RAW
      -
      - 69.1, 23.5, 7.4 %
+     - 69.3, 24.0, 6.7 %
      - 69.3, 23.4, 7.3 %
      - 10.2, 14.5, 75.3 %
    * - HiZ REJECT, ACCEPT, FINE
      -
      - 38.4, 51.6, 10.0 %
+     - 39.1, 51.1, 9.7 %
      - 41.1, 49.7, 9.2 %
      - 20.1, 29.7, 50.2 %
    * - Fine-tested samples
      -
      - 54,802,401
+     - 4,269,990
      - 14,902,343
      - 1,277,697
    * - Frame cycles
      -
      - 3,947,170
+     - 303,026
      - 1,076,916
      - 363,860
    * - Samples per clock over the frame
      -
      - 13.88
+     - 14.09
      - 13.84
      - 3.51
 

@@ -165,6 +165,13 @@ Tests
        write, triangles of side 8 to 128 pixels until three times the layer's
        samples, shuffled, FLUSH, images of both layers
      - Bytes per fine-tested sample
+   * - ``scene_window``
+     - The 512 x 512 window at (704, 704) of the full 1,920 x 1,920 scene of
+       the traffic target: the full scene's triangles from the same seed, those
+       that reach the window clipped to it, every rasterizer and consumer
+       handshake at full speed, occlusion queries over the frame and its first
+       half, FLUSH, images of both layers
+     - Bytes per fine-tested sample on the target's scene
    * - ``queries``
      - Query slots begun and ended around random draws with depth and stencil
        on, a slot ended and begun again while its draws are still queued, the
@@ -455,6 +462,11 @@ still applies.
    * - ``bytes_per_sample``
      - ``scene_small``, with a read and write figure per stream
      - at most 1.0
+   * - ``bytes_per_sample``
+     - ``scene_window``, with a read and write figure per stream and the tile
+       writes split by the format of each written block
+       (``bytes_per_sample_tile_write_quarter``, ``_half``, ``_raw``)
+     - at most 1.0
    * - ``late_quads_per_clock``
      - ``late_rate``
      - 1.0
@@ -671,6 +683,9 @@ passed alone with the runner of ``make test``, with the same figures.
      - 1
      - Pass
    * - ``scene_small``
+     - 1
+     - Pass
+   * - ``scene_window``
      - 1
      - Pass
    * - ``queries``

@@ -3,7 +3,13 @@
 
 The trace (+SCENE_TRACE) holds one line per read burst (R), write burst (W,
 with the number of beats that left memory unchanged), tile beat (T) and HiZ
-answer (A), in cycle order, between the marks "clear" and "flushed".
+answer (A), in cycle order, between the marks "clear" and "flushed". Each tile
+write-back also has a line (B) at its first cycle with the format each block
+was written in, the best format its contents allow and whether it changed.
+
+The floor is the tile traffic of the same visits with every block written in
+its best format and every fill reading only the blocks it needs, each in the
+best format it was stored in (see the performance notes).
 """
 
 import argparse
@@ -15,6 +21,7 @@ LINE = 64
 BEAT = 32
 ANSWERS = {0: "reject", 1: "accept", 2: "fine"}
 EPISODE_GAP = 256
+BLOCK_BYTES = {"Q": 64, "H": 128, "R": 256, "X": 256, "C": 0}
 
 
 def parse_args():
@@ -82,6 +89,14 @@ def main():
                     beats_in.append(beat)
                 elif kind == "A":
                     answers_in.append((int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5])))
+                elif kind == "B":
+                    written, best, changed = fields[3], fields[4], fields[5]
+                    if not (len(written) == len(best) == len(changed) == m):
+                        raise ValueError(kind)
+                    if any(c not in "QHRX-" for c in written + best) or any(
+                            c not in "01-" for c in changed):
+                        raise ValueError(kind)
+                    events.append(("B", cycle, int(fields[2]), written, best, changed))
                 else:
                     raise ValueError(kind)
             except (ValueError, IndexError):
@@ -98,7 +113,7 @@ def main():
         cycle, layer, tile_x, tile_y, full_cover = beat
         index = (layer * tiles_y + tile_y) * tiles_x + tile_x
         events.append(("T", cycle, index, full_cover, answer[3]))
-    order = {"W": 0, "T": 1, "R": 2}
+    order = {"B": 0, "W": 0, "T": 1, "R": 2}
     events.sort(key=lambda e: (e[1], order[e[0]]))
 
     # CLASSIFICATION
@@ -145,8 +160,30 @@ def main():
     # Tile beats since the tile's last fill or write-back, and those a fill follows
     since = collections.defaultdict(list)
     fill_beats = {}
+
+    # FLOOR
+    stored = {}  # (tile, block) -> best format of what memory holds, CLEARED if absent
+    fill_number = collections.Counter()
+    floor_counted = set()  # (tile, fill number, block) already charged
+    floor = collections.Counter()
+    best_blocks = collections.Counter()
+    back_lines = 0
     for event in events:
         kind = event[0]
+        if kind == "B":
+            _, cycle, index, written, best, changed = event
+            back_lines += 1
+            for block in range(m):
+                if written[block] == "-":
+                    continue
+                size = BLOCK_BYTES[best[block]]
+                floor["write"] += size
+                if changed[block] == "1":
+                    floor["write_changed"] += size
+                floor["write_measured"] += BLOCK_BYTES[written[block]]
+                best_blocks[f"{written[block]}_as_{best[block]}"] += 1
+                stored[(index, block)] = best[block]
+            continue
         if kind == "T":
             _, cycle, index, full_cover, answer = event
             latest_beat[index] = (full_cover, answer)
@@ -183,6 +220,7 @@ def main():
         if stream == 0 and episode("R", cycle, addr, length + 1):
             index = (addr - args.depth_base) // (m * 256)
             fill_beats[index] = since.pop(index, [])
+            fill_number[index] += 1
 
         # Each 64-byte line of a depth read: chunk k of block s of a tile
         for offset in range(0, size, LINE):
@@ -207,8 +245,14 @@ def main():
                 bytes_by[f"read_depth_after_{ANSWERS.get(answer, 'none')}"] += LINE
                 # Every beat that can have caused the fill overwrites the whole block
                 beats = fill_beats.get(index, [])
-                if beats and all(a == 1 and (f >> block) & 1 for f, a in beats):
+                overwritten = bool(beats) and all(a == 1 and (f >> block) & 1 for f, a in beats)
+                if overwritten:
                     bytes_by["read_depth_overwritten_block"] += LINE
+                # The floor reads each needed block of a fill once, in its stored best format
+                key = (index, fill_number[index], block)
+                if not overwritten and key not in floor_counted:
+                    floor_counted.add(key)
+                    floor["read"] += BLOCK_BYTES[stored.get((index, block), "C")]
 
     for kind in ("R", "W"):
         finished[kind].extend(episodes[kind].values())
@@ -241,6 +285,26 @@ def main():
         print(f"METRIC tile_beats_{answer} {tile_beats[answer]}")
     print(f"METRIC tile_beats_with_depth_read_share {len(fills) / max(1, beats_total):.4f}")
     print(f"METRIC tiles_of_surface {tiles}")
+
+    # FLOOR
+    if back_lines == 0 and bytes_by["write_depth"] != 0:
+        sys.exit("perf_traffic: the trace has depth writes but no write-back (B) line")
+    if floor["write_measured"] != bytes_by["write_depth"]:
+        sys.exit(f"perf_traffic: B lines account for {floor['write_measured']} depth write bytes, "
+                 f"the W lines for {bytes_by['write_depth']}")
+    others = sum(read_metric(args.log, f"bytes_per_sample_{stream}_{way}")
+                 for stream in ("meta", "clear", "query") for way in ("read", "write"))
+    measured = read_metric(args.log, "bytes_per_sample")
+    for key in sorted(best_blocks):
+        print(f"METRIC floor_blocks_written_{key} {best_blocks[key]}")
+    print(f"METRIC floor_tile_read {floor['read'] / samples:.4f}")
+    print(f"METRIC floor_tile_write {floor['write'] / samples:.4f}")
+    print(f"METRIC floor_tile_write_changed_blocks {floor['write_changed'] / samples:.4f}")
+    print(f"METRIC floor_other_streams {others:.4f}")
+    print(f"METRIC floor_bytes_per_sample {(floor['read'] + floor['write']) / samples + others:.4f}")
+    print(f"METRIC floor_bytes_per_sample_changed_blocks "
+          f"{(floor['read'] + floor['write_changed']) / samples + others:.4f}")
+    print(f"METRIC measured_bytes_per_sample {measured:.4f}")
     return 0
 
 

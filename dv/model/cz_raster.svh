@@ -6,6 +6,8 @@ class cz_raster;
   int unsigned width;
   int unsigned height;
   int unsigned samples;  // per pixel
+  int unsigned origin_x;  // pixel of a larger surface at which this one starts
+  int unsigned origin_y;
   bit shuffle_slots;  // send a tile's packets in random slot order
   pkt_tag_t next_tag;
 
@@ -178,9 +180,11 @@ class cz_raster;
     int tile_y1;
     longint unsigned covered;
 
+    // The origin moves after snapping, so a window of a larger surface gets
+    // exactly the samples and depths of that surface
     for (int v = 0; v < 3; v++) begin
-      vx[v] = longint'(triangle.x[v] * SubpixelScale);
-      vy[v] = longint'(triangle.y[v] * SubpixelScale);
+      vx[v] = longint'(triangle.x[v] * SubpixelScale) - longint'(origin_x) * SubpixelScale;
+      vy[v] = longint'(triangle.y[v] * SubpixelScale) - longint'(origin_y) * SubpixelScale;
       vz[v] = triangle.z[v];
     end
     area = edge_value(vx[0], vy[0], vx[1], vy[1], vx[2], vy[2]);

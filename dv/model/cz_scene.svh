@@ -71,4 +71,51 @@ class cz_scene;
     triangles.shuffle();
   endfunction
 
+  // Keeps the triangles whose bounding box reaches the window, in their order.
+  // The rasterizer clips them once its origin is the window's corner.
+  function void keep_window(int unsigned x, int unsigned y, int unsigned window_width,
+                            int unsigned window_height);
+    cz_triangle_t kept[$];
+    real min_x;
+    real max_x;
+    real min_y;
+    real max_y;
+    foreach (triangles[i]) begin
+      min_x = triangles[i].x[0];
+      max_x = triangles[i].x[0];
+      min_y = triangles[i].y[0];
+      max_y = triangles[i].y[0];
+      for (int v = 1; v < 3; v++) begin
+        if (triangles[i].x[v] < min_x) min_x = triangles[i].x[v];
+        if (triangles[i].x[v] > max_x) max_x = triangles[i].x[v];
+        if (triangles[i].y[v] < min_y) min_y = triangles[i].y[v];
+        if (triangles[i].y[v] > max_y) max_y = triangles[i].y[v];
+      end
+      if (max_x < real'(x) || min_x >= real'(x + window_width)) continue;
+      if (max_y < real'(y) || min_y >= real'(y + window_height)) continue;
+      kept.push_back(triangles[i]);
+    end
+    triangles = kept;
+  endfunction
+
+  // Hash of the triangle list, to show that two runs drew the same scene
+  function bit [31:0] checksum();
+    bit [31:0] hash;
+    bit [63:0] words[3];
+    hash = 32'h811C_9DC5;
+    foreach (triangles[i]) begin
+      for (int v = 0; v < 3; v++) begin
+        words[0] = $realtobits(triangles[i].x[v]);
+        words[1] = $realtobits(triangles[i].y[v]);
+        words[2] = $realtobits(triangles[i].z[v]);
+        foreach (words[w]) begin
+          hash = (hash ^ words[w][31:0]) * 32'h0100_0193;
+          hash = (hash ^ words[w][63:32]) * 32'h0100_0193;
+        end
+      end
+      hash = (hash ^ 32'(triangles[i].layer)) * 32'h0100_0193;
+    end
+    return hash;
+  endfunction
+
 endclass

@@ -34,6 +34,7 @@
 `include "test_scene_full.svh"
 `include "test_scene_1024.svh"
 `include "test_queries.svh"
+`include "test_scene_window.svh"
 `include "test_axi_errors.svh"
 `include "test_backpressure.svh"
 `include "test_resets.svh"
