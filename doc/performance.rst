@@ -283,6 +283,82 @@ covered all four blocks. The reads of wholly overwritten blocks all come from fi
 tiles whose ACCEPT beats covered only some blocks (260 fills), where the other
 blocks have to be read anyway.
 
+Floor of the traffic
+--------------------
+
+The floor is what the three block formats and the 64 KiB tile cache allow on
+this scene, for the tile visits the run made, with a perfect encoder and no
+wasted read. ``scripts/perf_traffic.py`` computes it from the trace of
+``make perf``. For every write-back the trace has one line with, per block,
+the format it was written in, the best format its contents allow and whether
+any of its bytes changed. The testbench reads the block back from memory as
+the write-back left it and decodes it with the codec model. The best format
+is QUARTER when the QUARTER residuals fit, which is exact because the format
+leaves no choice. Otherwise it is HALF when the block was written HALF or when
+two planes hold every sample, and RAW otherwise. The search for two planes
+tries the plane of every L of three neighbouring samples, paired with another
+such plane or with a plane through three spread samples of the rest. A pair
+it finds is a valid HALF image, and a pair it misses may still exist, so the
+floor can be slightly high.
+
+With ``size`` 64 bytes for QUARTER, 128 for HALF, 256 for RAW and 0 for
+CLEARED, and ``N`` the fine-tested samples, the floor is
+
+``floor = (R + W) / N + M``
+
+- ``W`` is the sum, over every write-back and every block it wrote, of
+  ``size(best format)``.
+- ``R`` is the sum, over every fill and every block it read that the visit
+  needs, of ``size`` of the best format of what memory held, which is the
+  best format of the block's last write-back, or CLEARED when it has none
+  since the CLEAR. A block is not needed when every tile beat since the
+  tile's last fill or write-back was answered ACCEPT and covered the block.
+- ``M`` is the measured metadata, clear and query streams per sample, which
+  the formats and the tile cache do not change.
+
+A second figure leaves out the blocks of a write-back whose bytes all stayed
+the same (``floor_bytes_per_sample_changed_blocks``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes per fine-tested sample (``scene_window``)
+     - Measured
+     - Floor
+   * - Tile stream reads
+     - 0.506
+     - 0.497
+   * - Tile stream writes
+     - 1.700
+     - 1.675 (1.658 without unchanged blocks)
+   * - Metadata, clear and query streams
+     - 0.107
+     - 0.107
+   * - All streams (target at most 1.0)
+     - 2.314
+     - 2.279 (2.262 without unchanged blocks)
+
+The figures were measured by ``make perf PERF_SCENE=window`` on seed 1. Of
+the 75,116 blocks written back, 47,986 were written QUARTER and all of them
+are best QUARTER. Of the 21,525 HALF blocks, 84 hold a block that the QUARTER
+rule accepts, and of the 5,605 RAW blocks the search found two planes for 803.
+The design is 1.5 % above the floor, so the encoder and the fills leave little
+to gain. The floor itself is 2.3 times the target, because it keeps the
+visits of the run, and nearly every visit ends in its own write-back. The
+target of at most 1.0 stays, and it stays a listed miss. The full scene's
+floor was not measured, because ``make perf`` at full size was not run again.
+
+The encoder should write QUARTER whenever every QUARTER residual fits (see
+the block format section of the interface specification), so the 84 HALF
+blocks that the QUARTER rule accepts depart from it. The trace prints the
+first three with their orders. In all three every sample holds the order of
+the clear value 1.0, and the first of them (block 2 of tile 4,489) came from
+the tile's first write-back after the CLEAR. The trace does not show the
+metadata state written for such a block, so we cannot tell whether it was
+stored as HALF or left CLEARED with chunks written anyway. The scene tests
+compare the image after DECOMPRESS and not the format of each write-back, so
+they do not fail on it, and the block was written again later.
+
 Power
 -----
 
