@@ -271,24 +271,26 @@ perf: perf-build
 	  | tee $(PERF_WORK)/scene_$(PERF_SCENE)_traffic.txt
 
 # POWER (outside CI)
-# make power runs scene_small on a build that writes SAIF, then reports each
-# unit's power with OpenSTA on the netlists of make synth UNIT=<unit>, found
-# in POWER_SYN_BUILD. The figure is printed, not gated.
+# make power runs scene_window on a build that writes SAIF, then reports the
+# power of every unit with OpenSTA at the slow corner, on the netlists of make
+# synth UNIT=<unit>. A unit's netlist is read from POWER_SYN_BUILD_<unit> when
+# that is set, else from POWER_SYN_BUILD. The figure is printed, not gated, and
+# the run fails when a unit has less than POWER_MIN_SHARE percent of its
+# sequential outputs annotated from the SAIF.
 POWER_WORK := $(abspath $(BUILD)/power)
 POWER_SYN_BUILD ?= $(BUILD)
-POWER_SAIF := $(POWER_WORK)/scene_small.saif
-POWER_UNITS ?= cmd meta hiz ds axi sb
-POWER_ABSENT ?= "tile=synthesized (make synth UNIT=tile) but not yet in the power run" \
-	"clear=synthesized (make synth UNIT=clear) but not yet in the power run" \
-	"codec=its one instance of each sits in the tile cache" \
-	"pkt_join=not synthesized on its own" "ds_export=not synthesized on its own" \
-	"pwr=not synthesized on its own"
-POWER_VERILATOR_FLAGS := $(PERF_VERILATOR_FLAGS) --trace-saif --trace-underscore
-POWER_EMPTY :=
-POWER_SPACE := $(POWER_EMPTY) $(POWER_EMPTY)
-POWER_COMMA := ,
-
+POWER_SCENE := scene_window
+POWER_SAIF := $(POWER_WORK)/$(POWER_SCENE).saif
+POWER_UNITS ?= cmd meta hiz tile join ds export sb clear axi pwr
+POWER_MIN_SHARE ?= 90
+SYN_INST_join := u_pkt_join
+SYN_INST_pwr := u_pwr
+# Arrays deeper than 32 words are not traced by default
+POWER_VERILATOR_FLAGS := $(PERF_VERILATOR_FLAGS) --trace-saif --trace-underscore \
+	--trace-max-array 100000 --trace-max-width 100000
 POWER_BIN := $(POWER_WORK)/tb/Vtb_top
+POWER_LOG := $(POWER_WORK)/$(POWER_SCENE).log
+POWER_SYN_WORK = $(abspath $(or $(POWER_SYN_BUILD_$(1)),$(POWER_SYN_BUILD))/syn)
 
 .PHONY: power power-build
 
@@ -302,19 +304,18 @@ $(POWER_BIN): $(PERF_SOURCES)
 
 $(POWER_SAIF): $(POWER_BIN)
 	rm -f $@
-	$(POWER_BIN) +TEST=scene_small +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
-	  +SCENE_SAIF=$@ > $(POWER_WORK)/scene_small.log 2>&1 \
-	  && grep -q "^TEST PASSED" $(POWER_WORK)/scene_small.log \
-	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(POWER_WORK)/scene_small.log \
-	  || { rm -f $@; echo "scene_small activity run FAILED, see $(POWER_WORK)/scene_small.log"; exit 1; }
+	$(POWER_BIN) +TEST=$(POWER_SCENE) +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +SCENE_SAIF=$@ > $(POWER_LOG) 2>&1 \
+	  && grep -q "^TEST PASSED" $(POWER_LOG) \
+	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(POWER_LOG) \
+	  || { rm -f $@; echo "$(POWER_SCENE) activity run FAILED, see $(POWER_LOG)"; exit 1; }
 	@test -s $@ || { echo "no SAIF written"; exit 1; }
 
 power: $(POWER_SAIF)
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(abspath $(POWER_SYN_BUILD)/syn) -s print-LIB_FILES | sed 's/^LIB_FILES://' \
-	  > $(POWER_WORK)/libs.txt
+	  WORK_HOME=$(SYN_WORK) -s print-LIB_FILES | sed 's/^LIB_FILES://' > $(POWER_WORK)/libs.txt
 	set -o pipefail; $(PYTHON) scripts/power_units.py --saif $(POWER_SAIF) --design-scope tb_top/dut \
-	  --syn-work $(abspath $(POWER_SYN_BUILD)/syn) --libs $(POWER_WORK)/libs.txt --work $(POWER_WORK) --jobs 2 \
-	  --units $(foreach u,$(POWER_UNITS),$(u)=$(subst $(POWER_SPACE),$(POWER_COMMA),$(SYN_TOP_$(u)))) \
-	  --absent $(POWER_ABSENT) | tee $(POWER_WORK)/power.txt
+	  --libs $(POWER_WORK)/libs.txt --work $(POWER_WORK) --jobs 2 --min-share $(POWER_MIN_SHARE) \
+	  --units $(foreach u,$(POWER_UNITS),$(u):$(SYN_TOP_$(u)):$(SYN_INST_$(u)):$(call POWER_SYN_WORK,$(u))) \
+	  | tee $(POWER_WORK)/power.txt
