@@ -4,7 +4,9 @@ Performance
 We measure two figures of the requirements on the team's generated scene: the
 DRAM depth traffic per fine-tested sample, with a target of at most 1.0 byte,
 and the power of the block reported by OpenSTA with activity from the scene,
-which is printed and not gated. Both runs are outside CI.
+which is printed and not gated. ``make perf`` and ``make power`` are outside
+CI, and ``make test`` prints the traffic of ``scene_window`` and
+``scene_small``.
 
 Scene
 -----
@@ -87,7 +89,8 @@ model's buffer of one entry per written sample. The AXI memory model keeps
 64-byte lines, because one entry per byte would have needed several more
 gigabytes. Up to the end of the frame the full-size run took about 10
 minutes of CPU time, the 1,024 run about 3 minutes and ``scene_small`` 35
-seconds.
+seconds. In ``make test`` the whole ``scene_window`` run, image check
+included, took 80 to 89 s of CPU time.
 
 Results
 -------
@@ -362,29 +365,58 @@ they do not fail on it, and the block was written again later.
 Power
 -----
 
-``make power`` builds the testbench with SAIF output (``--trace-saif
---trace-underscore``) in ``build/power`` and runs ``scene_small`` once. That
-run checks every answer and pass mask but skips DECOMPRESS and the image, so
-the activity ends with the frame's FLUSH. The SAIF covers the run from time
-zero, so the reset and the surface setup (a few hundred cycles) are averaged
-in.
+``make power`` builds the testbench with SAIF output in ``build/power``
+(``--trace-saif --trace-underscore``, with ``--trace-max-array`` and
+``--trace-max-width`` raised, because arrays deeper than 32 words are
+otherwise not traced) and runs ``scene_window`` once on seed 1. That run
+checks every answer, pass mask and both query results but skips DECOMPRESS
+and the image, so the activity ends with the frame's FLUSH. The SAIF covers
+the run from time zero, 303,121 cycles of which the frame is 303,026. The run
+with SAIF output took 178 s of CPU time.
 
-Each unit's netlist comes from ``make synth UNIT=<unit>`` (see the synthesis
-notes), found under ``POWER_SYN_BUILD``. ``scripts/power_units.py`` finds
-every instance of the unit's top module in the SAIF, as the scope under
-``tb_top/dut`` with a net for every port of the netlist, and runs
-``syn/power.tcl`` on it: the worst-case libraries and the unit's SDC as in the
-timing runs, ``read_saif`` scoped to the instance, then
-``report_activity_annotation`` and ``report_power``. Pins without a toggle
-count from the SAIF get OpenSTA's default activity, so the share of annotated
-pins is printed with each figure. The netlists have no clock tree, so the
-clock group reads zero. The target fails when the run, the SAIF, a listed
-unit's netlist or a report section is missing.
+``scripts/power_units.py`` turns the SAIF, which names RTL signals, into a
+SAIF in the names of each unit's netlist. The flow's hierarchical netlists
+keep the larger submodules as modules, and inside a module the flattened
+instance path and generate blocks are joined with dots.
 
-The figures below were measured by ``make power`` with
-``POWER_UNITS="cmd hiz ds sb axi"``, the units whose netlists existed when it
-ran.
-Power is in mW at the slow corner and 450 MHz.
+- A flop is named after the RTL register bit it holds, followed by its flop
+  type after a ``$`` (``u_ref_fifo.g_flop.mem_q[100]$_DFFE_PP_``). Its
+  output takes the toggle counts of that bit in the unit's scope of the
+  simulation, with the high and low times swapped for a QN output. Packed
+  arrays and structs are flat bit vectors in both, and a register that drives
+  an output port directly is named after the port.
+- A clock gate cell (``u_icg`` of the clock gate wrapper) takes the wrapper's
+  ``clk_o``.
+- A register file macro output takes the bit of the RAM wrapper's ``rdata_o``
+  that its slice drives. With more than one bank, each bank gets the counts
+  of the selected word, which is an upper bound.
+- The unit's ports take the counts of the instance's ports.
+
+``syn/power.tcl`` reads the unit's netlist with the worst-case (slow corner)
+libraries and the unit's SDC, reads this SAIF scoped to the unit, lists the
+annotated pins and reports power. OpenSTA propagates the activity from these
+pins through the combinational cells. The script counts the sequential
+outputs (flop, latch and clock gate outputs and macro data outputs) that
+OpenSTA lists as annotated, and the run fails when a unit has less than 90 %.
+The pins it could not map are written to ``build/power/<unit>_unmapped.txt``.
+
+OpenSTA gives every clock pin the activity of the SDC clock and ignores the
+toggle count of ``clk_i``. We checked this on ``cz_hiz``, where a SAIF that
+gave ``clk_i`` a tenth of its toggles left the report unchanged. The gated
+clock of each unit is therefore modelled by a second report, with the clock
+stretched to the gated clock's mean period (the unit's ``clk_i`` toggles over
+those of the free-running clock, printed as "clock on") and the SAIF read
+again. The first report is kept as the figure with the clock always on. The
+macros' liberty views carry no power tables, so the macro group reads zero,
+and the netlists have no clock tree, so the clock group reads zero too.
+
+The figures below were measured by ``make power`` with every unit but the
+tile cache (``POWER_UNITS="cmd meta hiz join ds export sb clear axi pwr"``).
+The netlists of ``hiz``, ``cmd``, ``axi``, ``join``, ``export`` and ``pwr``
+come from ``make synth UNIT=<unit> SYN_CORES=1``, one unit at a time. Those
+of ``meta``, ``ds``, ``sb`` and ``clear`` come from the unit runs of a chip
+synthesis (``make synth``), read through ``POWER_SYN_BUILD_<unit>``. Power is
+in mW at the slow corner and 450 MHz, with the gated clock.
 
 .. list-table::
    :header-rows: 1
@@ -394,51 +426,98 @@ Power is in mW at the slow corner and 450 MHz.
      - Switching
      - Leakage
      - Total
-     - Pins annotated from the SAIF
+     - Sequential outputs annotated
+     - Clock on
    * - ``cmd`` (``u_cmd``)
-     - 2.729
-     - 0.100
-     - 0.098
-     - 2.926
-     - 3,515 of 169,101 (2.1 %)
+     - 4.242
+     - 0.094
+     - 0.197
+     - 4.533
+     - 99.5 % of 6,322
+     - 100.0 %
+   * - ``meta`` (``u_meta_cache``)
+     - 89.123
+     - 1.337
+     - 4.629
+     - 95.089
+     - 100.0 % of 18,539
+     - 98.8 %
    * - ``hiz`` (``u_hiz``)
-     - 3.692
-     - 0.947
-     - 0.055
-     - 4.694
-     - 2,933 of 82,010 (3.6 %)
+     - 1.527
+     - 0.066
+     - 0.054
+     - 1.647
+     - 100.0 % of 3,584
+     - 96.0 %
+   * - ``join`` (``u_pkt_join``)
+     - 3.690
+     - 0.213
+     - 0.157
+     - 4.061
+     - 99.1 % of 2,508
+     - 95.9 %
    * - ``ds`` (``u_ds``)
-     - 23.546
-     - 5.604
-     - 0.246
-     - 29.395
-     - 6,121 of 373,477 (1.6 %)
+     - 10.301
+     - 1.178
+     - 0.238
+     - 11.716
+     - 100.0 % of 17,488
+     - 95.9 %
+   * - ``export`` (``u_ds_export``)
+     - 1.961
+     - 0.247
+     - 0.047
+     - 2.254
+     - 100.0 % of 3,290
+     - 95.9 %
    * - ``sb`` (``u_sb``)
-     - 77.216
-     - 8.580
-     - 3.001
-     - 88.797
-     - 5,384 of 628,538 (0.9 %)
+     - 67.040
+     - 0.824
+     - 3.444
+     - 71.309
+     - 100.0 % of 26,726
+     - 95.9 %
+   * - ``clear`` (``u_clear``)
+     - 0.392
+     - 0.043
+     - 1.020
+     - 1.454
+     - 99.8 % of 16,445
+     - 1.8 %
    * - ``axi`` (``u_axi_mst``)
-     - 13.334
-     - 2.924
-     - 0.367
-     - 16.625
-     - 3,381 of 173,379 (2.0 %)
-   * - Sum of the five
-     - 120.517
-     - 18.155
-     - 3.766
-     - 142.438
+     - 7.280
+     - 0.191
+     - 0.366
+     - 7.837
+     - 100.0 % of 5,339
+     - 99.7 %
+   * - ``pwr`` (``u_pwr``)
+     - 0.014
+     - 0.001
+     - 0.000
+     - 0.015
+     - 100.0 % of 39
+     - 100.0 %
+   * - Total of the ten
+     - 185.570
+     - 4.194
+     - 10.151
+     - 199.915
+     -
      -
 
-The figure says little about the scene yet. Only 1 to 4 % of the pins take
-their activity from the SAIF, because the synthesized netlists keep the RTL
-names only on ports and on some register inputs, so every other pin gets
-OpenSTA's default activity. We did not check whether OpenSTA takes the
-unit's clock pin from the SAIF or from the SDC clock, so the clock gating of
-the units may not be seen. Internal power, mostly of the flops, is most of
-each total.
+With the clock always on the ten units take 225.355 mW. Most of the
+difference (21.1 of 25.4 mW) is the clear engine, whose clock ran in 1.8 % of
+the cycles. Internal power, mostly of the flops, is 93 % of the total, and
+switching power only 2 %, because OpenSTA propagates the scene's low data
+activity from the annotated pins. The sequential outputs not annotated
+are unused data bits of register file macros past the width of their RAM
+(33 in ``cmd``, 23 in ``join`` and 19 in ``clear``) and 11 bits of two
+state registers of the clear engine, which synthesis re-encoded with more
+bits than the RTL enum has. The bits that such a register has in both take
+the RTL bits' counts, which is only an approximation. The same five
+units that the earlier ``scene_small`` run reported take 97.0 mW here against
+its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
 
 Not run
 -------
@@ -452,13 +531,13 @@ Not run
   with the same figures and an image check of 16,809,984 values without a
   mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
   ``small`` run, with the figures of ``make test``.
-- Power of the tile cache, the clear engine and the metadata cache, whose
-  netlists did not exist when the power was measured and which the power run
-  does not read yet, and of the packet join, the export stage and the power
-  controller, which are not synthesized on their own.
-- Power with activity from the full-size scene. The ``scene_small`` run with
-  SAIF output took 225 s of CPU time against 35 s without it, so the full
-  scene would take about six times the plain run's 10 CPU minutes, and we
-  took the activity from ``scene_small``.
+- Power of the tile cache, with the codecs inside it. Its netlist comes from
+  the chip synthesis, which had not finished it when the figures above were
+  taken, and we did not synthesize it on our own.
+- Power with the clock tree, wires and placement, which the synthesized
+  netlists do not have, and of the macros, whose liberty views carry no
+  power.
+- The traffic floor of the full scene. ``make perf`` at full size takes
+  about 10 CPU minutes with 2.4 GB of memory, and we did not run it again.
 - The DRAM energy per frame, which needs a DRAM model that the project does
   not have.

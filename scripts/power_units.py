@@ -250,7 +250,9 @@ def build_activity(unit, top, modules, ports, sequential, nets, scope):
             for pin in output_pins(kind, sequential):
                 full = "/".join(path + [cell, pin])
                 seq_pins.append(full)
-                source = rtl_source(kind, cell, pin, sim_scope, nets)
+                # read_saif splits instance names at "/", so such a cell cannot be annotated
+                source = None if "/" in cell or any("/" in p for p in path) else rtl_source(
+                    kind, cell, pin, sim_scope, nets)
                 counts = None
                 if source is not None:
                     sim_path, net, inverted = source
