@@ -929,3 +929,22 @@ The worst setup path of ``pwr`` is a gated clock. The SDC gives the
 ``unit_clk_o`` ports the output budget of every port, so the falling edge of
 ``clk_i`` through the unit's clock gates is timed as data to those ports, and
 it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
+
+Runs that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``join`` (``make pnr RUN=join``, first attempt) stopped in CTS. After the
+  clock tree was built, 2,400 endpoints missed hold, at worst by 173.7 ps on
+  a reset pin of the job FIFO and by about 110 ps at the register file's
+  write data. The flow's hold repair inserted 2,792 buffers, reached its
+  buffer limit (``RSZ-0060``) and stopped at a worst hold slack of
+  -59.2 ps, on the bits of the output FIFO that take packet fields straight
+  from ``pkt_i``. These paths run from a port, whose minimum delay of
+  111.1 ps is counted from the ideal clock edge, to a register that sees the
+  full clock tree latency. A second attempt has not been run. The check
+  script printed the run as failed, with every figure after CTS missing.
+- ``export``, ``cmd`` and ``axi`` have not been run. The ``hiz`` run took
+  131 minutes of flow steps on the shared machine, which left no time for
+  them.
+- The units above 40,000 cells other than ``axi`` have no reduced or
+  submodule runs.
