@@ -934,9 +934,9 @@ Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``join`` (``make pnr RUN=join``, first attempt) stopped in CTS. After the
-  clock tree was built, 2,400 endpoints missed hold, at worst by 173.7 ps on
-  a reset pin of the job FIFO and by about 110 ps at the register file's
-  write data. The flow's hold repair inserted 2,792 buffers, reached its
+  clock tree was built, 2,400 endpoints missed hold or removal, at worst
+  by 173.7 ps on a reset pin of the job FIFO and by about 110 ps at the
+  register file's write data. The flow's hold repair inserted 2,792 buffers, reached its
   buffer limit (``RSZ-0060``) and stopped at a worst hold slack of
   -59.2 ps, on the bits of the output FIFO that take packet fields straight
   from ``pkt_i``. These paths run from a port, whose minimum delay of
