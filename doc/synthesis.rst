@@ -938,10 +938,12 @@ Runs that did not finish
   by 173.7 ps on a reset pin of the job FIFO and by about 110 ps at the
   register file's write data. The flow's hold repair inserted 2,792 buffers, reached its
   buffer limit (``RSZ-0060``) and stopped at a worst hold slack of
-  -59.2 ps, on the bits of the output FIFO that take packet fields straight
-  from ``pkt_i``. These paths run from a port, whose minimum delay of
-  111.1 ps is counted from the ideal clock edge, to a register that sees the
-  full clock tree latency. A second attempt has not been run. The check
+  -59.2 ps on the output FIFO's data registers, whose write data comes from
+  ``pkt_i`` and the job FIFO's read data. We take most of these to be paths
+  from a port, whose minimum delay of 111.1 ps is counted from the ideal
+  clock edge, to a register behind the full clock tree latency. CTS wrote
+  no database, so this has not been confirmed on a path report. A second
+  attempt has not been run. The check
   script printed the run as failed, with every figure after CTS missing.
 - ``export``, ``cmd`` and ``axi`` have not been run. The ``hiz`` run took
   131 minutes of flow steps on the shared machine, which left no time for
