@@ -6,8 +6,8 @@ requirements and the plan, and a second set of cases was raised later against
 the same plan. Rows 19 to 23 come from a review of the compressed block
 formats by a reviewer who had only the requirements and the format section of
 the specification. Row 24 was found by the scoreboard proofs, not by a review.
-Every case below was worked through by hand on the plan and
-held there. The table gives the fix we adopted and the test or run that covers
+Every review case (rows 1 to 23) was worked through on the plan and held
+there. The table gives the fix we adopted and the test or run that covers
 it. Every test named in the table passed in the last run of ``make test``, and
 the test plan describes each one. Rows whose part is not built yet say so.
 
