@@ -282,8 +282,10 @@ AXI4 manager port
 Every transaction is an INCR burst of 32-byte beats (AxSIZE 5) at a 32-byte
 aligned address that never crosses a 4 KiB boundary, with AxLEN at most 15,
 AxCACHE ``0011``, AxPROT ``000``, AxLOCK 0 and AxQOS 0. All write strobes of a
-beat are set except on the partial last metadata line of a surface and on
-query results. The ID names the traffic stream, so each stream sees its
+beat are set except on the partial last metadata line of a surface, on
+query results, and on tile write-back bursts that span several blocks of a
+row. In such a burst the beats of a block whose state holds fewer chunks
+than the row's index carry no strobes. The ID names the traffic stream, so each stream sees its
 responses in order.
 
 ========= ======== =================================================

@@ -351,16 +351,19 @@ visits of the run, and nearly every visit ends in its own write-back. The
 target of at most 1.0 stays, and it stays a listed miss. The full scene's
 floor was not measured, because ``make perf`` at full size was not run again.
 
-The encoder should write QUARTER whenever every QUARTER residual fits (see
-the block format section of the interface specification), so the 84 HALF
-blocks that the QUARTER rule accepts depart from it. The trace prints the
-first three with their orders. In all three every sample holds the order of
-the clear value 1.0, and the first of them (block 2 of tile 4,489) came from
-the tile's first write-back after the CLEAR. The trace does not show the
-metadata state written for such a block, so we cannot tell whether it was
-stored as HALF or left CLEARED with chunks written anyway. The scene tests
-compare the image after DECOMPRESS and not the format of each write-back, so
-they do not fail on it, and the block was written again later.
+The 84 HALF blocks that the QUARTER rule accepts are an error of the trace,
+not of the encoder. A write-back burst that spans several blocks of a row
+carries beats with no strobes for the blocks that do not use the row, and
+the trace writer counts those beats as written chunks. A QUARTER block
+between two HALF blocks then shows chunks 0 and 1, and the trace reads it
+back as HALF with a chunk 1 that was never written. For block 2 of tile
+4,489 the metadata update of that write-back holds the QUARTER state, and an
+encoder bench gives QUARTER for its samples. Counting strobed beats only,
+48,369 blocks are QUARTER, 21,320 HALF (none of which the QUARTER rule
+accepts) and 5,427 RAW, and the floor is 2.266. The frame has 1,478 beats
+with no strobes, 47,296 bytes or 0.011 bytes per sample, which the measured
+figure includes. These corrected counts come from a patched copy of the trace
+writer, which is not yet in the repository.
 
 Power
 -----

@@ -175,10 +175,11 @@ M09 and M34 of the mutant table equivalent.
   frame's HiZ answers and pass masks were checked, but the image check after
   DECOMPRESS has not completed. The 1,024 x 1,024 run (2.36) passed its full
   image check.
-- Of the 21,525 blocks `scene_window` writes as HALF, 84 hold a block that
-  the QUARTER rule accepts (every sample at the clear value in the three the
-  trace prints), which departs from the specification's smallest-format rule.
-  The images after DECOMPRESS are correct. The cause has not been found.
+- The scene trace counts write-back beats with no strobes (spanning row
+  bursts) as written chunks, so `make perf` reports 383 QUARTER blocks as
+  HALF or RAW, and 84 of those as HALF blocks that the QUARTER rule accepts.
+  The blocks are stored correctly. Counted on strobed beats only, the floor of
+  `scene_window` is 2.266 rather than 2.279 (`doc/performance.rst`).
 - The encoder writes RAW for some blocks that two planes could hold, because
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
