@@ -387,7 +387,8 @@ instance path and generate blocks are joined with dots.
   an output port directly is named after the port.
 - A clock gate cell (``u_icg`` of the clock gate wrapper) takes the wrapper's
   ``clk_o``.
-- A register file macro output takes the bit of the RAM wrapper's ``rdata_o``
+- A macro output (the register files of the two-port RAM wrapper and the
+  SRAMs of the single-port one) takes the bit of the wrapper's ``rdata_o``
   that its slice drives. With more than one bank, each bank gets the counts
   of the selected word, which is an upper bound.
 - The unit's ports take the counts of the instance's ports.
@@ -410,12 +411,12 @@ again. The first report is kept as the figure with the clock always on. The
 macros' liberty views carry no power tables, so the macro group reads zero,
 and the netlists have no clock tree, so the clock group reads zero too.
 
-The figures below were measured by ``make power`` with every unit but the
-tile cache (``POWER_UNITS="cmd meta hiz join ds export sb clear axi pwr"``).
-The netlists of ``hiz``, ``cmd``, ``axi``, ``join``, ``export`` and ``pwr``
-come from ``make synth UNIT=<unit> SYN_CORES=1``, one unit at a time. Those
-of ``meta``, ``ds``, ``sb`` and ``clear`` come from the unit runs of a chip
-synthesis (``make synth``), read through ``POWER_SYN_BUILD_<unit>``. Power is
+The figures below were measured by ``make power`` with every unit. The
+netlists of ``hiz``, ``cmd``, ``axi``, ``join``, ``export`` and ``pwr`` come
+from ``make synth UNIT=<unit> SYN_CORES=1``, one unit at a time. Those of
+``tile`` (with the encoder and decoder inside it), ``meta``, ``ds``, ``sb``
+and ``clear`` come from the unit runs of a chip synthesis (``make synth``),
+read through ``POWER_SYN_BUILD_<unit>``. Power is
 in mW at the slow corner and 450 MHz, with the gated clock.
 
 .. list-table::
@@ -442,6 +443,13 @@ in mW at the slow corner and 450 MHz, with the gated clock.
      - 95.089
      - 100.0 % of 18,539
      - 98.8 %
+   * - ``tile`` (``u_tile_cache``)
+     - 132.209
+     - 12.313
+     - 8.273
+     - 152.794
+     - 99.9 % of 137,110
+     - 98.0 %
    * - ``hiz`` (``u_hiz``)
      - 1.527
      - 0.066
@@ -498,23 +506,25 @@ in mW at the slow corner and 450 MHz, with the gated clock.
      - 0.015
      - 100.0 % of 39
      - 100.0 %
-   * - Total of the ten
-     - 185.570
-     - 4.194
-     - 10.151
-     - 199.915
+   * - Total
+     - 317.779
+     - 16.506
+     - 18.424
+     - 352.710
      -
      -
 
-With the clock always on the ten units take 225.355 mW. Most of the
-difference (21.1 of 25.4 mW) is the clear engine, whose clock ran in 1.8 % of
-the cycles. Internal power, mostly of the flops, is 93 % of the total, and
-switching power only 2 %, because OpenSTA propagates the scene's low data
+With the clock always on the units take 380.425 mW. Most of the difference
+(21.1 of 27.7 mW) is the clear engine, whose clock ran in 1.8 % of the
+cycles. Internal power, mostly of the flops, is 90 % of the total, and
+switching power 5 %, because OpenSTA propagates the scene's low data
 activity from the annotated pins. The sequential outputs not annotated
 are unused data bits of register file macros past the width of their RAM
-(33 in ``cmd``, 23 in ``join`` and 19 in ``clear``) and 11 bits of two
-state registers of the clear engine, which synthesis re-encoded with more
-bits than the RTL enum has. The bits that such a register has in both take
+(33 in ``cmd``, 23 in ``join``, 19 in ``clear`` and 156 in ``tile``), 11
+bits of two state registers of the clear engine and 2 of the tile cache,
+which synthesis re-encoded with more bits than the RTL enum has, and the
+bank register of a two-bank RAM wrapper, which the flop model of the
+simulation does not have. The bits that such a register has in both take
 the RTL bits' counts, which is only an approximation. The same five
 units that the earlier ``scene_small`` run reported take 97.0 mW here against
 its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
@@ -531,9 +541,6 @@ Not run
   with the same figures and an image check of 16,809,984 values without a
   mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
   ``small`` run, with the figures of ``make test``.
-- Power of the tile cache, with the codecs inside it. Its netlist comes from
-  the chip synthesis, which had not finished it when the figures above were
-  taken, and we did not synthesize it on our own.
 - Power with the clock tree, wires and placement, which the synthesized
   netlists do not have, and of the macros, whose liberty views carry no
   power.

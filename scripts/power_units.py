@@ -22,7 +22,7 @@ NET_LINE = re.compile(r"^\s*\(((?:\\.|[^\s\\])+)\s+\(T0 (\d+)\)\s+\(T1 (\d+)\).*
 CELL_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[\w$]+)\s*;")
 MACRO_DATA = {"fakeregfile_32x46": 46, "fakeregfile_64x64": 64, "fakeregfile_128x64": 64,
-              "fakeram7_64x256": 64}
+              "fakeram7_64x256": 256}
 
 
 def parse_args():
@@ -221,14 +221,17 @@ def rtl_source(kind, cell, pin, scope, nets):
     if kind.startswith("ICG"):
         return "/".join([scope] + parts[:-1]), "clk_o", False
     if kind in MACRO_DATA:
-        # g_macro.g_bank[b].g_slice[s].g_<shape>.u_ram below the RAM wrapper
-        if "g_macro" not in parts or not pin.startswith("rdata_out["):
+        # g_macro.g_bank[b].g_slice[s].g_<shape>.u_ram of the two-port wrapper or
+        # g_macro.g_<shape>.g_slice[s].u_ram of the single-port one
+        pin_match = re.match(r"(rdata_out|rd_out)\[(\d+)\]$", pin)
+        if "g_macro" not in parts or not pin_match:
             return None
         where = parts.index("g_macro")
-        slice_match = re.match(r"g_slice\[(\d+)\]", parts[where + 2]) if len(parts) > where + 2 else None
-        if not slice_match:
+        slices = [re.match(r"g_slice\[(\d+)\]$", part) for part in parts[where:]]
+        slices = [found for found in slices if found]
+        if len(slices) != 1:
             return None
-        bit = int(slice_match.group(1)) * MACRO_DATA[kind] + int(pin[len("rdata_out["):-1])
+        bit = int(slices[0].group(1)) * MACRO_DATA[kind] + int(pin_match.group(2))
         return "/".join([scope] + parts[:where]), f"rdata_o[{bit}]", False
     if "$" not in cell:
         return None
