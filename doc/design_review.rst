@@ -105,7 +105,9 @@ the test plan describes each one. Rows whose part is not built yet say so.
      - high
      - No fix within the required formats. The target stands, every traffic
        lever is built, and the figure is measured and listed as a miss.
-     - ``scene_small`` (``METRIC bytes_per_sample``), measured 12.68, a listed miss
+     - ``scene_window`` and ``scene_small`` (``METRIC bytes_per_sample``), 2.314
+       and 11.28 in ``make test``, with the floor in ``make perf PERF_SCENE=window``,
+       a listed miss
    * - 11
      - A QUERY_BEGIN that reuses a slot before its earlier draws retire picks
        up their counts.

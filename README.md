@@ -104,7 +104,7 @@ collected in `build/metrics.txt`).
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
-| Power of every unit but the tile cache, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, synthesized netlists, gated clocks | printed, not gated | 199.9 mW | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, synthesized netlists of the `make synth` run, gated clocks | printed, not gated | 352.7 mW (tile cache 152.8, metadata cache 95.1, scoreboard 71.3); 380.4 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
@@ -204,17 +204,18 @@ M09 and M34 of the mutant table equivalent.
   assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
-- The chip figures of `make synth` were taken before the tile cache's lookup
-  limit and the scoreboard's pass limit were added, and those units have not
-  been synthesized again since.
+- The chip figures of `make synth` and the netlists of `make power` were
+  taken before the tile cache's lookup limit and the scoreboard's pass limit
+  were added, and those units have not been synthesized again since.
 - Layout (`make pnr`) has passed for `hiz` and `pwr` only. `make pnr RUN=join`
   stops in clock tree synthesis: hold repair reaches its buffer limit at
   -59.2 ps worst hold slack on port-to-register paths of the output FIFO. The
   `export`, `cmd` and `axi` runs have not been run, and the units above
   40,000 cells have no reduced or submodule runs yet.
-- The power figure (`make power`) leaves out the tile cache with its codecs,
-  and it has no clock tree, wires or macro power, which the synthesized
-  netlists and the macros' liberty views do not have.
+- The power figure (`make power`) has no clock tree, wires or macro power,
+  which the synthesized netlists and the macros' liberty views do not have.
+  OpenSTA ignores the clock's toggle count, so clock gating enters as each
+  unit's clock stretched to its mean gated period.
 - The metadata cache sustains 0.985 lookups with widenings per clock instead
   of 1, because an update's read shares the register-file read port with
   lookups when both address the same macro.
