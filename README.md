@@ -121,10 +121,11 @@ collected in `build/metrics.txt`).
 | RTL line coverage, unit and top-level tests merged (`scene_small` runs without coverage) | at least 90 % | 98.7 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.9 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 149 of 154, 5 waived | `make coverage` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `meta`, `axi`, `ds`, `hiz`, `cmd` | 0 or more | +368, +657, +303, +563, +476 ps | `make synth UNIT=...` |
-| Units alone: register bits of `meta`, `axi`, `ds`, `hiz`, `cmd` | none stated | 16,363, 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +563, +476 ps | `make synth UNIT=...` |
+| Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,096,636, 126,394, +47 ps | `make synth UNIT=tile` |
-| Scoreboard alone (`sb`, before its pass limit): cells, register bits, worst setup slack | slack 0 or more | 144,719, 25,190, +449 ps | `make synth UNIT=sb` |
+| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 143,812, 25,193, +438 ps | `make synth UNIT=sb` |
+| Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 129,888, 16,612, +387 ps | `make synth UNIT=meta` |
 | Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth UNIT=clear` |
 | Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
 | DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 269,272, 20,383, +536 ps | `make synth UNIT=codec` |
@@ -206,7 +207,9 @@ M09 and M34 of the mutant table equivalent.
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - The chip figures of `make synth` and the netlists of `make power` were
   taken before the tile cache's lookup limit and the scoreboard's pass limit
-  were added, and those units have not been synthesized again since.
+  were added. Since then the metadata cache and the scoreboard have been
+  synthesized alone and meet 2,222 ps (`make synth UNIT=meta`, `UNIT=sb`),
+  but the tile cache and the chip have not been synthesized again.
 - Layout (`make pnr`) has passed for `hiz` and `pwr` only. `make pnr RUN=join`
   stops in clock tree synthesis: hold repair reaches its buffer limit at
   -59.2 ps worst hold slack on port-to-register paths of the output FIFO. The
