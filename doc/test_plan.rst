@@ -575,24 +575,21 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.7 % (1,929 of 1,955)
+     - 98.3 % (2,054 of 2,089)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.9 % (1,696 of 1,732)
+     - 97.8 % (1,758 of 1,798)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
-     - 149 of 154 hit, 5 waived, none missed
+     - 150 of 155 hit, 5 waived, none missed
      - ``make coverage``
 
-The figures come from one run of ``.ci/run`` on a clean clone. In that run
-``scene_small`` reached its time limit, because a cover point search of the
-reference model went over every open packet for each early result. The
-search now runs only while a late packet is open, and ``scene_small`` then
-passed in 76 s. ``scene_small``
-runs on a build without coverage (it is marked ``nocoverage`` in the list),
-because with coverage its codec traffic makes it about 20 times slower, so its
+The figures come from one run of ``.ci/run`` on a clean clone, in which all
+86 tests passed. ``scene_small`` and ``scene_window`` run on a build without
+coverage (they are marked ``nocoverage`` in the list), because with coverage
+the codec traffic of ``scene_small`` makes it about 20 times slower, so their
 lines are not in the figures. Its cover point lines are still counted. No line
 or branch is excluded. The waived cover points are the Q-channel deny for a
 queued command and for an open draw, which the Q-channel model sees as one

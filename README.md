@@ -118,9 +118,9 @@ collected in `build/metrics.txt`).
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,714,215 cells, 222,426 register bits, +38.8 ps, none (before the state history's lookup limit and the scoreboard's pass limit, see known issues) | `make synth` |
 | Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +308.7, +54.4, +2,014.5, +2.5 ps; BC +382.2, +30.6, +2,048.7, +14.3 ps | `make pnr RUN=pwr` |
-| RTL line coverage, unit and top-level tests merged (`scene_small` runs without coverage) | at least 90 % | 98.7 % | `make coverage` |
-| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.9 % | `make coverage` |
-| Test plan cover points hit | every one, or waived with a reason | 149 of 154, 5 waived | `make coverage` |
+| RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
+| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
+| Test plan cover points hit | every one, or waived with a reason | 150 of 155, 5 waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +563, +476 ps | `make synth UNIT=...` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,096,636, 126,394, +47 ps | `make synth UNIT=tile` |
