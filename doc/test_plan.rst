@@ -590,7 +590,7 @@ The figures come from one run of ``.ci/run`` on a clean clone, in which all
 86 tests passed. ``scene_small`` and ``scene_window`` run on a build without
 coverage (they are marked ``nocoverage`` in the list), because with coverage
 the codec traffic of ``scene_small`` makes it about 20 times slower, so their
-lines are not in the figures. Its cover point lines are still counted. No line
+lines are not in the figures. Their test plan cover points are still counted. Its cover point lines are still counted. No line
 or branch is excluded. The waived cover points are the Q-channel deny for a
 queued command and for an open draw, which the Q-channel model sees as one
 deny without its reason, and a request during CLEAR, FLUSH and DECOMPRESS,
