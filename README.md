@@ -200,7 +200,9 @@ M09 and M34 of the mutant table equivalent.
 - The tile cache fill engine proof runs at 2 jobs and 2 slots; at 4 and 4
   neither k-induction nor abc pdr finished. The slot table proof assumes that
   maintenance is requested only with no reservation held or offered, which
-  `own_maint_alone` checks in simulation. The HiZ proof covers one tile, not
+  `own_maint_alone` checks in simulation. Six of the full-size ownership
+  assertions, among them every check that a write belongs to the slot's
+  current allocation, have not been shown to fire on a planted fault. The HiZ proof covers one tile, not
   forwarding or widening by earlier tiles. The Q-channel rules are checked by
   assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
