@@ -222,6 +222,92 @@ lint-macros:
 	@! grep -E "(warning|error):" $(BUILD)/slang_macros.log
 	@echo "macro build lint clean"
 
+# GATE-LEVEL CHECKS (outside CI)
+# make gate runs two checks on the chip netlist of make synth with the
+# platform's cell models and our macro models. gate-reset starts the netlist
+# from X in Icarus, holds rst_ni low, and fails on any unknown control output
+# after the release. gate-smoke runs the top-level test GATE_TEST on a
+# Verilator build of tb_top around the netlist. Units named in GATE_RTL_UNITS
+# are taken from the RTL in gate-smoke, for a build that does not fit in
+# memory with every unit as gates. Units named in GATE_STUB_UNITS are replaced
+# in gate-reset by a stand-in written by dv/gate/stub_unit.py from the unit's
+# netlist, whose valids, readies and strobes are low, whose idle is high and
+# whose other outputs are X.
+GATE_WORK := $(abspath $(BUILD)/gate)
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_NETLIST := $(SYN_WORK)/cz_top_chip.v
+GATE_TEST ?= smoke
+GATE_SEED ?= 1
+GATE_RTL_UNITS ?=
+GATE_STUB_UNITS ?=
+GATE_RTL_ORDER := cmd meta hiz tile sb ds export axi clear
+GATE_RTL_FILES_cmd = $(shell grep -hv '^[-+]' rtl/cmd/cz_cmd.f)
+GATE_RTL_FILES_meta = $(shell grep -hv '^[-+]' rtl/meta/cz_meta_cache.f)
+GATE_RTL_FILES_hiz = $(shell grep -hv '^[-+]' rtl/hiz/cz_hiz.f)
+GATE_RTL_FILES_tile = $(shell grep -hv '^[-+]' rtl/codec/cz_ddpcm.f rtl/tile/cz_tile_cache.f)
+GATE_RTL_FILES_sb = $(shell grep -hv '^[-+]' rtl/sb/cz_sb.f)
+GATE_RTL_FILES_ds := rtl/ds/cz_ds_lane.sv rtl/ds/cz_ds_fwd.sv rtl/ds/cz_ds_count.sv rtl/ds/cz_ds.sv
+GATE_RTL_FILES_export := rtl/ds/cz_ds_export.sv
+GATE_RTL_FILES_axi = $(shell grep -hv '^[-+]' rtl/axi/cz_axi_mst.f)
+GATE_RTL_FILES_clear = rtl/codec/cz_ddpcm_pkg.sv rtl/tile/cz_tile_pkg.sv $(shell grep -hv '^[-+]' rtl/clear/cz_clear.f)
+GATE_GATE_UNITS = $(filter-out $(GATE_RTL_UNITS),$(SYN_CHIP_UNITS))
+GATE_RESET_NETLIST = $(if $(GATE_STUB_UNITS),$(GATE_WORK)/cz_top_reset_part.v,$(GATE_NETLIST))
+GATE_RESET_STUBS = $(foreach unit,$(GATE_STUB_UNITS),$(GATE_WORK)/stub_$(unit).v)
+GATE_SMOKE_NETLIST = $(if $(GATE_RTL_UNITS),$(GATE_WORK)/cz_top_part.v,$(GATE_NETLIST))
+GATE_SMOKE_RTL = $(if $(GATE_RTL_UNITS),$(shell printf '%s\n' $(shell grep -hv '^[-+]' rtl/common.f) \
+	$(foreach unit,$(GATE_RTL_ORDER),$(if $(filter $(unit),$(GATE_RTL_UNITS)),$(GATE_RTL_FILES_$(unit)))) \
+	| awk '!seen[$$0]++'),rtl/pkg/cz_pkg.sv)
+GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps -O0 --build-jobs 2 -CFLAGS -O1 \
+	-DCZ_ASAP7_MACROS -DCZ_ASAP7_CELLS
+
+.PHONY: gate gate-netlist gate-reset gate-smoke
+
+gate: gate-reset gate-smoke
+
+gate-netlist:
+	@test -s $(GATE_NETLIST) || { echo "no chip netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@for unit in $(GATE_RTL_UNITS) $(GATE_STUB_UNITS); do \
+	  echo " $(SYN_CHIP_UNITS) " | grep -q " $$unit " || { echo "unknown unit '$$unit'"; exit 1; }; \
+	done
+
+gate-reset: gate-netlist
+	@mkdir -p $(GATE_WORK)
+	$(if $(GATE_STUB_UNITS),$(PYTHON) syn/join_netlists.py --out $(GATE_WORK)/cz_top_reset_part.v \
+	  $(SYN_WORK)/results/asap7/cz_top/base/1_2_yosys.v \
+	  $(foreach unit,$(filter-out $(GATE_STUB_UNITS),$(SYN_CHIP_UNITS)),$(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v))
+	$(foreach unit,$(GATE_STUB_UNITS),$(PYTHON) dv/gate/stub_unit.py --module $(SYN_TOP_$(unit)) \
+	  --netlist $(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v --out $(GATE_WORK)/stub_$(unit).v &&) true
+	/usr/bin/time -v iverilog -g2012 -o $(GATE_WORK)/reset.vvp -s tb_gate_reset rtl/pkg/cz_pkg.sv \
+	  $(GATE_CELLS) $(SYN_MODELS) $(GATE_RESET_NETLIST) $(GATE_RESET_STUBS) dv/gate/tb_gate_reset.sv \
+	  > $(GATE_WORK)/reset_build.log 2>&1 \
+	  || { grep -vE "^\s" $(GATE_WORK)/reset_build.log | tail -20; echo "gate-reset build failed"; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_WORK)/reset_build.log
+	/usr/bin/time -v vvp -n $(GATE_WORK)/reset.vvp > $(GATE_WORK)/reset.log 2>&1; \
+	status=$$?; grep -E "^(tb_gate_reset|GATE RESET)|Elapsed|Maximum resident" $(GATE_WORK)/reset.log; \
+	[ $$status = 0 ] && grep -q "^GATE RESET PASSED" $(GATE_WORK)/reset.log \
+	  || { echo "gate-reset FAILED, see $(GATE_WORK)/reset.log"; exit 1; }
+	@echo "gate-reset: passed on $(if $(GATE_STUB_UNITS),the netlist with stand-ins for $(GATE_STUB_UNITS),the chip netlist)"
+
+gate-smoke: gate-netlist
+	@mkdir -p $(GATE_WORK)/smoke
+	$(if $(GATE_RTL_UNITS),$(PYTHON) syn/join_netlists.py --out $(GATE_WORK)/cz_top_part.v \
+	  $(SYN_WORK)/results/asap7/cz_top/base/1_2_yosys.v \
+	  $(foreach unit,$(GATE_GATE_UNITS),$(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v))
+	/usr/bin/time -v $(VERILATOR) $(GATE_VERILATOR_FLAGS) -Mdir $(GATE_WORK)/smoke --top-module tb_top \
+	  -Irtl/common -Irtl/pkg -Idv/tb -Idv/tests -Idv/model $(GATE_CELLS) $(SYN_MODELS) \
+	  $(GATE_SMOKE_NETLIST) $(GATE_SMOKE_RTL) -f dv/tb/tb.f > $(GATE_WORK)/smoke_build.log 2>&1 \
+	  || { grep -E "%Error|Command terminated" $(GATE_WORK)/smoke_build.log | head -20; echo "gate-smoke build failed"; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_WORK)/smoke_build.log
+	$(GATE_WORK)/smoke/Vtb_top +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
+	  +verilator+rand+reset+2 > $(GATE_WORK)/smoke.log 2>&1; \
+	status=$$?; grep -E "^TEST" $(GATE_WORK)/smoke.log; \
+	[ $$status = 0 ] && grep -q "^TEST PASSED" $(GATE_WORK)/smoke.log \
+	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(GATE_WORK)/smoke.log \
+	  || { echo "gate-smoke $(GATE_TEST) FAILED, see $(GATE_WORK)/smoke.log"; exit 1; }
+	@echo "gate-smoke: $(GATE_TEST) passed on $(if $(GATE_RTL_UNITS),the netlist with $(GATE_RTL_UNITS) from RTL,the chip netlist)"
+
 # PERFORMANCE (outside CI)
 # make perf runs the scene of the traffic target at 1,920 x 1,920
 # (PERF_SCENE=full), or scene_1024 or scene_small, on its own -O3 build, and
