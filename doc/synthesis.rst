@@ -392,16 +392,97 @@ The flow takes the macros from their LIB views as black boxes, and the model
 files stay out of its file list. Their local parameters would otherwise reach
 the black-box instances and stop Yosys.
 
+Gate-level checks
+-----------------
+
+``make gate`` (outside CI) runs two checks on the chip netlist of ``make
+synth`` (``build/syn/cz_top_chip.v``) and fails if that netlist is missing.
+Both read the platform's cell models, which are the five ``*RVT*.v`` files
+of ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (AO, INVBUF, OA, SEQ and
+SIMPLE) and ``empty.v``, and our own macro models in ``rtl/common/macros``.
+The netlist's sequential cells are 182,656 ``DFFHQx4``, 39,770
+``DFFASRHQNx1`` and 8 ``ICGx1``, all modelled in the SEQ file by UDPs, which
+both simulators read. The flow's ``dff.v`` replacement is not used, because
+it models none of these three cells.
+
+- ``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist
+  with Icarus (``iverilog -g2012``). Every flop starts at X. The testbench
+  holds every input known and idle, holds ``rst_ni`` low for four cycles,
+  releases it and fails if any valid or ready output, ``irq_o``,
+  ``qaccept_no``, ``qdeny_o``, ``qactive_o``, ``apb_pready_o`` or
+  ``apb_pslverr_o`` is X or Z in any of the 32 cycles after the release.
+- ``make gate-smoke`` builds ``tb_top`` with the netlist in place of the
+  RTL, with Verilator (``-O0``, C++ at ``-O1``, ``--x-assign unique
+  --x-initial unique``), and runs the top-level test ``GATE_TEST``
+  (``smoke`` by default) with its reference model.
+
+Icarus needs 18 GB to build the whole chip, and a Verilator build of it does
+not fit in the memory of our machine (24 GB, shared) at all. The two
+variables below take units out, and every run names them in its last line.
+Without them ``make gate`` builds the whole chip in both checks, so on our
+machine ``gate-smoke`` needs ``GATE_RTL_UNITS``.
+
+- ``GATE_STUB_UNITS`` replaces a unit in ``gate-reset`` by a stand-in that
+  ``dv/gate/stub_unit.py`` writes from the unit's netlist. Its valids,
+  readies, strobes and bank enables are low, its idle is high and its other
+  outputs are X, so the check covers everything else with the unit quiet.
+- ``GATE_RTL_UNITS`` takes a unit from the RTL in ``gate-smoke``, with the
+  rest of the chip as gates.
+
+The last runs on the netlist of the chip run below gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Gates
+     - Result
+     - Build, run
+   * - ``make gate-reset``
+     - whole chip, 1,714,215 cells
+     - passed, no X on any control output in 32 cycles
+     - iverilog 3 min, 18.3 GB; vvp 2.5 min, 6.6 GB
+   * - ``make gate-reset GATE_STUB_UNITS=tile``
+     - 617,579 cells, tile cache as stand-in
+     - passed
+     - iverilog 1.3 min, 6.6 GB; vvp 1 min, 2.4 GB
+   * - ``make gate-smoke GATE_RTL_UNITS="tile clear sb meta ds axi cmd hiz export"``
+     - top level of the chip run, 11,316 cells (reset synchronizer, packet
+       join, power controller with its clock gates, port gating)
+     - ``smoke`` passed, 3 checks, 4,267 cycles
+     - Verilator 10 min, 6.4 GB
+   * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear"``
+     - top level, ``sb``, ``cmd``, ``hiz``, ``export`` and ``axi``, about
+       288,000 cells
+     - not built
+     - Verilator stopped by ``std::bad_alloc`` at a 14 GB address-space
+       limit after 50 min
+
+After the release the control outputs read ``axi_r_ready_o``,
+``axi_b_ready_o``, ``sh_ret_ready_o``, ``qaccept_no`` and ``apb_pready_o``
+high and the others low. To see that the reset check can fail we ran it
+once on a copy of the tile stand-in with ``idle_o`` X, and ``qactive_o`` was
+X from the fourth cycle after the release on (29 of 32 cycles failed).
+
+The whole chip was not built in Verilator. Two earlier tries on parts give
+its scale. Linting the clear engine's netlist alone (95,528 cells) had taken
+2.3 GB and 21 minutes on a loaded machine when we stopped it, and the
+scoreboard's netlist with the rest of the chip in RTL stopped at a 6 GB
+limit. The 288,000-cell part above needed more than 14 GB, so the chip's 1.7
+million cells are far beyond the machine. The gate-level test therefore
+covers the top level of the netlist only, and the units run as RTL.
+
 Results
 -------
 
 Chip run
 ~~~~~~~~
 
-One run of ``make synth SYN_JOBS=3 SYN_CORES=1`` on this RTL, on a machine
-shared with tests and proofs, took 77 minutes from the first unit to the
-joined netlist, and the timing report a few minutes more. The tile cache's
-unit run was the longest part, and the other eight units ran beside it.
+One run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on this RTL, on a machine
+shared with tests, proofs and layout runs, took 130 minutes from the first
+unit to the joined netlist, and the timing report a few minutes more. The
+tile cache's unit run (126 minutes) was the longest part, and the other eight
+units ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -409,17 +490,21 @@ unit run was the longest part, and the other eight units ran beside it.
    * - Figure (``make synth``)
      - Chip
    * - Cells
-     - 1,714,276
+     - 1,714,215
    * - Area (um2, macros included)
-     - 306,201
+     - 306,196
    * - Register bits
-     - 222,423
+     - 222,426
    * - Macros
      - 40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - Worst setup slack, slow corner
-     - -114,324.8 ps (see below)
+     - +38.8 ps
    * - TNS (violating endpoints)
-     - -42,527,328 ps (385)
+     - 0.0 ps (0)
+   * - Worst hold slack
+     - +50.0 ps
+   * - Recovery and removal checks
+     - off before placement
 
 Per instance of ``cz_top``, the slack is that of the instance's registers
 and outputs in the chip run.
@@ -435,12 +520,12 @@ and outputs in the chip run.
      - Worst slack (ps)
      - Violating endpoints
    * - top level
-     - 121
-     - 10
+     - 137
+     - 11
+     - 1
      - 0
+     - +38.8
      - 0
-     - -114324.8
-     - 14
    * - ``u_axi_mst``
      - 48,500
      - 7,138
@@ -474,7 +559,7 @@ and outputs in the chip run.
      - 3,241
      - 3,290
      - 0
-     - +1031.6
+     - +1035.4
      - 0
    * - ``u_hiz``
      - 23,077
@@ -491,18 +576,18 @@ and outputs in the chip run.
      - +252.7
      - 0
    * - ``u_pkt_join``
-     - 10,979
-     - 1,906
+     - 10,968
+     - 1,908
      - 2,444
      - 1
-     - +1191.3
+     - +1174.6
      - 0
    * - ``u_pwr``
-     - 207
-     - 29
-     - 31
+     - 205
+     - 28
+     - 32
      - 0
-     - +1003.5
+     - +957.4
      - 0
    * - ``u_reset_sync``
      - 6
@@ -512,12 +597,12 @@ and outputs in the chip run.
      - +2092.8
      - 0
    * - ``u_sb``
-     - 144,783
-     - 26,970
-     - 25,189
+     - 144,719
+     - 26,962
+     - 25,190
      - 24
-     - -110687.0
-     - 363
+     - +448.9
+     - 0
    * - ``u_tile_cache``
      - 1,096,636
      - 204,242
@@ -526,28 +611,26 @@ and outputs in the chip run.
      - +219.5
      - 0
 
+The chip meets the 2,222 ps clock with every data pin timed. The worst path
+runs from the fill engine's clear pointer (``u_tile_cache/u_fill/clr_ptr_q``)
+through the bank enables and the APB read multiplexer to ``apb_prdata_o[3]``
+(+38.8 ps). The next endpoints are the other bits of ``apb_prdata_o``
+(+69.6 to +182.7 ps) and the slot groups' readable and pending bits (+219.5
+ps and up), which are also the worst register endpoints.
 
-Every violating endpoint of the chip run is reached through the reset
-synchronizer. Its output drives 39,772 loads through one cell, because the
-netlist has no buffer tree before placement, and the report gives that net
-90 ns. The endpoints are the outputs and clock-gate enables that the power
-controller forms with the reset (``qactive_o``, the port valids and readies
-it gates, the eight ``cz_clock_gate`` enables) and 363 scoreboard registers
-whose next state takes the reset as data. A unit run does not see these
-paths, because there ``rst_ni`` is a port with a false path.
-
-The timing report's last section, ``WITHOUT RESET SYNCHRONIZER``, times the
-same netlist with the synchronizer's cells cut. There every endpoint meets
-the clock, with a worst slack of +38.8 ps on a path from the fill engine's
-clear pointer through the bank enables and the APB read multiplexer to
-``apb_prdata_o``. The next endpoints are the other bits of ``apb_prdata_o``
-(+69.6 to +161.9 ps) and the slot groups' readable bits (+219.5 ps). The
-reset paths are left to placement, which buffers the net.
+The synchronized reset drives reset pins only, so its unbuffered net (one
+driver for every flop of the chip) reaches no data path. In the run before
+this change the port gating, the clock-gate enables, ``qactive_o`` and 363
+scoreboard registers took the reset as data, and all 385 violating endpoints
+(worst -114,324.8 ps) ran through that net. The three flag registers that
+replace it are the top level's one register, one of the 32 in ``u_pwr`` and
+one of the 25,190 in ``u_sb``. Recovery and removal checks of the reset pins
+are left to placement, which buffers the net.
 
 Unit runs
 ~~~~~~~~~
 
-Each unit run of the chip run is the same run as ``make synth UNIT=<unit>``
+Each unit run of the chip run above is the same run as ``make synth UNIT=<unit>``
 and is timed against the unit's own SDC, so its ports carry the budgets of
 the chip's ports. The codec rows are ``make synth UNIT=codec``, and the
 ``cz_tile_slots`` row is ``make synth-one SYN_TOP=cz_tile_slots``, which
@@ -565,7 +648,7 @@ derives the same kind of SDC for that module.
      - Worst slack (ps)
      - TNS (ps)
    * - ``tile``
-     - 73 min
+     - 126 min
      - 1,096,636
      - 204,242
      - 126,394
@@ -581,15 +664,15 @@ derives the same kind of SDC for that module.
      - +121.5
      - 0.0 (0)
    * - ``sb``
-     - 10 min
-     - 144,783
-     - 26,970
-     - 25,189
+     - 34 min
+     - 144,719
+     - 26,962
+     - 25,190
      - 24 ``fakeregfile_128x64``
-     - +320.1
+     - +448.9
      - 0.0 (0)
    * - ``meta``
-     - 11 min
+     - 30 min
      - 129,067
      - 25,494
      - 16,363
@@ -597,7 +680,7 @@ derives the same kind of SDC for that module.
      - +368.4
      - 0.0 (0)
    * - ``ds``
-     - 6 min
+     - 8 min
      - 104,600
      - 15,105
      - 17,488
@@ -605,7 +688,7 @@ derives the same kind of SDC for that module.
      - +302.5
      - 0.0 (0)
    * - ``axi``
-     - 6 min
+     - 5 min
      - 48,500
      - 7,138
      - 5,211
@@ -621,7 +704,7 @@ derives the same kind of SDC for that module.
      - +476.3
      - 0.0 (0)
    * - ``hiz``
-     - 3 min
+     - 2 min
      - 23,077
      - 3,193
      - 3,584
