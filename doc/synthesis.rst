@@ -451,6 +451,12 @@ The last runs on the netlist of the chip run below gave these results.
        join, power controller with its clock gates, port gating)
      - ``smoke`` passed, 3 checks, 4,267 cycles
      - Verilator 10 min, 6.4 GB
+   * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear axi cmd hiz export"``
+     - top level and ``sb``, 156,035 cells
+     - not finished
+     - Verilator wrote 2,405 C++ files (1.7 GB) in 38 min at a peak of
+       14.1 GB. We stopped the C++ compile (two jobs) after 20 min, still on
+       the precompiled header
    * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear"``
      - top level, ``sb``, ``cmd``, ``hiz``, ``export`` and ``axi``, about
        288,000 cells
@@ -468,9 +474,11 @@ The whole chip was not built in Verilator. Two earlier tries on parts give
 its scale. Linting the clear engine's netlist alone (95,528 cells) had taken
 2.3 GB and 21 minutes on a loaded machine when we stopped it, and the
 scoreboard's netlist with the rest of the chip in RTL stopped at a 6 GB
-limit. The 288,000-cell part above needed more than 14 GB, so the chip's 1.7
-million cells are far beyond the machine. The gate-level test therefore
-covers the top level of the netlist only, and the units run as RTL.
+limit. The 288,000-cell part above needed more than 14 GB, and the 156,035
+cells of the top level and the scoreboard gave more C++ than two jobs
+compile in hours, so the chip's 1.7 million cells are far beyond the
+machine. The gate-level test therefore covers the top level of the netlist
+only, and the units run as RTL.
 
 Results
 -------
