@@ -454,7 +454,7 @@ The last runs on the netlist of the chip run below gave these results.
    * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear axi cmd hiz export"``
      - top level and ``sb``, 156,035 cells
      - not finished
-     - Verilator wrote 2,405 C++ files (1.7 GB) in 38 min at a peak of
+     - Verilator wrote 2,405 C++ files (1.7 GB) in 37 min of processor time, at a peak of
        14.1 GB. We stopped the C++ compile (two jobs) after 20 min, still on
        the precompiled header
    * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear"``
