@@ -11,6 +11,9 @@ PYTHON ?= python3
 export TMPDIR ?= /tmp
 
 TOP_F := rtl/cz_top.f
+# A simulation log with any of these lines failed, whatever its exit status
+# (scripts/regress.py uses the same pattern).
+SIM_FAIL_PATTERN := %Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED
 UNITS := cmd axi clear meta hiz tile ds
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top coverage regs-check mutants model formal clean help
@@ -367,7 +370,7 @@ gate-smoke: gate-netlist
 	  +verilator+rand+reset+2 > $(GATE_WORK)/smoke.log 2>&1; \
 	status=$$?; grep -E "^TEST" $(GATE_WORK)/smoke.log; \
 	[ $$status = 0 ] && grep -q "^TEST PASSED" $(GATE_WORK)/smoke.log \
-	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(GATE_WORK)/smoke.log \
+	  && ! grep -qE "$(SIM_FAIL_PATTERN)" $(GATE_WORK)/smoke.log \
 	  || { echo "gate-smoke $(GATE_TEST) FAILED, see $(GATE_WORK)/smoke.log"; exit 1; }
 	@echo "gate-smoke: $(GATE_TEST) passed on $(if $(GATE_RTL_UNITS),the netlist with $(GATE_RTL_UNITS) from RTL,the chip netlist)"
 
@@ -413,7 +416,7 @@ perf: perf-build
 	echo "scene_$(PERF_SCENE) ran $$(( $$(date +%s) - start )) s, exit $$status"; \
 	grep -E "^METRIC|^scene_|Maximum resident" $(PERF_LOG); \
 	grep -q "^TEST PASSED" $(PERF_LOG) && [ $$status = 0 ] \
-	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(PERF_LOG) \
+	  && ! grep -qE "$(SIM_FAIL_PATTERN)" $(PERF_LOG) \
 	  || { echo "scene_$(PERF_SCENE) FAILED, see $(PERF_LOG)"; exit 1; }
 	set -o pipefail; $(PYTHON) scripts/perf_traffic.py $(PERF_TRACE) --log $(PERF_LOG) \
 	  --width $(PERF_SIZE_$(PERF_SCENE)) --height $(PERF_SIZE_$(PERF_SCENE)) \
@@ -456,7 +459,7 @@ $(POWER_SAIF): $(POWER_BIN)
 	$(POWER_BIN) +TEST=$(POWER_SCENE) +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 \
 	  +SCENE_SAIF=$@ > $(POWER_LOG) 2>&1 \
 	  && grep -q "^TEST PASSED" $(POWER_LOG) \
-	  && ! grep -qE "%Error|%Fatal|Assertion failed|assertion .* failed|TEST FAILED" $(POWER_LOG) \
+	  && ! grep -qE "$(SIM_FAIL_PATTERN)" $(POWER_LOG) \
 	  || { rm -f $@; echo "$(POWER_SCENE) activity run FAILED, see $(POWER_LOG)"; exit 1; }
 	@test -s $@ || { echo "no SAIF written"; exit 1; }
 
