@@ -2,10 +2,12 @@
 """Split the AXI traffic of a scene frame by cause, from the trace of a scene test.
 
 The trace (+SCENE_TRACE) holds one line per read burst (R), write burst (W,
-with the number of beats that left memory unchanged), tile beat (T) and HiZ
-answer (A), in cycle order, between the marks "clear" and "flushed". Each tile
-write-back also has a line (B) at its first cycle with the format each block
-was written in, the best format its contents allow and whether it changed.
+with the number of beats that left memory unchanged and of beats with no
+strobes), tile beat (T) and HiZ answer (A), in cycle order, between the marks
+"clear" and "flushed". Each tile write-back also has a line (B) at its first
+cycle with the format each block was written in, the best format its contents
+allow and whether it changed. A block's written format comes from its
+strobed chunks, and the beats with no strobes count only as bus bytes.
 
 The floor is the tile traffic of the same visits with every block written in
 its best format and every fill reading only the blocks it needs, each in the
@@ -82,8 +84,11 @@ def main():
                 if kind == "R":
                     events.append(("R", cycle, int(fields[2]), int(fields[3], 16), int(fields[4])))
                 elif kind == "W":
-                    events.append(("W", cycle, int(fields[2]), int(fields[3], 16), int(fields[4]),
-                                   int(fields[5])))
+                    length, unchanged, blank = int(fields[4]), int(fields[5]), int(fields[6])
+                    if len(fields) != 7 or unchanged > length + 1 or blank > length + 1:
+                        raise ValueError(kind)
+                    events.append(("W", cycle, int(fields[2]), int(fields[3], 16), length,
+                                   unchanged, blank))
                 elif kind == "T":
                     beat = (cycle, int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16))
                     beats_in.append(beat)
@@ -192,7 +197,7 @@ def main():
             tile_beats[ANSWERS.get(answer, "bad")] += 1
             continue
         if kind == "W":
-            _, cycle, stream, addr, length, unchanged = event
+            _, cycle, stream, addr, length, unchanged, blank = event
             size = (length + 1) * BEAT
             write_number += 1
             region = region_of(addr)
@@ -205,6 +210,7 @@ def main():
             bursts_by[f"write_{region}"] += 1
             beats_by[f"write_{region}"] += length + 1
             bytes_by[f"write_{region}_unchanged"] += unchanged * BEAT
+            bytes_by[f"write_{region}_unstrobed"] += blank * BEAT
             if unchanged == length + 1:
                 bytes_by[f"write_{region}_unchanged_burst"] += size
             continue
@@ -263,7 +269,7 @@ def main():
     # REPORT
     for key in ("read_depth_cleared_block", "read_depth_unwritten_chunk", "read_depth_stale_chunk",
                 "read_depth_overwritten_block", "read_stencil", "write_stencil",
-                "write_depth_unchanged_tile"):
+                "write_depth_unchanged_tile", "write_depth_unstrobed"):
         bytes_by.setdefault(key, 0)
     total = sum(bytes_by[k] for k in ("read_depth", "read_stencil", "read_meta", "read_other",
                                       "write_depth", "write_stencil", "write_meta", "write_other"))
@@ -289,8 +295,10 @@ def main():
     # FLOOR
     if back_lines == 0 and bytes_by["write_depth"] != 0:
         sys.exit("perf_traffic: the trace has depth writes but no write-back (B) line")
-    if floor["write_measured"] != bytes_by["write_depth"]:
-        sys.exit(f"perf_traffic: B lines account for {floor['write_measured']} depth write bytes, "
+    # Every depth write beat is a chunk beat of some B line or a beat with no strobes
+    if floor["write_measured"] + bytes_by["write_depth_unstrobed"] != bytes_by["write_depth"]:
+        sys.exit(f"perf_traffic: B lines account for {floor['write_measured']} depth write bytes "
+                 f"and beats with no strobes for {bytes_by['write_depth_unstrobed']}, "
                  f"the W lines for {bytes_by['write_depth']}")
     others = sum(read_metric(args.log, f"bytes_per_sample_{stream}_{way}")
                  for stream in ("meta", "clear", "query") for way in ("read", "write"))

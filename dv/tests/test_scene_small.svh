@@ -48,6 +48,7 @@ class cz_scene_trace;
   axi_ax_t write_bursts[$];
   int unsigned write_beat;
   int unsigned same_beats;
+  int unsigned blank_beats;  // beats with no strobes
   axi_w_t early_beats[$];
 
   // Surface and open write-backs
@@ -287,12 +288,14 @@ class cz_scene_trace;
   // A depth beat about to be stored. Memory still holds the tile as the
   // previous write-back left it, so that one is closed first when this beat
   // starts a new one: after a gap, or when the beat was already written.
-  function void note_depth_beat(cz_addr_t addr, bit unchanged);
+  // A beat with no strobes writes nothing, so it is no chunk of its block.
+  function void note_depth_beat(cz_addr_t addr, bit unchanged, bit strobed);
     cz_scene_write_back back;
     int unsigned index;
     int unsigned line;
     int unsigned beat;
     longint unsigned cycle;
+    if (!strobed) return;
     cycle = env.irq.cycles();
     index = (addr - depth_base) / (blocks * 256);
     line  = ((addr - depth_base) % (blocks * 256)) / ChunkBytes;
@@ -335,15 +338,18 @@ class cz_scene_trace;
       axi_w_t beat = early_beats.pop_front();
       cz_addr_t addr = burst.addr + write_beat * AxiBeatBytes;
       bit unchanged = beat_unchanged(addr, beat);
+      bit strobed = |beat.strb;
       if (unchanged) same_beats++;
+      if (!strobed) blank_beats++;
       if (blocks != 0 && addr >= depth_base && addr < depth_base + depth_bytes)
-        note_depth_beat(addr, unchanged);
+        note_depth_beat(addr, unchanged, strobed);
       if (write_beat == burst.len) begin
-        $fdisplay(file, "W %0d %0d %0h %0d %0d", env.irq.cycles(), burst.id, burst.addr, burst.len,
-                  same_beats);
+        $fdisplay(file, "W %0d %0d %0h %0d %0d %0d", env.irq.cycles(), burst.id, burst.addr,
+                  burst.len, same_beats, blank_beats);
         void'(write_bursts.pop_front());
-        write_beat = 0;
-        same_beats = 0;
+        write_beat  = 0;
+        same_beats  = 0;
+        blank_beats = 0;
       end else begin
         write_beat++;
       end
