@@ -470,18 +470,82 @@ function automatic void scene_check_tiles(cz_model_flow flow, int unsigned layer
            flow.model.name, layer, stride, compared, flow.image_mismatches - mismatches_before);
 endfunction
 
+// Write bursts of the frame in the order their addresses were accepted, each
+// with the beats that carry strobes. Ports are sampled on the falling edge, as
+// in the scene trace.
+class cz_scene_strobes;
+  localparam int unsigned MaxBurstBeats = 16;
+
+  virtual cz_axi_if axi;
+  bit running;
+  axi_ax_t open_bursts[$];
+  bit early_strobed[$];  // beats ahead of their address
+  int unsigned beat;
+  bit [MaxBurstBeats-1:0] strobed;
+  cz_addr_t burst_addr[$];
+  bit [MaxBurstBeats-1:0] burst_strobed[$];
+
+  function new(virtual cz_axi_if axi);
+    this.axi = axi;
+  endfunction
+
+  function void match_beats();
+    while (open_bursts.size() != 0 && early_strobed.size() != 0) begin
+      strobed[beat] = early_strobed.pop_front();
+      if (beat == open_bursts[0].len) begin
+        burst_addr.push_back(open_bursts[0].addr);
+        burst_strobed.push_back(strobed);
+        void'(open_bursts.pop_front());
+        beat = 0;
+        strobed = '0;
+      end else begin
+        beat++;
+      end
+    end
+  endfunction
+
+  task run();
+    running = 1;
+    beat = 0;
+    strobed = '0;
+    fork
+      while (running) begin
+        @(negedge axi.clk);
+        if (axi.rst_n !== 1'b1) continue;
+        if (axi.aw_valid && axi.aw_ready) open_bursts.push_back(axi.aw);
+        if (axi.w_valid && axi.w_ready) early_strobed.push_back(|axi.w.strb);
+        match_beats();
+      end
+    join_none
+  endtask
+
+  function void stop();
+    running = 0;
+    if (open_bursts.size() != 0 || early_strobed.size() != 0)
+      tb_error($sformatf(
+               "scene strobes: %0d write bursts and %0d beats unfinished at the end of the frame",
+               open_bursts.size(),
+               early_strobed.size()
+               ));
+  endfunction
+endclass
+
 // Tile write bytes split by the format that each written block took. A
 // write-back writes chunks 0 to 3 of a RAW block, 0 and 1 of a HALF block and
 // 0 of a QUARTER block, so the chunks of each block that one write-back wrote
 // give its format. Writes to one tile less than 256 cycles apart form one
-// write-back, unless a beat is written again.
+// write-back, unless a beat is written again. A burst that spans several
+// blocks of a row carries beats with no strobes for the blocks whose format
+// stops short of that row. Such a beat writes no chunk, and its bytes are
+// counted apart.
 function automatic void scene_write_formats(cz_env env, cz_model_flow flow,
-                                            longint unsigned samples);
+                                            longint unsigned samples, cz_scene_strobes strobes);
   localparam longint unsigned EpisodeGap = 256;
   localparam int unsigned ChunkBytes = 64;
   string format_names[4] = '{"quarter", "half", "raw", "other"};
   longint unsigned format_bytes[4];
   longint unsigned format_blocks[4];
+  longint unsigned blank_bytes;
   longint unsigned last_cycle[int unsigned];
   bit [3:0] chunks[int unsigned][MaxBlocks];
   bit [7:0] beats[int unsigned][MaxBlocks];
@@ -494,16 +558,39 @@ function automatic void scene_write_formats(cz_env env, cz_model_flow flow,
   int unsigned index;
   int unsigned offset;
   int unsigned format;
+  int unsigned write_number;
+  bit [cz_scene_strobes::MaxBurstBeats-1:0] strobed;
 
   blocks = msaa_samples(flow.model.surface.msaa);
   tile_bytes = blocks * 4 * ChunkBytes;
   depth_end = cz_model_flow::DepthBase + 2 * flow.model.layer_tiles() * tile_bytes;
   format_bytes = '{default: 0};
   format_blocks = '{default: 0};
+  blank_bytes = 0;
+  write_number = 0;
   foreach (env.mem.burst_log[i]) begin
     cz_axi_log_entry entry = env.mem.burst_log[i];
-    if (!entry.write || entry.addr < cz_model_flow::DepthBase || entry.addr >= depth_end) continue;
+    if (!entry.write) continue;
+
+    // Strobes of the same burst, seen on the port
+    if (write_number >= strobes.burst_addr.size() || strobes.burst_addr[write_number] != entry.addr)
+    begin
+      tb_error($sformatf(
+               "scene strobes: write burst %0d at %010h of the memory log was not seen",
+               write_number,
+               entry.addr
+               ));
+      return;
+    end
+    strobed = strobes.burst_strobed[write_number];
+    write_number++;
+
+    if (entry.addr < cz_model_flow::DepthBase || entry.addr >= depth_end) continue;
     for (int unsigned beat = 0; beat < entry.beats; beat++) begin
+      if (!strobed[beat]) begin
+        blank_bytes += AxiBeatBytes;
+        continue;
+      end
       line_addr = entry.addr + beat * AxiBeatBytes - cz_model_flow::DepthBase;
       index = line_addr / tile_bytes;
       offset = line_addr % tile_bytes;
@@ -513,7 +600,7 @@ function automatic void scene_write_formats(cz_env env, cz_model_flow flow,
               index
           ) && (entry.start_cycle - last_cycle[index] > EpisodeGap ||
                 beats[index][block][beat_bit])) begin
-        scene_close_write_back(chunks[index], blocks, format_bytes, format_blocks);
+        scene_close_write_back(chunks[index], beats[index], blocks, format_bytes, format_blocks);
         chunks.delete(index);
       end
       if (!chunks.exists(index))
@@ -527,21 +614,30 @@ function automatic void scene_write_formats(cz_env env, cz_model_flow flow,
     end
   end
   foreach (chunks[index])
-  scene_close_write_back(chunks[index], blocks, format_bytes, format_blocks);
+  scene_close_write_back(chunks[index], beats[index], blocks, format_bytes, format_blocks);
+  if (write_number != strobes.burst_addr.size())
+    tb_error($sformatf(
+             "scene strobes: %0d write bursts seen on the port, %0d in the memory log",
+             strobes.burst_addr.size(),
+             write_number
+             ));
 
-  $display("%s: written blocks QUARTER %0d HALF %0d RAW %0d other %0d", flow.model.name,
-           format_blocks[0], format_blocks[1], format_blocks[2], format_blocks[3]);
+  $display("%s: written blocks QUARTER %0d HALF %0d RAW %0d other %0d, %0d beats with no strobes",
+           flow.model.name, format_blocks[0], format_blocks[1], format_blocks[2], format_blocks[3],
+           blank_bytes / AxiBeatBytes);
   for (format = 0; format < 4; format++)
   $display(
       "METRIC bytes_per_sample_tile_write_%s %0.4f",
       format_names[format],
       real'(format_bytes[format]) / real'(samples)
   );
+  $display("METRIC bytes_per_sample_tile_write_unstrobed %0.4f",
+           real'(blank_bytes) / real'(samples));
 endfunction
 
-function automatic void scene_close_write_back(bit [3:0] chunks[MaxBlocks], int unsigned blocks,
-                                               ref longint unsigned format_bytes[4],
-                                               ref longint unsigned format_blocks[4]);
+function automatic void scene_close_write_back(
+    bit [3:0] chunks[MaxBlocks], bit [7:0] beats[MaxBlocks], int unsigned blocks,
+    ref longint unsigned format_bytes[4], ref longint unsigned format_blocks[4]);
   int unsigned format;
   for (int unsigned s = 0; s < blocks; s++) begin
     case (chunks[s])
@@ -552,7 +648,7 @@ function automatic void scene_close_write_back(bit [3:0] chunks[MaxBlocks], int 
       default: format = 3;
     endcase
     format_blocks[format]++;
-    format_bytes[format] += $countones(chunks[s]) * 64;
+    format_bytes[format] += $countones(beats[s]) * AxiBeatBytes;
   end
 endfunction
 
@@ -563,6 +659,7 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
   cz_model_flow flow;
   cz_scene scene;
   cz_scene_trace trace;
+  cz_scene_strobes strobes;
   cz_query_check queries;
   int unsigned scene_width;
   int unsigned scene_height;
@@ -628,6 +725,8 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
   end
   env.mem.clear_counters();
   env.mem.burst_log.delete();
+  strobes = new(env.mem.vif);
+  strobes.run();
   env.mem.log_bursts = 1'b1;
   lanes_before = flow.model.lanes_sent;
   answers_before = flow.model.tiles_answered;
@@ -659,6 +758,7 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
   flow.flush_and_wait(run.flush_cycles);
   cycle_end = env.irq.cycles();
   env.mem.log_bursts = 1'b0;
+  strobes.stop();
   if (trace != null) trace.mark("flushed");
   samples = flow.model.lanes_sent - lanes_before;
 
@@ -677,7 +777,7 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
              real'(env.mem.write_bytes[id]) / real'(samples));
   end
   $display("METRIC bytes_per_sample %0.4f", real'(total_bytes) / real'(samples));
-  scene_write_formats(env, flow, samples);
+  scene_write_formats(env, flow, samples, strobes);
   env.mem.burst_log.delete();
 
   // Written blocks by format, from the metadata block states
