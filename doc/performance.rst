@@ -98,10 +98,14 @@ Results
 Each figure below was measured by ``make perf`` with the ``PERF_SCENE`` given
 in the column head, on seed 1, and the ``window`` and ``small`` figures are
 also printed by ``make test``. Bytes are per fine-tested sample. The written
-block shares count the blocks of the final metadata, and the split of the
-tile writes by format counts every block of every write-back by the chunks
-written for it (one for QUARTER, two for HALF, four for RAW). The split was
-added after the ``full`` and ``1024`` runs.
+block shares count the blocks of the final metadata. The split of the tile
+writes by format counts every block of every write-back by the chunks that
+strobed beats wrote for it (one for QUARTER, two for HALF, four for RAW). A
+write-back burst that spans several blocks of a row carries beats with no
+strobes for the blocks whose format holds fewer chunks than the row's index.
+Those beats write no chunk, and they have a row of their own, so the tile
+write figures add up to the tile stream writes. The ``full`` column is from
+a run made before the split was added.
 
 .. list-table::
    :header-rows: 1
@@ -145,9 +149,15 @@ added after the ``full`` and ``1024`` runs.
    * - Tile stream writes of QUARTER, HALF and RAW blocks
      -
      - not measured
-     - 0.719, 0.645, 0.336
+     - 0.725, 0.639, 0.325
+     - 0.728, 0.638, 0.331
+     - 0.159, 0.804, 5.087
+   * - Tile stream write beats with no strobes
+     -
      - not measured
-     - 0.149, 0.788, 5.156
+     - 0.011
+     - 0.010
+     - 0.044
    * - Written blocks QUARTER, HALF, RAW
      -
      - 69.1, 23.5, 7.4 %
@@ -164,19 +174,19 @@ added after the ``full`` and ``1024`` runs.
      -
      - 54,802,401
      - 4,269,990
-     - 14,902,343
+     - 14,902,385
      - 1,277,697
    * - Frame cycles
      -
      - 3,947,170
-     - 303,026
-     - 1,076,916
-     - 363,860
+     - 304,150
+     - 1,087,808
+     - 364,130
    * - Samples per clock over the frame
      -
      - 13.88
-     - 14.09
-     - 13.84
+     - 14.04
+     - 13.70
      - 3.51
 
 The 1,024 frame has 278 triangles and ``scene_small`` 842. The
@@ -211,7 +221,8 @@ memory held when the read was issued.
   ``full_cover`` bit ``s`` set.
 
 A write beat counts as unchanged when every byte it writes already holds that
-value in memory.
+value in memory. A beat with no strobes writes no byte, so it counts as
+unchanged too, and ``traffic_write_depth_unstrobed`` gives those beats alone.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +233,7 @@ value in memory.
      - ``small``
    * - Tile beats not rejected
      - 243,694
-     - 66,523
+     - 66,524
      - 10,411
    * - Tile write-backs, bytes and bursts per write-back
      - 240,873, 390.2, 1.14
@@ -248,13 +259,17 @@ value in memory.
      - 0.089, none
      - 0.082, none
      - 1.698, none
+   * - Write beats with no strobes
+     - not measured
+     - 0.010
+     - 0.044
    * - Stencil surface reads and writes
      - none
      - none
      - none
    * - Metadata line reads, of lines in the surface
      - 69,874 of 14,400
-     - 19,409 of 4,096
+     - 19,377 of 4,096
      - 256 of 256
 
 These numbers point at the following levers, largest first.
@@ -294,15 +309,21 @@ this scene, for the tile visits the run made, with a perfect encoder and no
 wasted read. ``scripts/perf_traffic.py`` computes it from the trace of
 ``make perf``. For every write-back the trace has one line with, per block,
 the format it was written in, the best format its contents allow and whether
-any of its bytes changed. The testbench reads the block back from memory as
-the write-back left it and decodes it with the codec model. The best format
-is QUARTER when the QUARTER residuals fit, which is exact because the format
-leaves no choice. Otherwise it is HALF when the block was written HALF or when
-two planes hold every sample, and RAW otherwise. The search for two planes
-tries the plane of every L of three neighbouring samples, paired with another
-such plane or with a plane through three spread samples of the rest. A pair
-it finds is a valid HALF image, and a pair it misses may still exist, so the
-floor can be slightly high.
+any of its bytes changed. The written format comes from the chunks that the
+write-back's strobed beats wrote. The testbench reads the block back from
+memory as the write-back left it and decodes it with the codec model. The
+best format is QUARTER when the QUARTER residuals fit, which is exact because
+the format leaves no choice. Otherwise it is HALF when the block was written
+HALF or when two planes hold every sample, and RAW otherwise. The search for
+two planes tries the plane of every L of three neighbouring samples, paired
+with another such plane or with a plane through three spread samples of the
+rest. A pair it finds is a valid HALF image, and a pair it misses may still
+exist, so the floor can be slightly high.
+
+Every write burst has a line of its own with the number of its beats that
+left memory unchanged and of its beats with no strobes. The script checks
+that the chunks of the write-back lines and the beats with no strobes add up
+to the depth write bytes of the burst lines, and it stops otherwise.
 
 With ``size`` 64 bytes for QUARTER, 128 for HALF, 256 for RAW and 0 for
 CLEARED, and ``N`` the fine-tested samples, the floor is
@@ -310,7 +331,8 @@ CLEARED, and ``N`` the fine-tested samples, the floor is
 ``floor = (R + W) / N + M``
 
 - ``W`` is the sum, over every write-back and every block it wrote, of
-  ``size(best format)``.
+  ``size(best format)``. Beats with no strobes write no block, so they are
+  not in ``W``.
 - ``R`` is the sum, over every fill and every block it read that the visit
   needs, of ``size`` of the best format of what memory held, which is the
   best format of the block's last write-back, or CLEARED when it has none
@@ -330,40 +352,32 @@ the same (``floor_bytes_per_sample_changed_blocks``).
      - Floor
    * - Tile stream reads
      - 0.506
-     - 0.497
+     - 0.493
    * - Tile stream writes
      - 1.700
-     - 1.675 (1.658 without unchanged blocks)
+     - 1.666 (1.651 without unchanged blocks)
    * - Metadata, clear and query streams
      - 0.107
      - 0.107
    * - All streams (target at most 1.0)
      - 2.314
-     - 2.279 (2.262 without unchanged blocks)
+     - 2.266 (2.252 without unchanged blocks)
 
 The figures were measured by ``make perf PERF_SCENE=window`` on seed 1. Of
-the 75,116 blocks written back, 47,986 were written QUARTER and all of them
-are best QUARTER. Of the 21,525 HALF blocks, 84 hold a block that the QUARTER
-rule accepts, and of the 5,605 RAW blocks the search found two planes for 803.
-The design is 1.5 % above the floor, so the encoder and the fills leave little
-to gain. The floor itself is 2.3 times the target, because it keeps the
-visits of the run, and nearly every visit ends in its own write-back. The
-target of at most 1.0 stays, and it stays a listed miss. The full scene's
-floor was not measured, because ``make perf`` at full size was not run again.
+the 75,116 blocks written back, 48,369 were written QUARTER, 21,320 HALF and
+5,427 RAW. Every QUARTER block is best QUARTER, and no HALF or RAW block holds
+a block that the QUARTER rule accepts. Of the RAW blocks the search found two
+planes for 792. The frame also has 1,478 write beats with no strobes (47,296
+bytes, 0.011 bytes per sample), which the measured figure includes and the
+floor does not. The design is 2.1 % above the floor, so the encoder and the
+fills leave little to gain. The floor itself is 2.3 times the target, because
+it keeps the visits of the run, and nearly every visit ends in its own
+write-back. The target of at most 1.0 stays, and it stays a listed miss.
 
-The 84 HALF blocks that the QUARTER rule accepts are an error of the trace,
-not of the encoder. A write-back burst that spans several blocks of a row
-carries beats with no strobes for the blocks that do not use the row, and
-the trace writer counts those beats as written chunks. A QUARTER block
-between two HALF blocks then shows chunks 0 and 1, and the trace reads it
-back as HALF with a chunk 1 that was never written. For block 2 of tile
-4,489 the metadata update of that write-back holds the QUARTER state, and an
-encoder bench gives QUARTER for its samples. Counting strobed beats only,
-48,369 blocks are QUARTER, 21,320 HALF (none of which the QUARTER rule
-accepts) and 5,427 RAW, and the floor is 2.266. The frame has 1,478 beats
-with no strobes, 47,296 bytes or 0.011 bytes per sample, which the measured
-figure includes. These corrected counts come from a patched copy of the trace
-writer, which is not yet in the repository.
+On the other scenes ``make perf PERF_SCENE=1024`` gives a floor of 2.309
+against 2.357 measured, and ``make perf PERF_SCENE=small`` a floor of 10.859
+against 11.278. The full scene's floor was not measured, because
+``make perf`` at full size was not run again.
 
 Power
 -----
