@@ -236,7 +236,7 @@ module tb_cz_hiz;
   // ===========================================================================
   // STIMULUS
   // ===========================================================================
-  int phase_reject_only;  // 0 random, 1 all reject, 2 all accept, 3 reject and pass mixed
+  int phase_reject_only;  // 0 random, 1 all reject, 2 all accept, 3 reject and pass mixed, 4 boundary
   int phase_index_span;
   int seq_next;
   int rsv_ready_pct, rsvd_lat_max, out_ready_pct;
@@ -363,6 +363,15 @@ module tb_cz_hiz;
         c.late_z = (k % 2 == 1);
         c.depth_export = 0;
         c.state.depth_func = CMP_ALWAYS;
+      end else if (phase_reject_only == 4) begin
+        // Context k tests with function k, so each answer comes from the table
+        c.late_z = 0;
+        c.depth_export = 0;
+        c.state.depth_func = cmp_e'(k);
+        c.state.depth_write = 1;
+        c.state.bounds_enable = 0;
+        c.state.clamp_enable = 0;
+        c.state.stencil_enable = 0;
       end
       ctx[k] = c;
     end
@@ -420,6 +429,115 @@ module tb_cz_hiz;
       t.tile_index = '0;
     end
     return t;
+  endfunction
+
+  // ===========================================================================
+  // BOUNDARY CASES
+  // ===========================================================================
+  // Tile ranges that touch the entry's bounds, each on an index of its own,
+  // so that no widening of another tile moves the bounds
+  typedef struct {
+    tile_ctx_t   tc;
+    meta_entry_t entry;
+  } bound_case_t;
+
+  localparam int unsigned BoundIndexBase = 4096;
+
+  bound_case_t bound_q[$];
+  int bound_index;
+  int bound_ties[2][3];  // format, then rmin == hi, rmax == lo, equal ranges
+  int bound_zeros;  // D32F ends given as -0.0
+
+  function automatic logic order_in_range(logic [32:0] o, logic fl);
+    if (!fl) return o <= 33'h0FF_FFFF;
+    return o >= 33'h007F_FFFF && o <= 33'h0FF80_0000;
+  endfunction
+
+  // Value of a canonical order, with -0.0 for the order of +0.0 when asked
+  function automatic logic [31:0] bound_value(logic [31:0] o, logic fl, logic neg_zero);
+    if (!fl) return {8'($urandom()), o[23:0]};
+    if (o == 32'h8000_0000 && neg_zero) return 32'h8000_0000;
+    return o[31] ? {1'b0, o[30:0]} : ~o;
+  endfunction
+
+  function automatic void add_bound_case(logic fl, logic [23:0] bmin, logic [23:0] bmax,
+                                         logic [32:0] rmin, logic [32:0] rmax, logic neg_zero);
+    bound_case_t b;
+    logic [31:0] lo, hi, cmin, cmax;
+    if (!order_in_range(rmin, fl) || !order_in_range(rmax, fl) || rmin > rmax) return;
+    for (int f = 0; f < NumCtx; f++) begin
+      b.tc = '0;
+      b.tc.ctx = ctx_t'(f);
+      b.tc.tile.draw_id = ctx[f].draw_id;
+      b.tc.tile.layer = 8'($urandom());
+      b.tc.tile.tile_x = 9'($urandom());
+      b.tc.tile.tile_y = 9'($urandom());
+      b.tc.tile.back_facing = 1'($urandom());
+      b.tc.tile.full_cover = 4'($urandom());
+      b.tc.tile.zmin = bound_value(rmin[31:0], fl, neg_zero);
+      b.tc.tile.zmax = bound_value(rmax[31:0], fl, neg_zero);
+      b.tc.tile_index = tile_index_t'(BoundIndexBase + bound_index);
+      bound_index++;
+      b.entry = '0;
+      b.entry.state = 8'($urandom());
+      b.entry.stencil_cleared = 1'($urandom());
+      b.entry.zmin = bmin;
+      b.entry.zmax = bmax;
+      bound_q.push_back(b);
+
+      // Ties as the model sees them, after canonicalization
+      cmin = ref_order(ref_canon(b.tc.tile.zmin, fl), fl);
+      cmax = ref_order(ref_canon(b.tc.tile.zmax, fl), fl);
+      lo   = ref_lo(bmin, fl);
+      hi   = ref_hi(bmax, fl);
+      if (cmin == hi) bound_ties[fl][0]++;
+      if (cmax == lo) bound_ties[fl][1]++;
+      if (cmin == lo && cmax == hi) bound_ties[fl][2]++;
+      if (fl && (b.tc.tile.zmin == 32'h8000_0000 || b.tc.tile.zmax == 32'h8000_0000)) bound_zeros++;
+    end
+  endfunction
+
+  // For each entry: the tile range starting at hi, ending at lo, equal to the
+  // bounds and a point at either end, each also one order off on both sides
+  function automatic void make_bound_cases(logic fl);
+    logic [23:0] bmins[$], bmaxs[$];
+    bound_q.delete();
+    if (fl) begin
+      bmins = '{24'hBE8000, 24'hBF4000, 24'h7FFFF0, 24'h800000, 24'h007FFF, 24'hFF7FF0};
+      bmaxs = '{24'hBF4000, 24'hBF4000, 24'h7FFFFF, 24'h800010, 24'h0080FF, 24'hFF8000};
+    end else begin
+      bmins = '{24'h400000, 24'h123456, 24'h000000, 24'hFFFFF0, 24'h000000};
+      bmaxs = '{24'hC00000, 24'h123456, 24'h000010, 24'hFFFFFF, 24'hFFFFFF};
+    end
+    foreach (bmins[i]) begin
+      logic [32:0] lo, hi;
+      lo = {1'b0, ref_lo(bmins[i], fl)};
+      hi = {1'b0, ref_hi(bmaxs[i], fl)};
+      for (int d = -1; d <= 1; d++) begin
+        logic [32:0] o;
+        o = 33'(longint'(hi) + d);
+        add_bound_case(fl, bmins[i], bmaxs[i], o, o + 3, 1'b0);
+        add_bound_case(fl, bmins[i], bmaxs[i], o, o, 1'b0);
+        o = 33'(longint'(lo) + d);
+        add_bound_case(fl, bmins[i], bmaxs[i], o - 3, o, 1'b0);
+        add_bound_case(fl, bmins[i], bmaxs[i], o, o, 1'b0);
+        add_bound_case(fl, bmins[i], bmaxs[i], 33'(longint'(lo) - d), 33'(longint'(hi) + d), 1'b0);
+      end
+    end
+    // Signed zeros: -0.0 and +0.0 at the ends of a range against bounds that
+    // end just below or start exactly at +0.0
+    if (fl) begin
+      logic [32:0] zero;
+      zero = 33'h0_8000_0000;
+      for (int neg = 0; neg < 2; neg++) begin
+        add_bound_case(fl, 24'h7FFFF0, 24'h7FFFFF, zero, zero + 5, 1'(neg));
+        add_bound_case(fl, 24'h7FFFF0, 24'h7FFFFF, zero, zero, 1'(neg));
+        add_bound_case(fl, 24'h800000, 24'h800010, zero - 5, zero, 1'(neg));
+        add_bound_case(fl, 24'h800000, 24'h800010, zero, zero, 1'(neg));
+        add_bound_case(fl, 24'h800000, 24'h800000, zero, zero, 1'(neg));
+        add_bound_case(fl, 24'h7FFFFF, 24'h800000, zero, zero, 1'(neg));
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -661,7 +779,14 @@ module tb_cz_hiz;
           ) < issue_pct)) begin
         tile_rec_t t;
         t.seq = seq_next;
-        t.tc  = random_tile();
+        if (phase_reject_only == 4) begin
+          bound_case_t b;
+          b = bound_q.pop_front();
+          t.tc = b.tc;
+          meta_ref[int'(t.tc.tile_index)] = b.entry;
+        end else begin
+          t.tc = random_tile();
+        end
         if (!meta_ref.exists(int'(t.tc.tile_index)))
           meta_ref[int'(t.tc.tile_index)] = random_entry(surface.fmt == FMT_D32F);
         t.snap = t.tc.tile.end_of_draw ? '0 : meta_ref[int'(t.tc.tile_index)];
@@ -713,6 +838,10 @@ module tb_cz_hiz;
     randomize_contexts(fmt == FMT_D32F);
     meta_ref.delete();
     history.delete();
+    if (mode == 4) begin
+      make_bound_cases(fmt == FMT_D32F);
+      tiles = bound_q.size();
+    end
     if (mode == 1 || mode == 3) begin
       for (int i = 0; i < span; i++) begin
         meta_entry_t e;
@@ -760,6 +889,9 @@ module tb_cz_hiz;
     export_tiles = 0;
     inverted_clamp_widen = 0;
     kept_for_waiting = 0;
+    bound_index = 0;
+    bound_ties = '{'{0, 0, 0}, '{0, 0, 0}};
+    bound_zeros = 0;
     last_progress = 0;
     phase_reject_only = 0;
     phase_index_span = IndexPool;
@@ -785,6 +917,16 @@ module tb_cz_hiz;
     if (rate < 1.0) fail("mixed stream on one index below one tile per clock");
     run_phase("mixed stream D32F 4x", FMT_D32F, MSAA_4X, 3, 500, 4, 100, 0, rate);
     if (rate < 1.0) fail("mixed stream below one tile per clock");
+    run_phase("boundary D24 2x", FMT_D24, MSAA_2X, 4, 0, 1, 70, 12, rate);
+    run_phase("boundary D32F 4x", FMT_D32F, MSAA_4X, 4, 0, 1, 70, 12, rate);
+    $display("boundary ties D24: rmin == hi %0d, rmax == lo %0d, equal %0d", bound_ties[0][0],
+             bound_ties[0][1], bound_ties[0][2]);
+    $display("boundary ties D32F: rmin == hi %0d, rmax == lo %0d, equal %0d, -0.0 ends %0d",
+             bound_ties[1][0], bound_ties[1][1], bound_ties[1][2], bound_zeros);
+    for (int f = 0; f < 2; f++) begin
+      for (int k = 0; k < 3; k++) if (bound_ties[f][k] == 0) fail("boundary tie not reached");
+    end
+    if (bound_zeros == 0) fail("boundary phase gave no -0.0");
 
     $display("checked %0d answers, %0d widenings, %0d jobs, %0d events, %0d tightenings",
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
