@@ -52,6 +52,9 @@ module cz_tile_fill_check
   // ===========================================================================
   // Every job carries the generation of its slot at its push, and every
   // holder of it inside the fill engine carries that number along.
+  // Allocations are numbered in one sequence over all slots, so a number
+  // carried for one slot never matches the current number of another.
+  int unsigned allocs_q;
   int unsigned gen_q[Slots];
   int unsigned queue_gen_q[QueueDepth];
   int unsigned stage_gen_q[2];
@@ -67,7 +70,7 @@ module cz_tile_fill_check
   int unsigned job_parts;
 
   always_comb begin
-    job_gen = gen_q[job_i.slot] + ((alloc_i && alloc_slot_i == job_i.slot) ? 1 : 0);
+    job_gen = (alloc_i && alloc_slot_i == job_i.slot) ? allocs_q + 1 : gen_q[job_i.slot];
     dat_gen = queue_gen_q[dat_ptr_i[IndexWidth-1:0]];
     clr_gen = queue_gen_q[clr_ptr_i[IndexWidth-1:0]];
     dec_gen = stage_gen_q[dec_buf_i];
@@ -79,13 +82,17 @@ module cz_tile_fill_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      allocs_q <= 0;
       for (int unsigned s = 0; s < Slots; s++) begin
         gen_q[s]   <= 0;
         parts_q[s] <= 0;
       end
       dec_gen_q.delete();
     end else begin
-      if (alloc_i) gen_q[alloc_slot_i] <= gen_q[alloc_slot_i] + 1;
+      if (alloc_i) begin
+        allocs_q <= allocs_q + 1;
+        gen_q[alloc_slot_i] <= allocs_q + 1;
+      end
       if (job_push_i) queue_gen_q[wr_ptr_i[IndexWidth-1:0]] <= job_gen;
       if (stage_done_i) stage_gen_q[dat_buf_i] <= dat_gen;
       if (sten_taken_i) sten_gen_q <= dat_gen;
