@@ -1031,6 +1031,11 @@ checkers that carry the same properties at full size.
      - fill engine, miss queue of two jobs, two slots, decoder cut out
      - full proof (k-induction, depth 1)
 
+Each simulation checker of these properties has failed on a planted fault in
+a copy of the repository, in ``unit/tile`` and, for ``own_release_held``, in
+``smoke`` and ``random_draws``. The tile cache microarchitecture note
+(section "Ownership proofs") lists the faults and the first failures.
+
 AXI manager proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1267,6 +1272,21 @@ inside them, and REJECT and ACCEPT only where the answer table gives them
 with the looked-up bounds. Widenings of earlier tiles only widen the bounds,
 so this holds for every tile. The end-of-draw rule is the RTL's own
 ``eod_passes_as_reject``.
+
+The HiZ unit test ends with a boundary phase in D24 at 2x and D32F at 4x.
+Context k tests with function k, and every tile has an index of its own and
+a chosen entry, so its bounds are exactly that entry. The tile ranges start
+at ``hi``, end at ``lo``, equal the bounds or are a single order at either
+end, and each of these is also run one order off on both sides. The D32F
+cases add ends of -0.0 and +0.0 against bounds that end just below +0.0 or
+start at it. Every answer is checked against the testbench's model. With the
+fixed seed the phase sends 440 D24 and 672 D32F tiles, 144 of them with
+``rmin`` equal to ``hi`` and 224 with ``rmax`` equal to ``lo``, after
+canonicalization. On a copy with the LEQUAL reject compare of
+``cz_hiz_test`` made non-strict, ``unit/hiz`` without the phase passed. With
+it, ``hiz_sva_reject_table`` of the simulation twin failed, and the model's
+answer check failed in the same clock on a D24 tile whose ``rmin`` equals
+``hi``.
 
 
 Mutants

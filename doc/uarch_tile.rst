@@ -704,38 +704,135 @@ the memory returns beats freely. The properties are these.
 
 ``cz_tile_fill_check``, bound into ``cz_tile_cache``, carries the allocation
 number of every job in the same way at full size, with the real decoder and
-slot table, and checks the same properties in every simulation.
+slot table, and checks the same properties in every simulation. It numbers
+the allocations in one sequence over all slots, so a write or a completion
+that carries one slot's number and names another slot fails even when both
+slots have been allocated equally often.
 
-Each simulation checker was run once in the tile unit test on a copy with a
-planted fault, and the first assertion to fail was the one listed.
+Each simulation checker was run on copies of the repository with one
+planted fault each, a deliberate test bug that is never part of the product.
+The table gives the fault, the test that ran on the copy and the first
+assertion to fail. A run stops at its first error, so every fault from the
+eighth row on was also run on past it (``+verilator+error+limit``), and
+where several assertions failed in that first clock they are all named, in
+the order printed. The first seven rows were run before the fill checker
+numbered allocations in one sequence.
 
 .. list-table::
    :header-rows: 1
 
    * - Planted fault
+     - Test
      - First failure
    * - the slot table's hit ignored, so every reservation allocates
+     - ``unit/tile``
      - ``own_tile_unique``
    * - the victim's write-back job never pushed
+     - ``unit/tile``
      - ``own_tag_evicted``
    * - a hit on the ready victim keeps it ready
+     - ``unit/tile``
      - ``own_victim_ready_unpinned``
    * - a hit does not add a pin
+     - ``unit/tile``
      - ``own_pins_counted``
    * - the scatter register takes the stencil register's slot
+     - ``unit/tile``
      - ``own_part_once_a``
    * - the depth part reported done while its write still waits for banks
+     - ``unit/tile``
      - ``own_part_once_a``
    * - the empty flag ignores the scatter register
+     - ``unit/tile``
      - ``own_parts_drained``
+   * - ``cz_tile_fill``: the scatter register keeps the slot of the operation
+       before when it takes a decoded block (``op_slot_q <= dec_out_user.slot``
+       removed), so the block is written with a stale slot number
+     - ``unit/tile``
+     - ``own_fill_write_current``
+   * - ``cz_tile_fill``: the clear-value port reads the job at the data
+       pointer (``queue_q[dat_ptr_q]`` for ``queue_q[clr_ptr_q]``)
+     - ``unit/tile``
+     - ``own_clear_write_current``, ``own_done_b_current``
+   * - ``cz_tile_fill``: a failed stencil fill is marked on the slot of the
+       decode stage (``ferr_slot_o = dec_info.slot``)
+     - ``unit/tile``
+     - ``own_fill_error_current``
+   * - ``cz_tile_fill``: the scatter port's done carries the slot of the
+       decode stage (``done_a_slot_o = dec_info.slot``)
+     - ``unit/tile``
+     - ``own_part_once_a``, ``own_done_a_current``,
+       ``group_pend_no_underflow_a``
+   * - ``cz_tile_fill``: the scatter port's done carries the slot at the
+       decoder output (``done_a_slot_o = dec_out_user.slot``)
+     - ``unit/tile``
+     - ``own_part_once_a``, ``own_done_a_current``,
+       ``group_pend_no_underflow_a``
+   * - ``cz_tile_fill``: the scatter port's done carries the slot of the job
+       taking read data (``done_a_slot_o = dat_job.slot``)
+     - ``unit/tile``
+     - ``own_done_a_current``
+   * - ``cz_tile_fill``: the clear port's done carries the scatter register's
+       slot (``done_b_slot_o = op_slot_q``)
+     - ``unit/tile``
+     - ``own_done_b_current``
+   * - ``cz_tile_decoder``: the fill side takes clear-engine results too
+       (``fill_out_valid_o = out_valid``)
+     - ``unit/tile``
+     - ``own_decoder_order``
+   * - ``cz_tile_slots``: a hit on the replacement head in the clock it is
+       taken is ignored (``hit_at_head = 1'b0``), so the victim is pinned
+     - ``unit/tile``
+     - ``own_victim_ready_unpinned``, ``group_victim_unpinned``,
+       ``group_victim_settled``
+   * - ``cz_tile_fill``: the clear part reported done at every bank grant
+       (``done_b_valid_o = cop_active_q && (cdw_grant_i != '0)``)
+     - ``unit/tile``
+     - testbench read check (a depth sample read before its clear value)
+   * - ``cz_tile_fill``: the clear stage starts an operation for every job,
+       with or without clear parts (the skip of jobs without one removed)
+     - ``unit/tile``
+     - ``own_part_once_a``, ``group_pend_no_underflow_a``
+   * - ``cz_tile_fill``: the clear pointer does not move on after an
+       operation (``clr_ptr_d = clr_ptr_q + 1'b1`` removed), so it repeats
+     - ``unit/tile``
+     - ``own_part_once_b``, ``group_pend_no_underflow_b``
+   * - ``cz_tile_fill``: every scatter done is also reported on the clear
+       port with the scatter register's slot (``done_b_valid_o = cop_done ||
+       done_a_valid_o``, ``done_b_slot_o = cop_done ? clr_job.slot :
+       op_slot_q``)
+     - ``unit/tile``
+     - ``own_done_b_current``, ``own_part_once_ab``
+   * - ``cz_ds_count``: the release is also pulsed one clock early, with the
+       slot of the release before (``release_valid_o = release_valid_q ||
+       release_valid_d``)
+     - ``smoke``, ``random_draws`` (seed 1)
+     - ``own_release_held`` (in ``smoke`` with ``group_release_valid``,
+       ``group_release_pinned`` and ``ctx_release_needs_tile``)
 
-The allocation checks of the writes, failed-fill marks and completions
-(``own_fill_write_current``, ``own_clear_write_current``,
-``own_fill_error_current``, ``own_done_a_current``, ``own_done_b_current``),
-``own_victim_unpinned``, ``own_release_held``, ``own_decoder_order`` and the
-clear-part checks were not the first to fail on any of these faults, so they
-have not been shown to fail in simulation. The fill harness's allocation check
-of the bank writes failed in the induction step on the wrong-slot fault.
+With the earlier numbering, in which each slot counted its own allocations,
+the first five ``cz_tile_fill`` faults of the table failed elsewhere first:
+the stale scatter slot and the decode-stage slot on the scatter done at
+``own_part_once_a``, the scatter slot on the clear done and the clear port
+at the data pointer in the testbench read check, and the decode-stage slot
+on the stencil mark in the testbench check of the written stencil. No
+allocation check had failed up to then, because the slot named and the slot
+of the job had been allocated equally often. On the stale scatter slot,
+run on past its first error, ``own_fill_write_current`` never failed.
+
+``own_victim_unpinned`` is never the first to fail. An allocation takes the
+victim register or a never-used slot. The victim register is checked in every
+cycle by ``own_victim_ready_unpinned`` and by the slot group's own
+``group_victim_unpinned`` and ``group_victim_settled``, and a never-used slot
+has no pin, part or gather. Maintenance is requested only with nothing held
+(``own_maint_alone``), and reservations resume after a walk only once the
+fill engine and the write-back table are empty. On the pinned-victim fault,
+run on past its first error, ``own_victim_unpinned`` failed one clock later,
+at the allocation. ``own_release_held`` checks the datapath's side of
+the interface, which the unit testbench models without faults, so its fault
+is in the datapath and it ran in the top-level tests. The fill harness's
+allocation check of the bank writes failed in the induction step on the
+wrong-slot fault.
 
 The fill harness leaves out the decoder's arithmetic, the slot table, the
 banks and the clear engine. Its proof is unbounded (k-induction,
