@@ -800,6 +800,15 @@ metadata cache and ``history_covers_lookup`` removed, seed 1 failed with
 compressed image mismatches in layers 0, 2 and 4 and a depth mismatch
 against the model after DECOMPRESS.
 
+With the RTL and testbench of commit 26181e0 the random top-level tests were
+run at further seeds with ``scripts/regress.py`` on a build without coverage,
+one at a time: ``random_draws`` 3 to 10, ``qchannel_random``,
+``random_late_mix`` and ``tile_random_ops`` 4 to 10, and
+``tile_history_window``, ``tile_history_interlock`` and ``pwr_drain`` 3 to 6.
+All 41 runs passed, with no data mismatch, assertion or watchdog. Seeds 3 to
+6 of ``random_draws`` and 4 to 6 of the other three took at most 21 s of
+processor time each, so they are in ``dv/regress.list``.
+
 Protocol model counterexamples
 ------------------------------
 

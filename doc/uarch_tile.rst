@@ -712,10 +712,10 @@ slots have been allocated equally often.
 Each simulation checker was run on copies of the repository with one
 planted fault each, a deliberate test bug that is never part of the product.
 The table gives the fault, the test that ran on the copy and the first
-assertion to fail. A run stops at its first error, so every fault from the
-eighth row on was also run on past it (``+verilator+error+limit``), and
-where several assertions failed in that first clock they are all named, in
-the order printed. The first seven rows were run before the fill checker
+assertion to fail. A run stops at its first error, so each fault from the
+eighth row on whose first failure is an assertion was also run on past it
+(``+verilator+error+limit``), and where several assertions failed in that
+first clock they are all named, in the order printed. The first seven rows were run before the fill checker
 numbered allocations in one sequence.
 
 .. list-table::
