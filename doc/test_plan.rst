@@ -800,6 +800,15 @@ metadata cache and ``history_covers_lookup`` removed, seed 1 failed with
 compressed image mismatches in layers 0, 2 and 4 and a depth mismatch
 against the model after DECOMPRESS.
 
+With the RTL and testbench of commit 26181e0 the random top-level tests were
+run at further seeds with ``scripts/regress.py`` on a build without coverage,
+one at a time: ``random_draws`` 3 to 10, ``qchannel_random``,
+``random_late_mix`` and ``tile_random_ops`` 4 to 10, and
+``tile_history_window``, ``tile_history_interlock`` and ``pwr_drain`` 3 to 6.
+All 41 runs passed, with no data mismatch, assertion or watchdog. Seeds 3 to
+6 of ``random_draws`` and 4 to 6 of the other three took at most 21 s of
+processor time each, so they are in ``dv/regress.list``.
+
 Protocol model counterexamples
 ------------------------------
 
@@ -1030,6 +1039,11 @@ checkers that carry the same properties at full size.
    * - ``fill``
      - fill engine, miss queue of two jobs, two slots, decoder cut out
      - full proof (k-induction, depth 1)
+
+Each simulation checker of these properties has failed on a planted fault in
+a copy of the repository, in ``unit/tile`` and, for ``own_release_held``, in
+``smoke`` and ``random_draws``. The tile cache microarchitecture note
+(section "Ownership proofs") lists the faults and the first failures.
 
 AXI manager proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1267,6 +1281,21 @@ inside them, and REJECT and ACCEPT only where the answer table gives them
 with the looked-up bounds. Widenings of earlier tiles only widen the bounds,
 so this holds for every tile. The end-of-draw rule is the RTL's own
 ``eod_passes_as_reject``.
+
+The HiZ unit test ends with a boundary phase in D24 at 2x and D32F at 4x.
+Context k tests with function k, and every tile has an index of its own and
+a chosen entry, so its bounds are exactly that entry. The tile ranges start
+at ``hi``, end at ``lo``, equal the bounds or are a single order at either
+end, and each of these is also run one order off on both sides. The D32F
+cases add ends of -0.0 and +0.0 against bounds that end just below +0.0 or
+start at it. Every answer is checked against the testbench's model. With the
+fixed seed the phase sends 440 D24 and 672 D32F tiles, 144 of them with
+``rmin`` equal to ``hi`` and 224 with ``rmax`` equal to ``lo``, after
+canonicalization. On a copy with the LEQUAL reject compare of
+``cz_hiz_test`` made non-strict, ``unit/hiz`` without the phase passed. With
+it, ``hiz_sva_reject_table`` of the simulation twin failed, and the model's
+answer check failed in the same clock on a D24 tile whose ``rmin`` equals
+``hi``.
 
 
 Mutants
