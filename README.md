@@ -101,7 +101,7 @@ collected in `build/metrics.txt`).
 | Fine test on cache-resident traffic, stencil off (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Fine test on cache-resident traffic, stencil on (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
-| DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.314 (floor of the formats and cache on the run's visits: 2.279) | `make test`, floor by `make perf PERF_SCENE=window` |
+| DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.314 (floor of the formats and cache on the run's visits: 2.266) | `make test`, floor by `make perf PERF_SCENE=window` |
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
@@ -135,8 +135,9 @@ collected in `build/metrics.txt`).
 | DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 170,882, 22,132, +744 ps | `make synth UNIT=codec` |
 
 The `scene_window` figure splits into 0.506 bytes of tile reads, 1.700 of
-tile writes (0.719 in QUARTER, 0.645 in HALF and 0.336 in RAW blocks) and 0.107
-of metadata, clear and query traffic per sample. Of the blocks written back,
+tile writes (0.725 in QUARTER, 0.639 in HALF and 0.325 in RAW blocks, and
+0.011 in write beats with no strobes) and 0.107 of metadata, clear and query
+traffic per sample. Of the blocks written back,
 69.3 percent are QUARTER, 24.0 percent HALF and 6.7 percent RAW. The
 `scene_small` figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
 and 0.04 of metadata and clear traffic, with 75.3 percent of its blocks RAW.
@@ -174,16 +175,11 @@ M09 and M34 of the mutant table equivalent.
   scene's random order nearly every tile visit that is not rejected ends in
   its own write-back. The floor that the three formats and the 64 KiB cache
   allow on the window's visits, with a perfect encoder and no wasted read, is
-  2.279 (`doc/performance.rst`), so the target is out of reach without reuse
+  2.266 (`doc/performance.rst`), so the target is out of reach without reuse
   between tile visits or a denser format than QUARTER. At full size the
   frame's HiZ answers and pass masks were checked, but the image check after
   DECOMPRESS has not completed. The 1,024 x 1,024 run (2.36) passed its full
   image check.
-- The scene trace counts write-back beats with no strobes (spanning row
-  bursts) as written chunks, so `make perf` reports 383 QUARTER blocks as
-  HALF or RAW, and 84 of those as HALF blocks that the QUARTER rule accepts.
-  The blocks are stored correctly. Counted on strobed beats only, the floor of
-  `scene_window` is 2.266 rather than 2.279 (`doc/performance.rst`).
 - The encoder writes RAW for some blocks that two planes could hold, because
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
@@ -203,9 +199,14 @@ M09 and M34 of the mutant table equivalent.
 - The tile cache fill engine proof runs at 2 jobs and 2 slots; at 4 and 4
   neither k-induction nor abc pdr finished. The slot table proof assumes that
   maintenance is requested only with no reservation held or offered, which
-  `own_maint_alone` checks in simulation. Six of the full-size ownership
-  assertions, among them every check that a write belongs to the slot's
-  current allocation, have not been shown to fire on a planted fault. The HiZ proof covers one tile, not
+  `own_maint_alone` checks in simulation. Every full-size ownership
+  assertion has failed on a planted fault in a copy (tile cache notes), but
+  `own_victim_unpinned` only one clock after the victim register's own
+  checks, and `own_part_once_ab` only in the same clock as
+  `own_done_b_current`. The fill proof's harness numbers each slot's
+  allocations on their own, which the simulation checker no longer does,
+  because that numbering let a write to the wrong slot pass whenever both
+  slots had been allocated equally often. The harness was not changed. The HiZ proof covers one tile, not
   forwarding or widening by earlier tiles. The Q-channel rules are checked by
   assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
