@@ -116,6 +116,14 @@ tiles that had to keep their fill, and 8,202 tiles of exporting draws were
 answered FINE with the wide widening. 207 wide widenings fell under an
 inverted clamp range. The test fails when any of these counts is zero.
 
+A boundary phase in D24 at 2x and in D32F at 4x tests every function on tile
+ranges that start at the upper bound, end at the lower bound or equal the
+bounds, each also one order off on either side, and in D32F with ends of +0.0
+and -0.0. It fails when any of these ties is never drawn. On a copy with the
+LEQUAL reject compare made non-strict (a deliberate test fault), the phase
+fails on a D24 tile whose minimum equals the upper bound, which the random
+phases under the fixed seed had missed.
+
 .. list-table::
    :header-rows: 1
 
