@@ -487,10 +487,12 @@ Chip run
 ~~~~~~~~
 
 One run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on this RTL, on a machine
-shared with tests, proofs and layout runs, took 130 minutes from the first
-unit to the joined netlist, and the timing report a few minutes more. The
-tile cache's unit run (126 minutes) was the longest part, and the other eight
-units ran beside it.
+shared with tests, simulations and layout runs, took 110 minutes from the first
+unit to the top's netlist and 116 minutes with the joined netlist and its
+timing report. The tile cache's unit run (107 minutes, of which Yosys took
+105) was the longest part, and the other eight units ran beside it. The
+largest process of the run held 5.4 GB, and the largest Yosys process 2.8 GB
+(the tile cache).
 
 .. list-table::
    :header-rows: 1
@@ -498,19 +500,19 @@ units ran beside it.
    * - Figure (``make synth``)
      - Chip
    * - Cells
-     - 1,714,215
+     - 1,700,789
    * - Area (um2, macros included)
-     - 306,196
+     - 304,786
    * - Register bits
-     - 222,426
+     - 222,133
    * - Macros
      - 40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - Worst setup slack, slow corner
-     - +38.8 ps
+     - +90.5 ps
    * - TNS (violating endpoints)
      - 0.0 ps (0)
    * - Worst hold slack
-     - +50.0 ps
+     - +49.8 ps
    * - Recovery and removal checks
      - off before placement
 
@@ -532,21 +534,21 @@ and outputs in the chip run.
      - 11
      - 1
      - 0
-     - +38.8
+     - +90.5
      - 0
    * - ``u_axi_mst``
      - 48,500
      - 7,138
      - 5,211
      - 2
-     - +887.1
+     - +827.9
      - 0
    * - ``u_clear``
      - 95,528
      - 13,537
      - 16,169
      - 6
-     - +826.0
+     - +765.6
      - 0
    * - ``u_cmd``
      - 36,745
@@ -567,21 +569,21 @@ and outputs in the chip run.
      - 3,241
      - 3,290
      - 0
-     - +1035.4
+     - +1024.0
      - 0
    * - ``u_hiz``
-     - 23,077
-     - 3,193
-     - 3,584
+     - 23,253
+     - 3,231
+     - 3,632
      - 0
-     - +339.2
+     - +379.3
      - 0
    * - ``u_meta_cache``
-     - 129,067
-     - 25,494
-     - 16,363
+     - 129,888
+     - 25,695
+     - 16,612
      - 34
-     - +252.7
+     - +314.7
      - 0
    * - ``u_pkt_join``
      - 10,968
@@ -595,7 +597,7 @@ and outputs in the chip run.
      - 28
      - 32
      - 0
-     - +957.4
+     - +877.1
      - 0
    * - ``u_reset_sync``
      - 6
@@ -605,26 +607,28 @@ and outputs in the chip run.
      - +2092.8
      - 0
    * - ``u_sb``
-     - 144,719
-     - 26,962
-     - 25,190
+     - 143,812
+     - 26,897
+     - 25,193
      - 24
-     - +448.9
+     - +676.3
      - 0
    * - ``u_tile_cache``
-     - 1,096,636
-     - 204,242
-     - 126,394
+     - 1,083,120
+     - 202,658
+     - 125,801
      - 48
-     - +219.5
+     - +309.6
      - 0
 
 The chip meets the 2,222 ps clock with every data pin timed. The worst path
 runs from the fill engine's clear pointer (``u_tile_cache/u_fill/clr_ptr_q``)
 through the bank enables and the APB read multiplexer to ``apb_prdata_o[3]``
-(+38.8 ps). The next endpoints are the other bits of ``apb_prdata_o``
-(+69.6 to +182.7 ps) and the slot groups' readable and pending bits (+219.5
-ps and up), which are also the worst register endpoints.
+(+90.5 ps). The next endpoints are the other bits of ``apb_prdata_o``
+(+91.5 to +198.0 ps) and the depth stage's lane stencil registers
+(``u_ds/g_lane[*].u_lane/stencil_o``, +302.5 ps), which are also the worst
+register endpoints. Their paths start at ``test_fwd_depth_o`` of
+``u_ds/u_fwd``, whose inverter drives 152 loads (778.6 ps of the path).
 
 The synchronized reset drives reset pins only, so its unbuffered net (one
 driver for every flop of the chip) reaches no data path. In the run before
@@ -632,7 +636,7 @@ this change the port gating, the clock-gate enables, ``qactive_o`` and 363
 scoreboard registers took the reset as data, and all 385 violating endpoints
 (worst -114,324.8 ps) ran through that net. The three flag registers that
 replace it are the top level's one register, one of the 32 in ``u_pwr`` and
-one of the 25,190 in ``u_sb``. Recovery and removal checks of the reset pins
+one of the 25,193 in ``u_sb``. Recovery and removal checks of the reset pins
 are left to placement, which buffers the net.
 
 Unit runs
@@ -640,9 +644,11 @@ Unit runs
 
 Each unit run of the chip run above is the same run as ``make synth UNIT=<unit>``
 and is timed against the unit's own SDC, so its ports carry the budgets of
-the chip's ports. The codec rows are ``make synth UNIT=codec``, and the
-``cz_tile_slots`` row is ``make synth-one SYN_TOP=cz_tile_slots``, which
-derives the same kind of SDC for that module.
+the chip's ports. The codec rows are an earlier run of ``make synth
+UNIT=codec``, which was not repeated. No codec file has changed since, and
+the codec uses none of the package types that the history stamp added. The ``join`` and ``pwr`` rows are ``make synth UNIT=join`` and ``make
+synth UNIT=pwr``, run alone on the same RTL for ``make power``. In the chip
+run both units are synthesized inside the top's run.
 
 .. list-table::
    :header-rows: 1
@@ -656,15 +662,15 @@ derives the same kind of SDC for that module.
      - Worst slack (ps)
      - TNS (ps)
    * - ``tile``
-     - 126 min
-     - 1,096,636
-     - 204,242
-     - 126,394
+     - 107 min
+     - 1,083,120
+     - 202,658
+     - 125,801
      - 40 ``fakeram7_64x256``, 6 ``fakeregfile_128x64``, 2 ``fakeregfile_32x46``
-     - +47.3
+     - +141.7
      - 0.0 (0)
    * - ``clear``
-     - 5 min
+     - 2 min
      - 95,528
      - 13,537
      - 16,169
@@ -672,23 +678,23 @@ derives the same kind of SDC for that module.
      - +121.5
      - 0.0 (0)
    * - ``sb``
-     - 34 min
-     - 144,719
-     - 26,962
-     - 25,190
+     - 14 min
+     - 143,812
+     - 26,897
+     - 25,193
      - 24 ``fakeregfile_128x64``
-     - +448.9
+     - +438.0
      - 0.0 (0)
    * - ``meta``
-     - 30 min
-     - 129,067
-     - 25,494
-     - 16,363
+     - 36 min
+     - 129,888
+     - 25,695
+     - 16,612
      - 34 ``fakeregfile_128x64``
-     - +368.4
+     - +386.9
      - 0.0 (0)
    * - ``ds``
-     - 8 min
+     - 5 min
      - 104,600
      - 15,105
      - 17,488
@@ -696,7 +702,7 @@ derives the same kind of SDC for that module.
      - +302.5
      - 0.0 (0)
    * - ``axi``
-     - 5 min
+     - 4 min
      - 48,500
      - 7,138
      - 5,211
@@ -712,15 +718,15 @@ derives the same kind of SDC for that module.
      - +476.3
      - 0.0 (0)
    * - ``hiz``
-     - 2 min
-     - 23,077
-     - 3,193
-     - 3,584
+     - 1 min
+     - 23,253
+     - 3,231
+     - 3,632
      - none
-     - +562.9
+     - +585.1
      - 0.0 (0)
    * - ``export``
-     - 3 min
+     - 2 min
      - 24,036
      - 3,241
      - 3,290
@@ -743,13 +749,36 @@ derives the same kind of SDC for that module.
      - none
      - +744.0
      - 0.0 (0)
+   * - ``join``
+     - 1 min
+     - 11,474
+     - 1,935
+     - 2,444
+     - 1 ``fakeregfile_64x64``
+     - +1191.9
+     - 0.0 (0)
+   * - ``pwr``
+     - under 1 min
+     - 213
+     - 29
+     - 32
+     - none
+     - +404.2
+     - 0.0 (0)
 
+The tile cache's worst path in its unit run starts at ``surface_i[40]``,
+which the SDC gives 666.6 ps of input delay, and runs through the fill
+engine's address logic into ``u_fill/mem_rd_req_o[41]`` (+141.7 ps). The
+unit run before the lookup limit had its worst path at +47.3 ps.
 
 Register bits before and after
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table compares the unit runs above with the unit runs of the RTL before
-the changes listed below it, all with ``make synth UNIT=<unit>``. The tile
+The table compares unit runs of the RTL before and after the changes listed
+below it, all with ``make synth UNIT=<unit>``. Both columns were taken before
+the state history's lookup limit and the scoreboard's pass limit were added,
+so the ``tile``, ``meta``, ``sb`` and ``hiz`` figures after these changes
+differ from the table above. The tile
 cache had no finished run before, so its row gives the flop bits of a
 generic Yosys count (``read_slang``, ``proc``, ``stat``), which counts the
 flop-model RAMs as memories and not as flops.
