@@ -374,8 +374,8 @@ Power
 otherwise not traced) and runs ``scene_window`` once on seed 1. That run
 checks every answer, pass mask and both query results but skips DECOMPRESS
 and the image, so the activity ends with the frame's FLUSH. The SAIF covers
-the run from time zero, 303,121 cycles of which the frame is 303,026. The run
-with SAIF output took 178 s of CPU time.
+the run from time zero, 304,247 cycles of which the frame is 304,150. The run
+with SAIF output took 167 s of CPU time.
 
 ``scripts/power_units.py`` turns the SAIF, which names RTL signals, into a
 SAIF in the names of each unit's netlist. The flow's hierarchical netlists
@@ -415,12 +415,15 @@ macros' liberty views carry no power tables, so the macro group reads zero,
 and the netlists have no clock tree, so the clock group reads zero too.
 
 The figures below were measured by ``make power`` with every unit. The
-netlists of ``hiz``, ``cmd``, ``axi``, ``join``, ``export`` and ``pwr`` come
-from ``make synth UNIT=<unit> SYN_CORES=1``, one unit at a time. Those of
-``tile`` (with the encoder and decoder inside it), ``meta``, ``ds``, ``sb``
-and ``clear`` come from the unit runs of a chip synthesis (``make synth``),
-read through ``POWER_SYN_BUILD_<unit>``. Power is
-in mW at the slow corner and 450 MHz, with the gated clock.
+netlists of the nine units that the chip run synthesizes on their own
+(``tile`` with the encoder and decoder inside it, ``clear``, ``sb``,
+``meta``, ``ds``, ``axi``, ``cmd``, ``hiz`` and ``export``) are the unit runs
+of one ``make synth``, read through ``POWER_SYN_BUILD``. The chip run
+synthesizes ``join`` and ``pwr`` inside the top, so their netlists come from
+``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same RTL, read
+through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``. Power is in mW
+at the slow corner and 450 MHz, with the gated clock. The run took 12
+minutes, and its largest process held 3.7 GB.
 
 .. list-table::
    :header-rows: 1
@@ -433,103 +436,104 @@ in mW at the slow corner and 450 MHz, with the gated clock.
      - Sequential outputs annotated
      - Clock on
    * - ``cmd`` (``u_cmd``)
-     - 4.242
-     - 0.094
+     - 4.235
+     - 0.088
      - 0.197
-     - 4.533
+     - 4.519
      - 99.5 % of 6,322
      - 100.0 %
    * - ``meta`` (``u_meta_cache``)
-     - 89.123
-     - 1.337
-     - 4.629
-     - 95.089
-     - 100.0 % of 18,539
-     - 98.8 %
-   * - ``tile`` (``u_tile_cache``)
-     - 132.209
-     - 12.313
-     - 8.273
-     - 152.794
-     - 99.9 % of 137,110
-     - 98.0 %
+     - 89.154
+     - 1.248
+     - 4.631
+     - 95.033
+     - 100.0 % of 18,788
+     - 98.9 %
    * - ``hiz`` (``u_hiz``)
-     - 1.527
-     - 0.066
+     - 1.539
+     - 0.069
      - 0.054
-     - 1.647
-     - 100.0 % of 3,584
-     - 96.0 %
+     - 1.662
+     - 100.0 % of 3,632
+     - 95.3 %
+   * - ``tile`` (``u_tile_cache``)
+     - 131.780
+     - 12.247
+     - 8.246
+     - 152.273
+     - 99.9 % of 136,517
+     - 97.9 %
    * - ``join`` (``u_pkt_join``)
-     - 3.690
-     - 0.213
+     - 3.681
+     - 0.212
      - 0.157
-     - 4.061
+     - 4.050
      - 99.1 % of 2,508
-     - 95.9 %
+     - 95.7 %
    * - ``ds`` (``u_ds``)
-     - 10.301
-     - 1.178
+     - 10.273
+     - 1.173
      - 0.238
-     - 11.716
+     - 11.684
      - 100.0 % of 17,488
-     - 95.9 %
+     - 95.6 %
    * - ``export`` (``u_ds_export``)
-     - 1.961
-     - 0.247
+     - 1.955
+     - 0.246
      - 0.047
-     - 2.254
+     - 2.247
      - 100.0 % of 3,290
-     - 95.9 %
+     - 95.7 %
    * - ``sb`` (``u_sb``)
-     - 67.040
-     - 0.824
-     - 3.444
-     - 71.309
-     - 100.0 % of 26,726
-     - 95.9 %
+     - 66.791
+     - 0.800
+     - 3.446
+     - 71.037
+     - 100.0 % of 26,729
+     - 95.7 %
    * - ``clear`` (``u_clear``)
-     - 0.392
+     - 0.395
      - 0.043
      - 1.020
-     - 1.454
+     - 1.457
      - 99.8 % of 16,445
      - 1.8 %
    * - ``axi`` (``u_axi_mst``)
-     - 7.280
-     - 0.191
-     - 0.366
+     - 7.281
+     - 0.189
+     - 0.367
      - 7.837
      - 100.0 % of 5,339
-     - 99.7 %
+     - 99.8 %
    * - ``pwr`` (``u_pwr``)
      - 0.014
      - 0.001
      - 0.000
-     - 0.015
-     - 100.0 % of 39
+     - 0.016
+     - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 317.779
-     - 16.506
-     - 18.424
-     - 352.710
+     - 317.099
+     - 16.317
+     - 18.401
+     - 351.817
      -
      -
 
-With the clock always on the units take 380.425 mW. Most of the difference
-(21.1 of 27.7 mW) is the clear engine, whose clock ran in 1.8 % of the
+With the clock always on the units take 379.827 mW. Most of the difference
+(21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data
 activity from the annotated pins. The sequential outputs not annotated
 are unused data bits of register file macros past the width of their RAM
-(33 in ``cmd``, 23 in ``join``, 19 in ``clear`` and 156 in ``tile``), 11
-bits of two state registers of the clear engine and 2 of the tile cache,
-which synthesis re-encoded with more bits than the RTL enum has, and the
-bank register of a two-bank RAM wrapper, which the flop model of the
-simulation does not have. The bits that such a register has in both take
-the RTL bits' counts, which is only an approximation. The same five
-units that the earlier ``scene_small`` run reported take 97.0 mW here against
+(32 in ``cmd``, 23 in ``join``, 19 in ``clear`` and 156 in ``tile``), 11
+bits of two state registers of the clear engine and 1 of the query state
+register in ``cmd``, which synthesis re-encoded with more bits than the RTL
+enum has, and the bank register of a two-bank RAM wrapper in ``tile``, which
+the flop model of the simulation does not have. The bits that such a
+register has in both take the RTL bits' counts, which is only an
+approximation. The same five
+units that the earlier ``scene_small`` run reported take 96.7 mW here against
 its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
 
 Not run
