@@ -105,7 +105,7 @@ collected in `build/metrics.txt`).
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, synthesized netlists of the `make synth` run, gated clocks | printed, not gated | 352.7 mW (tile cache 152.8, metadata cache 95.1, scoreboard 71.3); 380.4 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the `make synth` run (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 351.8 mW (tile cache 152.3, metadata cache 95.0, scoreboard 71.0); 379.8 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
@@ -116,7 +116,7 @@ collected in `build/metrics.txt`).
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,714,215 cells, 222,426 register bits, +38.8 ps, none (before the state history's lookup limit and the scoreboard's pass limit, see known issues) | `make synth` |
+| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,789 cells, 222,133 register bits, +90.5 ps, none | `make synth` |
 | Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Top-level test `smoke` on the chip netlist with its top level as gates and every unit from RTL | passes | passes | `make gate-smoke GATE_RTL_UNITS="tile clear sb meta ds axi cmd hiz export"` |
 | Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
@@ -124,9 +124,9 @@ collected in `build/metrics.txt`).
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 150 of 155, 5 waived | `make coverage` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +563, +476 ps | `make synth UNIT=...` |
-| Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,584, 6,258 | `make synth UNIT=...` |
-| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,096,636, 126,394, +47 ps | `make synth UNIT=tile` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +476 ps | `make synth UNIT=...` |
+| Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth UNIT=...` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,083,120, 125,801, +142 ps | `make synth UNIT=tile` |
 | Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 143,812, 25,193, +438 ps | `make synth UNIT=sb` |
 | Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 129,888, 16,612, +387 ps | `make synth UNIT=meta` |
 | Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth UNIT=clear` |
@@ -142,10 +142,10 @@ traffic per sample. Of the blocks written back,
 `scene_small` figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
 and 0.04 of metadata and clear traffic, with 75.3 percent of its blocks RAW.
 
-The block synthesizes to 1,714,215 cells and 222,426 register bits
-(`make synth`). The tile cache is 1,096,636 of them, of which the write-back
-engine with the DDPCM encoder is 448,008 and the fill engine with the shared
-decoder 348,195, because both codecs take a whole 64-sample block per clock.
+The block synthesizes to 1,700,789 cells and 222,133 register bits
+(`make synth`). The tile cache is 1,083,120 of them, of which the write-back
+engine with the DDPCM encoder is 427,240 and the fill engine with the shared
+decoder 344,653, because both codecs take a whole 64-sample block per clock.
 
 ## Proofs
 
@@ -211,11 +211,6 @@ M09 and M34 of the mutant table equivalent.
   assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
-- The chip figures of `make synth` and the netlists of `make power` were
-  taken before the tile cache's lookup limit and the scoreboard's pass limit
-  were added. Since then the metadata cache and the scoreboard have been
-  synthesized alone and meet 2,222 ps (`make synth UNIT=meta`, `UNIT=sb`),
-  but the tile cache and the chip have not been synthesized again.
 - The gate-level top-level test runs only the top level of the chip netlist
   as gates, with every unit from RTL. A Verilator build with the scoreboard
   as gates did not finish compiling in 20 minutes at 14 GB, and one with five
