@@ -289,14 +289,17 @@ pnr-sdc:
 	@cmp -s $(PNR_SDC).tmp $(PNR_SDC) && rm $(PNR_SDC).tmp || mv $(PNR_SDC).tmp $(PNR_SDC)
 
 # GATE-LEVEL CHECKS (outside CI)
-# make gate runs two checks on the chip netlist of make synth with the
-# platform's cell models and our macro models. gate-reset starts the netlist
-# from X in Icarus, holds rst_ni low, and fails on any unknown control output
-# after the release. gate-smoke runs the top-level test GATE_TEST on a
-# Verilator build of tb_top around the netlist. Units named in GATE_RTL_UNITS
-# are taken from the RTL in gate-smoke, for a build that does not fit in
-# memory with every unit as gates. Units named in GATE_STUB_UNITS are replaced
-# in gate-reset by a stand-in written by dv/gate/stub_unit.py from the unit's
+# make gate runs two checks on the chip netlist of make synth. gate-reset
+# starts the netlist from X in Icarus with the platform's cell models and our
+# macro models, holds rst_ni low, and fails on any unknown control output after
+# the release. gate-smoke runs the top-level test GATE_TEST on a Verilator
+# build of tb_top around the netlist, with the cell models that
+# dv/gate/cell_models.py writes from the liberty files for the cells the
+# netlist uses. gate-cells writes those models and compares each of them with
+# the platform's model in Icarus (dv/gate/check_cells.py), and gate-smoke runs
+# only after that comparison passed. Units named in GATE_RTL_UNITS are taken
+# from the RTL in gate-smoke. Units named in GATE_STUB_UNITS are replaced in
+# gate-reset by a stand-in written by dv/gate/stub_unit.py from the unit's
 # netlist, whose valids, readies and strobes are low, whose idle is high and
 # whose other outputs are X.
 GATE_WORK := $(abspath $(BUILD)/gate)
@@ -324,11 +327,29 @@ GATE_SMOKE_NETLIST = $(if $(GATE_RTL_UNITS),$(GATE_WORK)/cz_top_part.v,$(GATE_NE
 GATE_SMOKE_RTL = $(if $(GATE_RTL_UNITS),$(shell printf '%s\n' $(shell grep -hv '^[-+]' rtl/common.f) \
 	$(foreach unit,$(GATE_RTL_ORDER),$(if $(filter $(unit),$(GATE_RTL_UNITS)),$(GATE_RTL_FILES_$(unit)))) \
 	| awk '!seen[$$0]++'),rtl/pkg/cz_pkg.sv)
-GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	--x-assign unique --x-initial unique --timescale 1ns/1ps -O0 --build-jobs 2 -CFLAGS -O1 \
+# gate-smoke reads the netlist with every cell instance replaced by its model
+# (GATE_SMOKE_MODELLED), and the models as modules for the clock gates of the
+# units taken from the RTL.
+GATE_MODEL_WORK := $(GATE_WORK)/cells
+GATE_MODELS := $(GATE_MODEL_WORK)/cells.v
+GATE_SMOKE_MODELLED := $(GATE_WORK)/smoke_netlist.v
+# The checkers bound into a unit's RTL read its struct ports and inner modules,
+# which the unit's netlist does not have, so the build leaves out the files
+# that bind them into the units taken as gates.
+GATE_BINDS_sb := dv/formal/sb/cz_sb_check.sv
+GATE_BINDS_tile := dv/formal/tile/cz_tile_own_bind.sv
+GATE_BINDS_axi := dv/unit/axi/cz_axi_mst_sva.sv
+GATE_TB_DROP = $(foreach unit,$(GATE_GATE_UNITS),$(GATE_BINDS_$(unit)))
+# Each cell with two asynchronous inputs has two processes on its state, which
+# Verilator reports as MULTIDRIVEN. A unit's port that the netlist leaves open
+# is reported as PINMISSING, and gate-smoke fails on it, because it means the
+# netlist and the RTL read with it differ.
+GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	-Wwarn-PINMISSING \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps --build-jobs 2 -CFLAGS -O1 \
 	-DCZ_ASAP7_MACROS -DCZ_ASAP7_CELLS
 
-.PHONY: gate gate-netlist gate-reset gate-smoke
+.PHONY: gate gate-netlist gate-reset gate-smoke-netlist gate-cells gate-smoke
 
 gate: gate-reset gate-smoke
 
@@ -356,16 +377,42 @@ gate-reset: gate-netlist
 	  || { echo "gate-reset FAILED, see $(GATE_WORK)/reset.log"; exit 1; }
 	@echo "gate-reset: passed on $(if $(GATE_STUB_UNITS),the netlist with stand-ins for $(GATE_STUB_UNITS),the chip netlist)"
 
-gate-smoke: gate-netlist
-	@mkdir -p $(GATE_WORK)/smoke
+gate-smoke-netlist: gate-netlist
+	@mkdir -p $(GATE_WORK)
 	$(if $(GATE_RTL_UNITS),$(PYTHON) syn/join_netlists.py --out $(GATE_WORK)/cz_top_part.v \
 	  $(SYN_WORK)/results/asap7/cz_top/base/1_2_yosys.v \
 	  $(foreach unit,$(GATE_GATE_UNITS),$(SYN_WORK)/results/asap7/$(SYN_TOP_$(unit))/base/1_2_yosys.v))
+
+gate-cells: gate-smoke-netlist
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(GATE_MODEL_WORK)
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(SYN_WORK) -s print-LIB_FILES | sed 's/^LIB_FILES://' | tr ' ' '\n' \
+	  | grep 'asap7sc7p5t_' > $(GATE_MODEL_WORK)/libs.txt
+	$(PYTHON) dv/gate/cell_models.py --lib $$(cat $(GATE_MODEL_WORK)/libs.txt) \
+	  --netlist $(GATE_SMOKE_NETLIST) $(GATE_SMOKE_RTL) --out $(GATE_MODELS) \
+	  --list $(GATE_MODEL_WORK)/cells.txt --check-out $(GATE_MODEL_WORK)/cells_check.v \
+	  --rewrite $(GATE_SMOKE_NETLIST) $(GATE_SMOKE_MODELLED)
+	$(PYTHON) dv/gate/check_cells.py --list $(GATE_MODEL_WORK)/cells.txt \
+	  --models $(GATE_MODEL_WORK)/cells_check.v --work $(GATE_MODEL_WORK) \
+	  $(filter-out %/empty.v,$(GATE_CELLS)) > $(GATE_MODEL_WORK)/check.txt \
+	  || { cat $(GATE_MODEL_WORK)/check.txt; echo "gate-cells FAILED"; exit 1; }
+	@tail -1 $(GATE_MODEL_WORK)/check.txt
+
+gate-smoke: gate-cells
+	@mkdir -p $(GATE_WORK)/smoke
+	@for file in $(GATE_TB_DROP); do \
+	  grep -qxF $$file dv/tb/tb.f || { echo "$$file is not in dv/tb/tb.f"; exit 1; }; \
+	done
+	awk -v drop="$(GATE_TB_DROP)" 'BEGIN { split(drop, files, " "); for (i in files) skip[files[i]] = 1 } \
+	  !($$0 in skip)' dv/tb/tb.f > $(GATE_WORK)/smoke/tb.f
 	/usr/bin/time -v $(VERILATOR) $(GATE_VERILATOR_FLAGS) -Mdir $(GATE_WORK)/smoke --top-module tb_top \
-	  -Irtl/common -Irtl/pkg -Idv/tb -Idv/tests -Idv/model $(GATE_CELLS) $(SYN_MODELS) \
-	  $(GATE_SMOKE_NETLIST) $(GATE_SMOKE_RTL) -f dv/tb/tb.f > $(GATE_WORK)/smoke_build.log 2>&1 \
+	  -Irtl/common -Irtl/pkg -Idv/tb -Idv/tests -Idv/model $(GATE_MODELS) $(SYN_MODELS) \
+	  $(GATE_SMOKE_MODELLED) $(GATE_SMOKE_RTL) -f $(GATE_WORK)/smoke/tb.f > $(GATE_WORK)/smoke_build.log 2>&1 \
 	  || { grep -E "%Error|Command terminated" $(GATE_WORK)/smoke_build.log | head -20; echo "gate-smoke build failed"; exit 1; }
-	@grep -E "Elapsed|Maximum resident" $(GATE_WORK)/smoke_build.log
+	@grep -E "Verilator: Walltime|Elapsed|Maximum resident" $(GATE_WORK)/smoke_build.log
+	@! grep -A2 "%Warning-PINMISSING: $(GATE_SMOKE_MODELLED)" $(GATE_WORK)/smoke_build.log \
+	  || { echo "gate-smoke: the netlist leaves unit ports open"; exit 1; }
 	$(GATE_WORK)/smoke/Vtb_top +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
 	  +verilator+rand+reset+2 > $(GATE_WORK)/smoke.log 2>&1; \
 	status=$$?; grep -E "^TEST" $(GATE_WORK)/smoke.log; \
