@@ -344,10 +344,11 @@ GATE_TB_DROP = $(foreach unit,$(GATE_GATE_UNITS),$(GATE_BINDS_$(unit)))
 # Verilator reports as MULTIDRIVEN. A unit's port that the netlist leaves open
 # is reported as PINMISSING, and gate-smoke fails on it, because it means the
 # netlist and the RTL read with it differ.
-GATE_VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-	-Wwarn-PINMISSING \
-	--x-assign unique --x-initial unique --timescale 1ns/1ps --build-jobs 2 -CFLAGS -O1 \
+# The C++ is compiled after Verilator has exited, so that its memory is free.
+GATE_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-MULTIDRIVEN -Wwarn-PINMISSING --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-DCZ_ASAP7_MACROS -DCZ_ASAP7_CELLS
+GATE_BUILD_JOBS ?= 2
 
 .PHONY: gate gate-netlist gate-reset gate-smoke-netlist gate-cells gate-smoke
 
@@ -387,7 +388,7 @@ gate-cells: gate-smoke-netlist
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the flow"; exit 1; }
 	@mkdir -p $(GATE_MODEL_WORK)
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(SYN_WORK) -s print-LIB_FILES | sed 's/^LIB_FILES://' | tr ' ' '\n' \
+	  WORK_HOME=$(GATE_MODEL_WORK)/flow -s print-LIB_FILES | sed 's/^LIB_FILES://' | tr ' ' '\n' \
 	  | grep 'asap7sc7p5t_' > $(GATE_MODEL_WORK)/libs.txt
 	$(PYTHON) dv/gate/cell_models.py --lib $$(cat $(GATE_MODEL_WORK)/libs.txt) \
 	  --netlist $(GATE_SMOKE_NETLIST) $(GATE_SMOKE_RTL) --out $(GATE_MODELS) \
@@ -413,6 +414,10 @@ gate-smoke: gate-cells
 	@grep -E "Verilator: Walltime|Elapsed|Maximum resident" $(GATE_WORK)/smoke_build.log
 	@! grep -A2 "%Warning-PINMISSING: $(GATE_SMOKE_MODELLED)" $(GATE_WORK)/smoke_build.log \
 	  || { echo "gate-smoke: the netlist leaves unit ports open"; exit 1; }
+	/usr/bin/time -v $(MAKE) -C $(GATE_WORK)/smoke -f Vtb_top.mk -j $(GATE_BUILD_JOBS) OPT_FAST=-O1 \
+	  OPT_SLOW=-O0 Vtb_top > $(GATE_WORK)/smoke_compile.log 2>&1 \
+	  || { grep -E "error|Command terminated" $(GATE_WORK)/smoke_compile.log | head -20; echo "gate-smoke compile failed"; exit 1; }
+	@grep -E "Elapsed|Maximum resident" $(GATE_WORK)/smoke_compile.log
 	$(GATE_WORK)/smoke/Vtb_top +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) +verilator+seed+$(GATE_SEED) \
 	  +verilator+rand+reset+2 > $(GATE_WORK)/smoke.log 2>&1; \
 	status=$$?; grep -E "^TEST" $(GATE_WORK)/smoke.log; \

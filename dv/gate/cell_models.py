@@ -418,6 +418,8 @@ def cell_model(cell):
         value for value in states.values() if not value.startswith("~"))), body)
 
 
+# a net, a bit of a net or a constant, which needs no parentheses
+SIMPLE_RE = re.compile(r"^(?:\\\S+ |[A-Za-z_][A-Za-z0-9_$]*)(?:\s*\[\d+\])?\s*$|^\d+'[bdh][0-9a-fA-F]+$")
 NAME_RE = re.compile(r"(?<![\w'$\\])[A-Za-z_][A-Za-z0-9_]*")
 
 
@@ -438,7 +440,8 @@ class CellModel:
         """The body for one instance, with its pins replaced by the connected nets."""
         names = {}
         for pin in self.inputs:
-            names[pin] = f"({connections[pin]})"
+            net = connections[pin]
+            names[pin] = net if SIMPLE_RE.match(net) else f"({net})"
         for pin in self.outputs:
             if connections.get(pin):
                 names[pin] = connections[pin]
