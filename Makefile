@@ -335,9 +335,11 @@ GATE_MODELS := $(GATE_MODEL_WORK)/cells.v
 GATE_SMOKE_MODELLED := $(GATE_WORK)/smoke_netlist.v
 # The checkers bound into a unit's RTL read its struct ports and inner modules,
 # which the unit's netlist does not have, so the build leaves out the files
-# that bind them into the units taken as gates.
+# that bind them into the units taken as gates. The tile cache's checkers
+# import its package, which only its RTL brings.
 GATE_BINDS_sb := dv/formal/sb/cz_sb_check.sv
-GATE_BINDS_tile := dv/formal/tile/cz_tile_own_bind.sv
+GATE_BINDS_tile := dv/formal/tile/cz_tile_slots_check.sv dv/formal/tile/cz_tile_fill_check.sv \
+	dv/formal/tile/cz_tile_own_bind.sv
 GATE_BINDS_axi := dv/unit/axi/cz_axi_mst_sva.sv
 GATE_TB_DROP = $(foreach unit,$(GATE_GATE_UNITS),$(GATE_BINDS_$(unit)))
 # Each cell with two asynchronous inputs has two processes on its state, which
