@@ -397,72 +397,185 @@ Gate-level checks
 
 ``make gate`` (outside CI) runs two checks on the chip netlist of ``make
 synth`` (``build/syn/cz_top_chip.v``) and fails if that netlist is missing.
-Both read the platform's cell models, which are the five ``*RVT*.v`` files
-of ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (AO, INVBUF, OA, SEQ and
-SIMPLE) and ``empty.v``, and our own macro models in ``rtl/common/macros``.
-The netlist's sequential cells are 182,656 ``DFFHQx4``, 39,770
-``DFFASRHQNx1`` and 8 ``ICGx1``, all modelled in the SEQ file by UDPs, which
-both simulators read. The flow's ``dff.v`` replacement is not used, because
-it models none of these three cells.
+Both read our own macro models in ``rtl/common/macros``.
 
 - ``make gate-reset`` builds ``dv/gate/tb_gate_reset.sv`` around the netlist
-  with Icarus (``iverilog -g2012``). Every flop starts at X. The testbench
-  holds every input known and idle, holds ``rst_ni`` low for four cycles,
-  releases it and fails if any valid or ready output, ``irq_o``,
+  with Icarus (``iverilog -g2012``) and the platform's cell models, which are
+  the five ``*RVT*.v`` files of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``
+  (AO, INVBUF, OA, SEQ and SIMPLE) and ``empty.v``. Every flop starts at X.
+  The testbench holds every input known and idle, holds ``rst_ni`` low for
+  four cycles, releases it and fails if any valid or ready output, ``irq_o``,
   ``qaccept_no``, ``qdeny_o``, ``qactive_o``, ``apb_pready_o`` or
   ``apb_pslverr_o`` is X or Z in any of the 32 cycles after the release.
 - ``make gate-smoke`` builds ``tb_top`` with the netlist in place of the
-  RTL, with Verilator (``-O0``, C++ at ``-O1``, ``--x-assign unique
-  --x-initial unique``), and runs the top-level test ``GATE_TEST``
-  (``smoke`` by default) with its reference model.
+  RTL, with Verilator (C++ at ``-O1``, ``--x-assign unique --x-initial
+  unique``, flops started at random values), and runs the top-level test
+  ``GATE_TEST`` (``smoke`` by default) with its reference model. It uses our
+  own cell models, described below, and starts only after ``make
+  gate-cells`` has checked them. The build needs ``--timing`` for the
+  testbench, whose clock and classes wait on delays and events, while the
+  netlist has none. The build fails when the netlist leaves a port of an RTL
+  unit open (``PINMISSING``), which is how a netlist older than the RTL
+  shows.
 
-Icarus needs 18 GB to build the whole chip, and a Verilator build of it does
-not fit in the memory of our machine (24 GB, shared) at all. The two
-variables below take units out, and every run names them in its last line.
-Without them ``make gate`` builds the whole chip in both checks, so on our
-machine ``gate-smoke`` needs ``GATE_RTL_UNITS``.
+The netlist's sequential cells are ``DFFHQx4``, ``DFFASRHQNx1`` and
+``ICGx1``. The flow's ``dff.v`` replacement is not used, because it models
+none of these three cells.
+
+Two variables take units out, and every run names them in its last line.
 
 - ``GATE_STUB_UNITS`` replaces a unit in ``gate-reset`` by a stand-in that
   ``dv/gate/stub_unit.py`` writes from the unit's netlist. Its valids,
   readies, strobes and bank enables are low, its idle is high and its other
   outputs are X, so the check covers everything else with the unit quiet.
 - ``GATE_RTL_UNITS`` takes a unit from the RTL in ``gate-smoke``, with the
-  rest of the chip as gates.
+  rest of the chip as gates. The checkers that ``dv/tb/tb.f`` binds into the
+  RTL of ``sb``, ``tile`` and ``axi`` read struct ports and inner modules
+  that a netlist does not have, so a unit taken as gates is built without
+  its bound checker. The top-level test and its reference model are the same.
 
-The last runs on the netlist of the chip run below gave these results.
+Cell models for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The platform's cell models build flops from UDPs with timing checks and
+most cells from several primitives. With them Verilator needed 14 GB for
+the top level and the scoreboard (156,035 cells). ``make gate-cells``
+therefore writes plain models into ``build/gate/cells`` at build time with
+``dv/gate/cell_models.py``, one module for every cell the netlist uses, from
+the liberty files the flow reads (the RVT libraries at the slow corner, as
+listed by the flow's ``LIB_FILES``). They are not committed, because they are
+derived from the PDK.
+
+- A combinational cell is one continuous assignment of its output pin's
+  ``function``.
+- A flop is an ``always_ff`` on the edge of ``clocked_on`` that loads
+  ``next_state``, with ``clear`` and ``preset`` as asynchronous inputs.
+  ``DFFASRHQNx1`` has both. While both are held the state takes the value
+  of ``clear_preset_var1``, and a second process gives the state the value
+  of the one still held when the other is released, as the platform's
+  model does.
+- ``ICGx1`` is a latch that is open while ``CLK`` is low and loads ``ENA |
+  SE``, taken from its ``statetable``, and ``GCLK`` is ``CLK & IQ`` from its
+  ``state_function``.
+
+The netlist that Verilator reads is rewritten as well. The script replaces
+every cell instance by the body of its model, with the pins replaced by the
+connected nets and the state named after the instance (``build/gate/
+smoke_netlist.v``). Verilator inlines module instances one at a time, and on
+the scoreboard's netlist that step took 490 of the 653 seconds of
+verilation. On the rewritten netlist the whole verilation took 115 seconds
+and 1.15 GB instead of 2.4 GB. The module form is kept for the clock gates
+of the units taken from the RTL.
+
+``make gate-cells`` checks every used cell in Icarus against the platform's
+model, independently of the design. Each cell's platform model, our module
+and a rewritten single instance on escaped, indexed nets (as the netlists
+have them) run side by side.
+
+- A combinational cell gets every input combination. All three outputs must
+  be equal and known.
+- A sequential cell gets 4,000 steps from a fixed seed, each of which flips
+  one random input, and the outputs are compared after every step. It passes
+  only if every pair of input values and flipped input occurred and its
+  output changed.
+
+A cell fails on any mismatch, and a cell with no result fails as well, so
+``gate-smoke`` does not start. Only the values 0 and 1 are compared. The
+models need no X behavior in Verilator, which has none, and the check from
+X stays with ``gate-reset`` and the platform's models. To see that the
+comparison can fail we ran it on three altered copies of the models. An
+``AO21x1`` with an OR in place of its AND failed 2 of 8 combinations, the
+``ICGx1`` latch open while ``CLK`` is high gave 587 mismatches, and
+``DFFASRHQNx1`` without its second process gave 497.
+
+Verilator time and memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We verilated single units' netlists of the previous chip netlist (see
+below) on their own, with ``verilator --cc`` and the Verilator flags of
+``gate-smoke``, then ``make -j 2 OPT_FAST=-O1 OPT_SLOW=-O0``, on a machine
+shared with a chip synthesis and layout runs. Memory is the peak resident size of the largest
+process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Verilator, cells as module instances
+     - Verilator, rewritten netlist
+     - C++ compile of the rewritten netlist
+   * - ``hiz``
+     - 23,077
+     - 20 s, 0.39 GB
+     - 13 s, 0.18 GB
+     - 42 s processor time, 0.35 GB
+   * - ``cmd``
+     - 36,744
+     - 50 s, 0.69 GB
+     - 31 s, 0.33 GB
+     - 102 s processor time, 0.38 GB
+   * - ``sb``
+     - 144,695
+     - 577 s, 2.43 GB
+     - 138 s, 1.12 GB
+     - 308 s processor time, 0.54 GB
+
+Verilator's memory grows with the cells at about 8 kB per cell, and most
+of it is taken while the netlist is read and linked. Hierarchical
+verilation does not lower that peak, because its first run reads the whole
+design. The scoreboard with three hierarchical blocks (``--hierarchical``)
+took 12 minutes and 1,111 s of processor time at a peak of 1.18 GB, more
+than the flat build.
+
+Runs
+~~~~
+
+The last runs gave these results. The current chip netlist is that of
+``make synth`` on this RTL (1,700,789 cells). The previous one (1,714,215
+cells) was built from the RTL before its last two changes, and a
+gate-level build reads it only with that RTL, because the current RTL has
+ports that its top level does not connect.
 
 .. list-table::
    :header-rows: 1
 
    * - Command
-     - Gates
+     - Netlist and gates
      - Result
      - Build, run
+   * - ``make gate-cells``
+     - current, whole chip, 76 cell types in 1,700,673 instances
+     - all 76 models match the platform's models
+     - 2.1 min, 0.47 GB
+   * - ``make gate-smoke GATE_RTL_UNITS=tile``
+     - current, top level and every unit but the tile cache, 617,669 cells
+     - ``smoke`` passed, 3 checks, 4,367 cycles
+     - Verilator 13.3 min, 4.9 GB; C++ 21.6 min (2,249 s processor time,
+       two jobs), 1.1 GB; run 1.7 s
+   * - ``make gate-smoke GATE_RTL_UNITS="tile clear meta"``, with the RTL
+       of the previous netlist
+     - previous, top level, ``sb``, ``ds``, ``axi``, ``cmd``, ``hiz`` and
+       ``export``, about 393,000 cells
+     - ``smoke`` passed, 3 checks, 4,267 cycles
+     - Verilator 16.5 min, 3.3 GB; C++ by hand, 19.5 min (1,788 s
+       processor time, two jobs), 0.93 GB; run 1.3 s
    * - ``make gate-reset``
-     - whole chip, 1,714,215 cells
+     - previous, whole chip, platform's models
      - passed, no X on any control output in 32 cycles
      - iverilog 3 min, 18.3 GB; vvp 2.5 min, 6.6 GB
    * - ``make gate-reset GATE_STUB_UNITS=tile``
-     - 617,579 cells, tile cache as stand-in
+     - previous, 617,579 cells, tile cache as stand-in
      - passed
      - iverilog 1.3 min, 6.6 GB; vvp 1 min, 2.4 GB
-   * - ``make gate-smoke GATE_RTL_UNITS="tile clear sb meta ds axi cmd hiz export"``
-     - top level of the chip run, 11,316 cells (reset synchronizer, packet
-       join, power controller with its clock gates, port gating)
-     - ``smoke`` passed, 3 checks, 4,267 cycles
-     - Verilator 10 min, 6.4 GB
-   * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear axi cmd hiz export"``
-     - top level and ``sb``, 156,035 cells
-     - not finished
-     - Verilator wrote 2,405 C++ files (1.7 GB) in 37 min of processor time, at a peak of
-       14.1 GB. We stopped the C++ compile (two jobs) after 20 min, still on
-       the precompiled header
-   * - ``make gate-smoke GATE_RTL_UNITS="tile meta ds clear"``
-     - top level, ``sb``, ``cmd``, ``hiz``, ``export`` and ``axi``, about
-       288,000 cells
-     - not built
-     - Verilator stopped by ``std::bad_alloc`` at a 14 GB address-space
-       limit after 50 min
+
+The two ``gate-smoke`` builds ran on a machine loaded to about ten jobs on
+eight cores, so their times are long. The 393,000-cell build ran with
+``--build-jobs 2``, which puts the generated C++ into two files. We stopped
+their compile after 11 minutes at 2.5 GB each, compiled the generated files
+one by one with ``make -f Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_SLOW=-O0`` and
+ran the test with the plusargs of ``gate-smoke``. ``gate-smoke`` now
+compiles file by file after Verilator has exited.
 
 After the release the control outputs read ``axi_r_ready_o``,
 ``axi_b_ready_o``, ``sh_ret_ready_o``, ``qaccept_no`` and ``apb_pready_o``
@@ -470,15 +583,23 @@ high and the others low. To see that the reset check can fail we ran it
 once on a copy of the tile stand-in with ``idle_o`` X, and ``qactive_o`` was
 X from the fourth cycle after the release on (29 of 32 cycles failed).
 
-The whole chip was not built in Verilator. Two earlier tries on parts give
-its scale. Linting the clear engine's netlist alone (95,528 cells) had taken
-2.3 GB and 21 minutes on a loaded machine when we stopped it, and the
-scoreboard's netlist with the rest of the chip in RTL stopped at a 6 GB
-limit. The 288,000-cell part above needed more than 14 GB, and the 156,035
-cells of the top level and the scoreboard gave more C++ than two jobs
-compile in hours, so the chip's 1.7 million cells are far beyond the
-machine. The gate-level test therefore covers the top level of the netlist
-only, and the units run as RTL.
+What was not run
+~~~~~~~~~~~~~~~~
+
+- ``gate-smoke`` on the whole chip. The builds above need about 8 kB of
+  Verilator memory per cell, so the 1,700,789 cells need about 13 to 15
+  GB and, at the rate of the 617,669-cell build, about 40 minutes of
+  verilation and more than an hour of C++ processor time. The layout runs
+  take up to 12 GB of the machine's 24 GB, so the build was not started.
+  A build with the tile cache alone as gates (1,083,120 cells) would need
+  about 9 GB and was not started either, so the tile cache's netlist has
+  run no top-level test.
+- ``gate-reset`` on the current netlist, which needs 18.3 GB in iverilog
+  and did not fit beside the layout runs. Its result above is that of the
+  previous netlist.
+- ``gate-smoke`` on a netlist with a planted fault, so the test's
+  sensitivity on gates rests on the cell comparison and on the RTL
+  mutation runs.
 
 Results
 -------
