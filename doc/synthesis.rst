@@ -450,21 +450,21 @@ derived from the PDK.
   ``function``.
 - A flop is an ``always_ff`` on the edge of ``clocked_on`` that loads
   ``next_state``, with ``clear`` and ``preset`` as asynchronous inputs.
-  ``DFFASRHQNx1`` has both. While both are held the state takes the value
-  of ``clear_preset_var1``, and a second process gives the state the value
-  of the one still held when the other is released, as the platform's
-  model does.
-- ``ICGx1`` is a latch that is open while ``CLK`` is low and loads ``ENA |
-  SE``, taken from its ``statetable``, and ``GCLK`` is ``CLK & IQ`` from its
-  ``state_function``.
+  ``DFFASRHQNx1`` has both and gets two ``always`` processes instead. While
+  both are held the state takes the value of ``clear_preset_var1``, and the
+  second process gives the state the value of the one still held when the
+  other is released, as the platform's model does.
+- ``ICGx1`` is a latch that is open while ``CLK`` is low and loads
+  ``ENA | SE``, taken from its ``statetable``, and ``GCLK`` is ``CLK & IQ``
+  from its ``state_function``.
 
 The netlist that Verilator reads is rewritten as well. The script replaces
 every cell instance by the body of its model, with the pins replaced by the
-connected nets and the state named after the instance (``build/gate/
-smoke_netlist.v``). Verilator inlines module instances one at a time, and on
-the scoreboard's netlist that step took 490 of the 653 seconds of
-verilation. On the rewritten netlist the whole verilation took 115 seconds
-and 1.15 GB instead of 2.4 GB. The module form is kept for the clock gates
+connected nets and the state named after the instance
+(``build/gate/smoke_netlist.v``). Verilator inlines module instances one at
+a time, and on the scoreboard's netlist that step took 490 of the 653
+seconds of verilation. On the rewritten netlist the whole verilation took
+138 seconds at 1.12 GB. The module form is kept for the clock gates
 of the units taken from the RTL.
 
 ``make gate-cells`` checks every used cell in Icarus against the platform's
@@ -483,10 +483,12 @@ A cell fails on any mismatch, and a cell with no result fails as well, so
 ``gate-smoke`` does not start. Only the values 0 and 1 are compared. The
 models need no X behavior in Verilator, which has none, and the check from
 X stays with ``gate-reset`` and the platform's models. To see that the
-comparison can fail we ran it on three altered copies of the models. An
-``AO21x1`` with an OR in place of its AND failed 2 of 8 combinations, the
-``ICGx1`` latch open while ``CLK`` is high gave 587 mismatches, and
-``DFFASRHQNx1`` without its second process gave 497.
+comparison can fail we ran it on four altered copies of the models. An
+``AO21x1`` module with an OR in place of its AND failed 2 of 8
+combinations, the ``ICGx1`` module's latch open while ``CLK`` is high gave
+587 mismatches, ``DFFASRHQNx1`` without its second process gave 497, and
+the rewritten ``XOR2x2`` instance with its output inverted failed 4 of 4
+combinations.
 
 Verilator time and memory
 ~~~~~~~~~~~~~~~~~~~~~~~~~
