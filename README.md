@@ -86,7 +86,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 | `make synth` | Synthesizes the chip from its units (`SYN_JOBS` unit runs at a time), or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 | `make pnr` | Lays out units through the OpenROAD flow on ASAP7 (`RUN=<run>` for one) and checks routing, router DRC and setup, hold, recovery and removal slack at WC and BC (outside CI) |
-| `make gate` | Gate-level checks on the chip netlist of `make synth` with the platform's cell models: `gate-reset` starts it from X in Icarus and fails on any unknown control output after reset, and `gate-smoke` runs a top-level test with the units named in `GATE_RTL_UNITS` taken from RTL (outside CI) |
+| `make gate` | Gate-level checks on the chip netlist of `make synth` (outside CI): `gate-reset` starts it from X in Icarus with the platform's cell models and fails on any unknown control output after reset, `gate-cells` writes cell models from the liberty files for the cells the netlist uses and compares each with the platform's model, and `gate-smoke` runs a top-level test on a Verilator build with those models, with the units named in `GATE_RTL_UNITS` taken from RTL |
 | `make perf` | Runs the generated scene at 1,920 x 1,920 (`PERF_SCENE=window`, `1024` or `small` for the others), splits its DRAM traffic by cause and computes its floor (outside CI) |
 | `make power` | Reports each synthesized unit's power with OpenSTA at the slow corner, with `scene_window` activity mapped onto every netlist's flops and ports, and fails if a unit has less than 90 % of its sequential outputs annotated (outside CI) |
 
@@ -117,8 +117,9 @@ collected in `build/metrics.txt`).
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,789 cells, 222,133 register bits, +90.5 ps, none | `make synth` |
-| Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
-| Top-level test `smoke` on the chip netlist with its top level as gates and every unit from RTL | passes | passes | `make gate-smoke GATE_RTL_UNITS="tile clear sb meta ds axi cmd hiz export"` |
+| Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none (netlist of the previous `make synth` run, before the state history's lookup limit and the scoreboard's pass limit; not rerun) | `make gate-reset` |
+| Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
+| Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes | `make gate-smoke GATE_RTL_UNITS=tile` |
 | Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +308.7, +54.4, +2,014.5, +2.5 ps; BC +382.2, +30.6, +2,048.7, +14.3 ps | `make pnr RUN=pwr` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
@@ -211,12 +212,13 @@ M09 and M34 of the mutant table equivalent.
   assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
-- The gate-level top-level test runs only the top level of the chip netlist
-  as gates, with every unit from RTL. A Verilator build with the scoreboard
-  as gates did not finish compiling in 20 minutes at 14 GB, and one with five
-  units as gates ran out of memory at 14 GB, so the whole netlist has not run
-  a top-level test. `make gate-reset` on the whole chip needs about 18 GB in
-  iverilog.
+- The whole chip netlist has not run the top-level test, and the tile
+  cache's netlist (1,083,120 of the 1,700,789 cells) has run none at all. A
+  Verilator build needs about 8 kB per cell, 13 to 15 GB for the whole chip,
+  which did not fit beside the layout runs on our 24 GB machine.
+  `make gate-smoke GATE_RTL_UNITS=tile` passes with every other unit as gates.
+  `make gate-reset` (18.3 GB in iverilog) has not been rerun on the current
+  chip netlist; it passed on the netlist of the previous synthesis run.
 - Layout (`make pnr`) has passed for `hiz` and `pwr` only. `make pnr RUN=join`
   stops in clock tree synthesis: hold repair reaches its buffer limit at
   -59.2 ps worst hold slack on port-to-register paths of the output FIFO. The
