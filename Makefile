@@ -242,8 +242,12 @@ PNR_TOP_join := $(SYN_TOP_join)
 PNR_TOP_pwr := $(SYN_TOP_pwr)
 # Core utilization in percent and the placement density margin default to
 # 45 and 0.20. PNR_PARAMS_<run> sets top parameters as "name value" pairs.
+# PNR_HOLD_BUFFERS_<run> raises the hold repair buffer limit, in percent of
+# the instances, above the flow's 20.
 PNR_UTIL_DEFAULT := 45
 PNR_DENSITY_DEFAULT := 0.20
+PNR_HOLD_BUFFERS_DEFAULT := 20
+PNR_HOLD_BUFFERS_join := 80
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
@@ -252,7 +256,8 @@ PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	CZ_SYN_TOP=$(PNR_TOP) CZ_SYN_UNIT_SDC=$(PNR_SDC) \
 	CZ_PNR_UTIL=$(or $(PNR_UTIL_$(RUN)),$(PNR_UTIL_DEFAULT)) \
 	CZ_PNR_DENSITY=$(or $(PNR_DENSITY_$(RUN)),$(PNR_DENSITY_DEFAULT)) \
-	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))"
+	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))" \
+	CZ_PNR_HOLD_BUFFERS=$(or $(PNR_HOLD_BUFFERS_$(RUN)),$(PNR_HOLD_BUFFERS_DEFAULT))
 
 .PHONY: pnr pnr-one pnr-sdc pnr-check
 

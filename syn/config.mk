@@ -64,6 +64,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(or $(CZ_PNR_UTIL),45)
 export PLACE_DENSITY_LB_ADDON = $(or $(CZ_PNR_DENSITY),0.20)
 export VERILOG_TOP_PARAMS = $(CZ_PNR_PARAMS)
+# Hold repair may add this percentage of the design's instances as buffers
+# (the flow's default is 20).
+export CZ_PNR_HOLD_BUFFER_PERCENT = $(or $(CZ_PNR_HOLD_BUFFERS),20)
 # The platform's own script is kept, and ours adds the recovery and removal
 # checks at the asynchronous reset pins. The platform's configuration is read
 # after this file, so the setting needs override.
