@@ -243,11 +243,14 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 # Core utilization in percent and the placement density margin default to
 # 45 and 0.20. PNR_PARAMS_<run> sets top parameters as "name value" pairs.
 # PNR_HOLD_BUFFERS_<run> raises the hold repair buffer limit, in percent of
-# the instances, above the flow's 20.
+# the instances, above the flow's 20. PNR_HOLD_MARGIN_<run> makes hold repair
+# aim at a positive slack in ps, while the check stays at zero.
 PNR_UTIL_DEFAULT := 45
 PNR_DENSITY_DEFAULT := 0.20
 PNR_HOLD_BUFFERS_DEFAULT := 20
 PNR_HOLD_BUFFERS_join := 80
+PNR_HOLD_MARGIN_DEFAULT := 0
+PNR_HOLD_MARGIN_join := 20
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
@@ -257,7 +260,8 @@ PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	CZ_PNR_UTIL=$(or $(PNR_UTIL_$(RUN)),$(PNR_UTIL_DEFAULT)) \
 	CZ_PNR_DENSITY=$(or $(PNR_DENSITY_$(RUN)),$(PNR_DENSITY_DEFAULT)) \
 	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))" \
-	CZ_PNR_HOLD_BUFFERS=$(or $(PNR_HOLD_BUFFERS_$(RUN)),$(PNR_HOLD_BUFFERS_DEFAULT))
+	CZ_PNR_HOLD_BUFFERS=$(or $(PNR_HOLD_BUFFERS_$(RUN)),$(PNR_HOLD_BUFFERS_DEFAULT)) \
+	CZ_PNR_HOLD_MARGIN=$(or $(PNR_HOLD_MARGIN_$(RUN)),$(PNR_HOLD_MARGIN_DEFAULT))
 
 .PHONY: pnr pnr-one pnr-sdc pnr-check
 

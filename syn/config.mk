@@ -67,6 +67,10 @@ export VERILOG_TOP_PARAMS = $(CZ_PNR_PARAMS)
 # Hold repair may add this percentage of the design's instances as buffers
 # (the flow's default is 20).
 export CZ_PNR_HOLD_BUFFER_PERCENT = $(or $(CZ_PNR_HOLD_BUFFERS),20)
+# Hold repair after CTS and after global routing fixes to this slack in ps.
+# It sees estimated wires, and the extracted ones after detailed routing can
+# take a few ps more from a hold path (up to 15 ps in the packet join).
+export HOLD_SLACK_MARGIN = $(or $(CZ_PNR_HOLD_MARGIN),0)
 # The platform's own script is kept, and ours adds the recovery and removal
 # checks at the asynchronous reset pins. The platform's configuration is read
 # after this file, so the setting needs override.
