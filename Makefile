@@ -247,6 +247,9 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 # aim at a positive slack in ps, while the check stays at zero.
 PNR_UTIL_DEFAULT := 45
 PNR_DENSITY_DEFAULT := 0.20
+# At 45 percent the export unit's die edge has 3,556 pin positions for its
+# 4,224 ports, so its core is made larger.
+PNR_UTIL_export := 25
 PNR_HOLD_BUFFERS_DEFAULT := 20
 PNR_HOLD_BUFFERS_join := 80
 PNR_HOLD_MARGIN_DEFAULT := 0
