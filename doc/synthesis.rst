@@ -874,12 +874,14 @@ Running make pnr
   removal checks, and any report, metric or line it cannot read.
 
 Per-run settings sit in the Makefile (``PNR_TOP_<run>``, ``PNR_UTIL_<run>``,
-``PNR_DENSITY_<run>`` and ``PNR_PARAMS_<run>`` for top parameters), and the
-configuration maps them to the flow's ``CORE_UTILIZATION``,
-``PLACE_DENSITY_LB_ADDON`` and ``VERILOG_TOP_PARAMS``. Everything else is
-the flow's default for the platform (routing layers M2 to M7, timing repair
-to 100 percent of TNS, hold repair after CTS and after global routing,
-OpenRCX extraction for the final timing).
+``PNR_DENSITY_<run>``, ``PNR_PARAMS_<run>`` for top parameters, and
+``PNR_HOLD_BUFFERS_<run>`` and ``PNR_HOLD_MARGIN_<run>`` for hold repair),
+and the configuration maps them to the flow's ``CORE_UTILIZATION``,
+``PLACE_DENSITY_LB_ADDON``, ``VERILOG_TOP_PARAMS``, the buffer limit of
+``repair_timing`` and ``HOLD_SLACK_MARGIN``. Everything else is the flow's
+default for the platform (routing layers M2 to M7, timing repair to 100
+percent of TNS, hold repair after CTS and after global routing, OpenRCX
+extraction for the final timing).
 
 Reset timing
 ~~~~~~~~~~~~
@@ -896,6 +898,38 @@ the flow sources wherever it loads the design, so timing repair sees them
 too. The check script fails a run whose corner report has no recovery or no
 removal endpoints.
 
+Hold repair
+~~~~~~~~~~~
+
+The port delays of a layout run are those of synthesis and count from the
+ideal clock edge, while after CTS a register is clocked at the end of the
+clock tree. An input that reaches a register through little or no logic
+therefore misses hold by about the tree's latency less the 111.1 ps minimum
+input delay, and hold repair must add that delay as buffers. The constraints
+stay as they are, and a run can give hold repair more room in two ways:
+
+- ``PNR_HOLD_BUFFERS_<run>`` is the largest number of buffers that one hold
+  repair may add, in percent of the instances (``-max_buffer_percent`` of
+  ``repair_timing``, 20 by default). The flow has no variable for it, so
+  ``syn/pnr_platform.tcl`` wraps the flow's ``repair_timing_helper`` to pass
+  it on.
+- ``PNR_HOLD_MARGIN_<run>`` is the slack in ps that hold repair aims at
+  (``HOLD_SLACK_MARGIN``, 0 by default). Repair after CTS and after global
+  routing works on estimated wires, and the extracted wires of the final
+  layout can take some of that slack back. The check still fails any slack
+  below zero.
+
+Only ``join`` departs from the defaults, with a limit of 80 percent and a
+margin of 20 ps. Its inputs feed the output FIFO's registers and the job
+FIFO's register file directly, and its first run stopped in CTS at the
+20 percent limit. Its second run needed 4,003 hold buffers in CTS, about
+29 percent of the 13,683 instances placed, and then missed hold at the
+register file's address and write data pins by up to 5.7 ps. We timed that
+run's global routing database with the same per-endpoint sort as the final
+timing. Of the endpoints within 50 ps of a hold violation there, the
+register file pins lost the most slack in the final layout, up to 14.6 ps
+at BC, which the 20 ps margin covers.
+
 Runs
 ~~~~
 
@@ -907,36 +941,47 @@ Runs
      - Cells in synthesis
      - Parameters
      - Core utilization
+     - Hold buffer limit and margin
    * - ``hiz``
      - ``cz_hiz``
      - 23,077
      - defaults
      - 45 percent
+     - 20 percent, 0 ps
    * - ``export``
      - ``cz_ds_export``
      - 24,036
      - defaults
-     - 45 percent
+     - 25 percent
+     - 20 percent, 0 ps
    * - ``cmd``
      - ``cz_cmd``
      - 36,745
      - defaults
      - 45 percent
+     - 20 percent, 0 ps
    * - ``axi``
      - ``cz_axi_mst``
      - 48,500
      - defaults
      - 45 percent
+     - 20 percent, 0 ps
    * - ``join``
      - ``cz_pkt_join``
      - 11,474
      - defaults
      - 45 percent
+     - 80 percent, 20 ps
    * - ``pwr``
      - ``cz_pwr``
      - 211
      - defaults
      - 45 percent
+     - 20 percent, 0 ps
+
+The export unit has 4,224 ports. At 45 percent its die edge had 3,556 pin
+positions, so pin placement stopped, and at 25 percent the edge is about a
+third longer.
 
 Every run is a whole unit at its shipped parameters, so a run leaves out
 only the rest of the chip: the wires between units, the reset synchronizer
@@ -949,13 +994,13 @@ reduced parameters or runs of their submodules.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures are those printed by ``syn/pnr_check.py`` for each finished run.
-Slacks are the worst slack and the total negative slack over all endpoints
-of the check at the corner, from the final layout with extracted
-parasitics. Run time is the sum of the flow's steps, and peak memory is the
-largest step. The machine was shared with other jobs (a load of 15 to 45 on
-8 cores during the ``hiz`` run), so the run times are long for the size of
-the units.
+The figures are those printed by ``syn/pnr_check.py`` for each run that
+reached a routed layout. Slacks are the worst slack and the total negative
+slack over all endpoints of the check at the corner, from the final layout
+with extracted parasitics. Run time is the sum of the flow's steps, and peak
+memory is the largest step. The machine was shared with other jobs (a load
+of 10 to 45 on 8 cores), so the run times are long for the size of the
+units.
 
 .. list-table::
    :header-rows: 1
@@ -963,66 +1008,93 @@ the units.
    * - Figure
      - ``hiz``
      - ``pwr``
+     - ``join``
    * - Standard cells after layout
      - 25,775
-     - 347
+     - 348
+     - 17,961
    * - Cell area (um2)
      - 3,422
-     - 36
+     - 35
+     - 2,421
    * - Utilization
      - 48.4 percent
-     - 56.9 percent
+     - 55.9 percent
+     - 56.5 percent
    * - Macros
      - 0
      - 0
+     - 1
    * - Setup WNS and TNS, WC (ps)
      - +488.5, 0.0
-     - +308.7, 0.0
+     - +309.2, 0.0
+     - +515.5, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +35.9, 0.0
-     - +54.4, 0.0
+     - +35.3, 0.0
+     - -0.2, -0.2 (1 endpoint)
    * - Recovery WNS and TNS, WC (ps)
      - +1,717.0, 0.0
-     - +2,014.5, 0.0
+     - +1,968.9, 0.0
+     - +1,977.9, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +81.1, 0.0
-     - +2.5, 0.0
+     - +20.3, 0.0
+     - +65.7, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +712.4, 0.0
-     - +382.2, 0.0
+     - +381.9, 0.0
+     - +1,008.2, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +44.6, 0.0
-     - +30.6, 0.0
+     - +28.0, 0.0
+     - -5.7, -7.7 (2 endpoints)
    * - Recovery WNS and TNS, BC (ps)
      - +1,924.9, 0.0
-     - +2,048.7, 0.0
+     - +2,025.3, 0.0
+     - +2,045.1, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +38.8, 0.0
-     - +14.3, 0.0
+     - +26.0, 0.0
+     - +29.7, 0.0
    * - Router DRC violations
+     - 0
      - 0
      - 0
    * - Routed and unrouted nets
      - 25,647 and 0
-     - 311 and 0
+     - 313 and 0
+     - 18,281 and 0
    * - Run time
      - 131 min
-     - 3 min
+     - 2 min
+     - 52 min
    * - Peak memory
      - 7.73 GB
-     - 1.12 GB
+     - 0.99 GB
+     - 5.51 GB
    * - Check
      - pass
      - pass
+     - fail
 
 The ``hiz`` layout steps were run with a configuration equal to the
 ``hiz`` row (the same ``syn/config.mk``, 45 percent utilization, a
-density margin of 0.20 and the same reset constraints) from the same RTL.
-Its corner report and check were then made with the two commands that
-``make pnr RUN=hiz`` runs after the flow. The ``pwr`` column is a run of
-``make pnr RUN=pwr``. The worst removal paths
-at both corners go through the hold buffers that the flow put on the reset
-net, and the recovery paths arrive about 700 ps after the clock edge at WC.
+density margin of 0.20 and the same reset constraints), before the hold
+repair settings existed, from the RTL as it was before the 8-bit lookup
+stamp was carried through HiZ. Its corner report
+and check were then made with the two commands that ``make pnr RUN=hiz``
+runs after the flow. It has to be run again on the current RTL. The ``pwr``
+column is a run of ``make pnr RUN=pwr PNR_CORES=2`` on the current RTL, with
+the hold repair wrapper passing the default limit of 20 percent. Its
+figures differ slightly from an earlier run on the RTL before the
+out-of-reset flag (347 cells, WC removal +2.5 ps), and we cannot separate
+the effect of that flop from that of the core count. The ``join`` column is
+its second run, which fails the check on hold (see below).
+
+The worst removal paths of every run go through the hold buffers that the
+flow put on the reset net. In ``hiz`` the recovery paths arrive about
+700 ps after the clock edge at WC.
 
 The worst setup path of ``pwr`` is a gated clock. The SDC gives the
 ``unit_clk_o`` ports the output budget of every port, so the falling edge of
@@ -1032,20 +1104,24 @@ it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``join`` (``make pnr RUN=join``, first attempt) stopped in CTS. After the
-  clock tree was built, 2,400 endpoints missed hold or removal, at worst
-  by 173.7 ps on a reset pin of the job FIFO and by about 110 ps at the
-  register file's write data. The flow's hold repair inserted 2,792 buffers, reached its
-  buffer limit (``RSZ-0060``) and stopped at a worst hold slack of
-  -59.2 ps on the output FIFO's data registers, whose write data comes from
-  ``pkt_i`` and the job FIFO's read data. We take most of these to be paths
-  from a port, whose minimum delay of 111.1 ps is counted from the ideal
-  clock edge, to a register behind the full clock tree latency. CTS wrote
-  no database, so this has not been confirmed on a path report. A second
-  attempt has not been run. The check
-  script printed the run as failed, with every figure after CTS missing.
-- ``export``, ``cmd`` and ``axi`` have not been run. The ``hiz`` run took
-  131 minutes of flow steps on the shared machine, which left no time for
-  them.
+- ``join`` (``make pnr RUN=join``) has not passed. The first run stopped in
+  CTS. After the clock tree was built, 2,400 endpoints missed hold or
+  removal, at worst by 173.7 ps on a reset pin of the job FIFO and by about
+  110 ps at the register file's write data. Hold repair inserted 2,792
+  buffers, reached its buffer limit (``RSZ-0060``) and stopped at a worst
+  hold slack of -59.2 ps on the output FIFO's data registers, whose write
+  data comes from ``pkt_i`` and the job FIFO's read data. The second run,
+  with a limit of 80 percent, fixed every hold path in CTS with 4,003
+  buffers and routed without DRC violations. It missed hold at three pins
+  of the job FIFO's register file (``fakeregfile_64x64``), whose hold time
+  is 50 ps: write data bit 37 by 0.2 ps at WC, from ``job_i``, and read and
+  write address bit 5 by 5.7 and 2.0 ps at BC, from the FIFO's pointer
+  registers. A third run with the 20 ps hold margin has not finished.
+- ``export`` (``make pnr RUN=export``) stopped in pin placement at 45
+  percent utilization (``PPL-0024``, 4,224 pins for 3,556 positions). The
+  run at 25 percent has not finished.
+- ``cmd`` (``make pnr RUN=cmd``) has not finished.
+- ``axi`` (``make pnr RUN=axi``) has not been run. It waits for the ``cmd``
+  run, because its routing is expected to need about 15 GB.
 - The units above 40,000 cells other than ``axi`` have no reduced or
   submodule runs.
