@@ -1120,8 +1120,13 @@ Runs that did not finish
 - ``export`` (``make pnr RUN=export``) stopped in pin placement at 45
   percent utilization (``PPL-0024``, 4,224 pins for 3,556 positions). The
   run at 25 percent has not finished.
-- ``cmd`` (``make pnr RUN=cmd``) has not finished.
-- ``axi`` (``make pnr RUN=axi``) has not been run. It waits for the ``cmd``
-  run, because its routing is expected to need about 15 GB.
+- ``cmd`` (``make pnr RUN=cmd``) has not finished. The first run came
+  through CTS (2,958 hold buffers within the 20 percent limit) and global
+  routing, and the kernel stopped its detailed routing for lack of memory
+  at 12.8 GB, in the second of the router's iterations (10,220 violations
+  after the first). The other jobs on the 24 GB machine held the rest. A
+  second run has not finished.
+- ``axi`` (``make pnr RUN=axi``) has not been run. Its routing is expected
+  to need about 15 GB, so it runs alone.
 - The units above 40,000 cells other than ``axi`` have no reduced or
   submodule runs.
