@@ -928,7 +928,8 @@ register file's address and write data pins by up to 5.7 ps. We timed that
 run's global routing database with the same per-endpoint sort as the final
 timing. Of the endpoints within 50 ps of a hold violation there, the
 register file pins lost the most slack in the final layout, up to 14.6 ps
-at BC, which the 20 ps margin covers.
+at BC, which the 20 ps margin covers. The third run, with both settings,
+added 5,390 hold buffers in CTS and 10 after global routing, and passed.
 
 Runs
 ~~~~
@@ -1012,15 +1013,15 @@ units.
    * - Standard cells after layout
      - 25,775
      - 348
-     - 17,961
+     - 19,357
    * - Cell area (um2)
      - 3,422
      - 35
-     - 2,421
+     - 2,523
    * - Utilization
      - 48.4 percent
      - 55.9 percent
-     - 56.5 percent
+     - 58.9 percent
    * - Macros
      - 0
      - 0
@@ -1028,35 +1029,35 @@ units.
    * - Setup WNS and TNS, WC (ps)
      - +488.5, 0.0
      - +309.2, 0.0
-     - +515.5, 0.0
+     - +509.5, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +35.9, 0.0
      - +35.3, 0.0
-     - -0.2, -0.2 (1 endpoint)
+     - +31.2, 0.0
    * - Recovery WNS and TNS, WC (ps)
      - +1,717.0, 0.0
      - +1,968.9, 0.0
-     - +1,977.9, 0.0
+     - +1,829.3, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +81.1, 0.0
      - +20.3, 0.0
-     - +65.7, 0.0
+     - +105.7, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +712.4, 0.0
      - +381.9, 0.0
-     - +1,008.2, 0.0
+     - +997.2, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +44.6, 0.0
      - +28.0, 0.0
-     - -5.7, -7.7 (2 endpoints)
+     - +9.6, 0.0
    * - Recovery WNS and TNS, BC (ps)
      - +1,924.9, 0.0
      - +2,025.3, 0.0
-     - +2,045.1, 0.0
+     - +1,976.6, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +38.8, 0.0
      - +26.0, 0.0
-     - +29.7, 0.0
+     - +49.1, 0.0
    * - Router DRC violations
      - 0
      - 0
@@ -1064,19 +1065,19 @@ units.
    * - Routed and unrouted nets
      - 25,647 and 0
      - 313 and 0
-     - 18,281 and 0
+     - 19,677 and 0
    * - Run time
      - 131 min
      - 2 min
-     - 52 min
+     - 49 min
    * - Peak memory
      - 7.73 GB
      - 0.99 GB
-     - 5.51 GB
+     - 5.42 GB
    * - Check
      - pass
      - pass
-     - fail
+     - pass
 
 The ``hiz`` layout steps were run with a configuration equal to the
 ``hiz`` row (the same ``syn/config.mk``, 45 percent utilization, a
@@ -1090,7 +1091,21 @@ the hold repair wrapper passing the default limit of 20 percent. Its
 figures differ slightly from an earlier run on the RTL before the
 out-of-reset flag (347 cells, WC removal +2.5 ps), and we cannot separate
 the effect of that flop from that of the core count. The ``join`` column is
-its second run, which fails the check on hold (see below).
+its third run, the first with both hold repair settings of the table.
+
+The ``join`` run passed at its third attempt. The first run stopped in
+CTS. After the clock tree was built, 2,400 endpoints missed hold or removal,
+at worst by 173.7 ps on a reset pin of the job FIFO and by about 110 ps at
+the register file's write data. Hold repair inserted 2,792 buffers, reached
+its buffer limit (``RSZ-0060``) and stopped at a worst hold slack of
+-59.2 ps on the output FIFO's data registers, whose write data comes from
+``pkt_i`` and the job FIFO's read data. The second run, with a limit of 80
+percent, fixed every hold path in CTS with 4,003 buffers and routed without
+DRC violations. It missed hold at three pins of the job FIFO's register
+file (``fakeregfile_64x64``), whose hold time is 50 ps: write data bit 37
+by 0.2 ps at WC, from ``job_i``, and read and write address bit 5 by 5.7
+and 2.0 ps at BC, from the FIFO's pointer registers. The third run added
+the 20 ps hold margin.
 
 The worst removal paths of every run go through the hold buffers that the
 flow put on the reset net. In ``hiz`` the recovery paths arrive about
@@ -1104,19 +1119,6 @@ it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``join`` (``make pnr RUN=join``) has not passed. The first run stopped in
-  CTS. After the clock tree was built, 2,400 endpoints missed hold or
-  removal, at worst by 173.7 ps on a reset pin of the job FIFO and by about
-  110 ps at the register file's write data. Hold repair inserted 2,792
-  buffers, reached its buffer limit (``RSZ-0060``) and stopped at a worst
-  hold slack of -59.2 ps on the output FIFO's data registers, whose write
-  data comes from ``pkt_i`` and the job FIFO's read data. The second run,
-  with a limit of 80 percent, fixed every hold path in CTS with 4,003
-  buffers and routed without DRC violations. It missed hold at three pins
-  of the job FIFO's register file (``fakeregfile_64x64``), whose hold time
-  is 50 ps: write data bit 37 by 0.2 ps at WC, from ``job_i``, and read and
-  write address bit 5 by 5.7 and 2.0 ps at BC, from the FIFO's pointer
-  registers. A third run with the 20 ps hold margin has not finished.
 - ``export`` (``make pnr RUN=export``) stopped in pin placement at 45
   percent utilization (``PPL-0024``, 4,224 pins for 3,556 positions). The
   run at 25 percent has not finished.
