@@ -120,8 +120,9 @@ collected in `build/metrics.txt`).
 | Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none (netlist of the previous `make synth` run, before the state history's lookup limit and the scoreboard's pass limit; not rerun) | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes | `make gate-smoke GATE_RTL_UNITS=tile` |
-| Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
-| Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +308.7, +54.4, +2,014.5, +2.5 ps; BC +382.2, +30.6, +2,048.7, +14.3 ps | `make pnr RUN=pwr` |
+| Layout of `hiz` at 2,222 ps, RTL before the lookup stamp of the state history: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
+| Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
+| Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 150 of 155, 5 waived | `make coverage` |
@@ -219,11 +220,15 @@ M09 and M34 of the mutant table equivalent.
   `make gate-smoke GATE_RTL_UNITS=tile` passes with every other unit as gates.
   `make gate-reset` (18.3 GB in iverilog) has not been rerun on the current
   chip netlist; it passed on the netlist of the previous synthesis run.
-- Layout (`make pnr`) has passed for `hiz` and `pwr` only. `make pnr RUN=join`
-  stops in clock tree synthesis: hold repair reaches its buffer limit at
-  -59.2 ps worst hold slack on port-to-register paths of the output FIFO. The
-  `export`, `cmd` and `axi` runs have not been run, and the units above
-  40,000 cells have no reduced or submodule runs yet.
+- Layout (`make pnr`) has passed whole for `pwr` and `join` on the current
+  RTL. `join` needs a hold repair limit of 80 % of its instances and a 20 ps
+  repair margin, because every input feeds its FIFO registers directly (see
+  the synthesis notes). `hiz` passed on the RTL before the state history's
+  lookup stamp and has not passed on the current RTL. `export` stopped in pin
+  placement at 45 % utilization (4,224 pins), and its run at 25 % has not
+  been run. The detailed router of `cmd` was stopped by the kernel for lack of
+  memory at 12.8 GB while other jobs ran, and it has not been run again.
+  `axi` has not been run.
 - The power figure (`make power`) has no clock tree, wires or macro power,
   which the synthesized netlists and the macros' liberty views do not have.
   OpenSTA ignores the clock's toggle count, so clock gating enters as each
