@@ -240,6 +240,14 @@ PNR_TOP_cmd := $(SYN_TOP_cmd)
 PNR_TOP_axi := $(SYN_TOP_axi)
 PNR_TOP_join := $(SYN_TOP_join)
 PNR_TOP_pwr := $(SYN_TOP_pwr)
+
+# Reduced and submodule runs of the units above 40,000 cells. A submodule's
+# ports get the chip's port budgets in place of its neighbours in the unit.
+PNR_RUNS_REDUCED := sb_table
+PNR_TOP_sb_table := cz_sb_table
+PNR_PARAMS_sb_table := NumEntries 64
+PNR_RUNS += $(PNR_RUNS_REDUCED)
+
 # Core utilization in percent and the placement density margin default to
 # 45 and 0.20. PNR_PARAMS_<run> sets top parameters as "name value" pairs.
 PNR_UTIL_DEFAULT := 45
