@@ -247,6 +247,9 @@ PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
+# The walk reads the valid and dirty bits of every line, and its 2,237 ports
+# need a die about twice as wide as 45 percent utilization gives.
+PNR_UTIL_meta_maint := 9
 PNR_TOP_ds_count := cz_ds_count
 PNR_TOP_tile_hist := cz_tile_hist
 PNR_RUNS += $(PNR_RUNS_REDUCED)
