@@ -1049,3 +1049,225 @@ Runs that did not finish
   them.
 - The units above 40,000 cells other than ``axi`` have no reduced or
   submodule runs.
+
+Reduced and submodule runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units above 40,000 cells are laid out at reduced parameters or as one of
+their submodules. Routing memory grows quickly with size (about 18 GB for
+60,000 cells and 7.7 GB for 23,000), so we size these runs at 8,000 to
+15,000 cells in synthesis where a suitable piece exists. The runs are rows
+of the same Makefile table (``PNR_RUNS_REDUCED``), with the same
+configuration, SDC and check as the whole units, and ``make pnr`` runs them
+after the whole units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make pnr RUN=...``)
+     - Unit
+     - Top module
+     - Parameters
+     - Cells in synthesis
+     - Core utilization
+   * - ``sb_table``
+     - scoreboard
+     - ``cz_sb_table``
+     - ``NumEntries`` 64 (256 in the chip), others at their defaults
+     - 11,451, with 8 ``fakeregfile_32x46``
+     - 45 percent
+   * - ``meta_maint``
+     - metadata cache
+     - ``cz_meta_maint``
+     - none
+     - 2,902
+     - 9 percent
+   * - ``ds_count``
+     - depth stage
+     - ``cz_ds_count``
+     - none
+     - 2,341
+     - 45 percent
+   * - ``clear_mul``
+     - clear engine
+     - ``cz_clear_mul``
+     - ``AWidth`` 27, ``BWidth`` 10, ``PWidth`` 27, as instantiated in
+       ``cz_clear``
+     - 505
+     - 45 percent
+
+A submodule's ports get the chip's port budgets (30 percent of the cycle on
+each side for setup, 5 percent for hold). Inside the unit a port meets a
+neighbouring submodule and not a register of another SoC block, so the
+budget is only an approximation of the real paths. A path that crosses the
+boundary through logic on both sides can be longer in the unit than either
+half checked here, and such paths are not timed by these runs. For example,
+the worst setup path of ``sb_table`` runs from ``rel_credit_i`` to
+``rel_fire_o`` through the table alone, while in the unit both ports connect
+to the release logic.
+
+What each run leaves out, besides the rest of the chip:
+
+- ``sb_table`` is the scoreboard's entry table and its free and ready
+  queues at 64 entries. The per-entry state, the entry vectors on its ports
+  and the queues scale with the entry count, so the selects and encoders
+  over all entries are shorter than at 256. The queues are tiled from 32-word
+  register files at this size, where the chip uses 128-word ones. The key
+  lookup, the visit records, the release logic with its payload and return
+  RAMs, and the early and output FIFOs are left out.
+- ``meta_maint`` is the flush and invalidate walk of the metadata cache. The
+  tag array, the execute pipeline with its register files, the miss handling
+  and the write-back FIFO are left out. The walk reads the valid and dirty
+  bits of every line, and its 2,237 ports did not fit around the die at 45
+  percent utilization (``PPL-0024`` in I/O placement, first attempt), so the
+  run uses 9 percent to widen the die.
+- ``ds_count`` is the depth stage's passed-sample counters, performance
+  strobes and tile release. The forward stage with its read data register,
+  the sample lanes, the result FIFO and the stage control are left out.
+- ``clear_mul`` is the clear engine's shift-and-add multiplier. The walk
+  with its buffer register files, the tile engine and the write path are
+  left out, which is nearly all of the unit.
+
+We checked the reduced parameters of ``sb_table`` by elaborating the table
+at 64 entries in Verilator and running its elaboration checks, which passed.
+The scoreboard's formal proofs run with tables of 4 and 8 entries.
+
+Reduced and submodule results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures are those printed by ``syn/pnr_check.py`` for each run, on two
+cores each. ``meta_maint`` ran alongside ``ds_count`` and then
+``clear_mul``, on a machine shared with other jobs, so the run times are
+only a rough guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``sb_table``
+     - ``meta_maint``
+     - ``ds_count``
+     - ``clear_mul``
+   * - Standard cells after layout
+     - 14,008
+     - 4,033
+     - 3,346
+     - 705
+   * - Cell area (um2)
+     - 2,680
+     - 313
+     - 385
+     - 77
+   * - Utilization
+     - 48.8 percent
+     - 11.0 percent
+     - 53.6 percent
+     - 51.4 percent
+   * - Macros
+     - 8
+     - 0
+     - 0
+     - 0
+   * - Setup WNS and TNS, WC (ps)
+     - +540.2, 0.0
+     - +278.5, 0.0
+     - +877.1, 0.0
+     - +1,202.1, 0.0
+   * - Hold WNS and TNS, WC (ps)
+     - +33.7, 0.0
+     - +93.8, 0.0
+     - +18.8, 0.0
+     - +44.7, 0.0
+   * - Recovery WNS and TNS, WC (ps)
+     - +1,682.9, 0.0
+     - +2,060.9, 0.0
+     - +1,732.9, 0.0
+     - +2,023.1, 0.0
+   * - Removal WNS and TNS, WC (ps)
+     - +67.1, 0.0
+     - +6.8, 0.0
+     - +8.6, 0.0
+     - +1.0, 0.0
+   * - Setup WNS and TNS, BC (ps)
+     - +730.2, 0.0
+     - +606.6, 0.0
+     - +1,247.5, 0.0
+     - +1,397.2, 0.0
+   * - Hold WNS and TNS, BC (ps)
+     - +6.4, 0.0
+     - +51.8, 0.0
+     - +44.3, 0.0
+     - +49.2, 0.0
+   * - Recovery WNS and TNS, BC (ps)
+     - +1,886.0, 0.0
+     - +2,076.2, 0.0
+     - +1,911.4, 0.0
+     - +2,055.7, 0.0
+   * - Removal WNS and TNS, BC (ps)
+     - +30.0, 0.0
+     - +9.4, 0.0
+     - +16.1, 0.0
+     - +12.2, 0.0
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Routed and unrouted nets
+     - 13,239 and 0
+     - 5,087 and 0
+     - 3,168 and 0
+     - 648 and 0
+   * - Run time
+     - 59 min
+     - 14 min
+     - 9 min
+     - 6 min
+   * - Peak memory
+     - 4.59 GB
+     - 2.87 GB
+     - 1.62 GB
+     - 1.13 GB
+   * - Check
+     - pass
+     - pass
+     - pass
+     - pass
+
+The worst BC hold path of ``sb_table`` ends at a register-file macro of the
+free queue, from the queue's read pointer, with 6.4 ps to spare.
+
+Pieces not laid out
+~~~~~~~~~~~~~~~~~~~
+
+We sized the candidates below by running the flow's ``synth`` target alone,
+with the variables that ``make pnr`` passes for a run of that top module and
+those parameters. Figures marked as the unit run are per-module lines of
+the unit's ``synth_stat.txt`` from ``make synth``.
+
+- Scoreboard, whole. At 16 entries and 16 visit records ``cz_sb`` still has
+  127,180 cells. Its four FIFOs (early packets, output, shader requests,
+  release queue) do not scale with the entry count and hold 44,600 cells,
+  and below 16 words the release return RAM no longer maps to register
+  files and becomes 45,973 cells of flops. The visit records
+  (``cz_sb_visit``, 15,636 cells at their shipped 256) were not run for
+  lack of time.
+- Metadata cache. ``cz_meta_tag`` (24,750 cells), ``cz_meta_miss`` (26,861,
+  plus 11,857 in its write-back FIFO) and ``cz_meta_exec`` (61,256) in the
+  unit run are above the budget, and none of them has a size parameter.
+- Tile cache. The state history (``cz_tile_hist``, 11,533 cells) is run
+  as ``tile_hist``. A slot group (``cz_tile_slot_group``, 13,911 cells)
+  and the bank pipelines were not run for lack of time.
+- Codec. The smallest block the format functions accept is 4 by 4 samples
+  of 16 bits (8 bits leave no bits for a QUARTER residual), as in the
+  formal proofs. At that size the encoder has 36,012 cells and the decoder
+  18,470, both above the budget. The encoder's QUARTER, HALF and corner
+  stages and the decoder's correction have no reset, and
+  ``syn/pnr_check.py`` fails a run without recovery and removal checks, so
+  they cannot pass as runs of their own. No codec run was made.
+- Depth stage. ``cz_ds_fwd`` has 33,366 cells, above the budget. A sample
+  lane (``cz_ds_lane``, 897 cells) has no reset flop, so it cannot pass
+  the check for the same reason as the codec stages.
+- Clear engine. The layer walk (``cz_clear_walk``, 12,253 cells with 6
+  ``fakeregfile_32x46``) was not run for lack of time. The tile engine
+  (``cz_clear_tile``, 58,982 cells in the unit run) is above the budget.
