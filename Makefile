@@ -243,7 +243,7 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
-PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul
+PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -255,6 +255,7 @@ PNR_TOP_tile_hist := cz_tile_hist
 PNR_TOP_clear_mul := cz_clear_mul
 # The widths of the clear engine's instance (TileCountWidth, MulBWidth)
 PNR_PARAMS_clear_mul := AWidth 27 BWidth 10 PWidth 27
+PNR_TOP_clear_walk := cz_clear_walk
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
