@@ -1088,6 +1088,12 @@ after the whole units.
      - none
      - 2,341
      - 45 percent
+   * - ``tile_hist``
+     - tile cache
+     - ``cz_tile_hist``
+     - none
+     - 11,533
+     - 45 percent
    * - ``clear_mul``
      - clear engine
      - ``cz_clear_mul``
@@ -1104,7 +1110,9 @@ boundary through logic on both sides can be longer in the unit than either
 half checked here, and such paths are not timed by these runs. For example,
 the worst setup path of ``sb_table`` runs from ``rel_credit_i`` to
 ``rel_fire_o`` through the table alone, while in the unit both ports connect
-to the release logic.
+to the release logic. The worst setup path of ``tile_hist`` (+80.9 ps at WC)
+is likewise a port-to-port path, from ``lk_tile_i`` through the history's
+tile compare to ``lk_ovr_states_o``.
 
 What each run leaves out, besides the rest of the chip:
 
@@ -1124,6 +1132,10 @@ What each run leaves out, besides the rest of the chip:
 - ``ds_count`` is the depth stage's passed-sample counters, performance
   strobes and tile release. The forward stage with its read data register,
   the sample lanes, the result FIFO and the stage control are left out.
+- ``tile_hist`` is the tile cache's state history: the write-back records,
+  the reservation overrides and the lookup limit. The slots and slot groups,
+  the fill path with its decoder, the evict path with its encoder, the banks
+  and every macro of the unit are left out.
 - ``clear_mul`` is the clear engine's shift-and-add multiplier. The walk
   with its buffer register files, the tile engine and the write path are
   left out, which is nearly all of the unit.
@@ -1137,8 +1149,8 @@ Reduced and submodule results
 
 The figures are those printed by ``syn/pnr_check.py`` for each run, on two
 cores each. ``meta_maint`` ran alongside ``ds_count`` and then
-``clear_mul``, on a machine shared with other jobs, so the run times are
-only a rough guide.
+``clear_mul``, and every run shared the machine with other jobs, so the run
+times are only a rough guide.
 
 .. list-table::
    :header-rows: 1
@@ -1147,24 +1159,29 @@ only a rough guide.
      - ``sb_table``
      - ``meta_maint``
      - ``ds_count``
+     - ``tile_hist``
      - ``clear_mul``
    * - Standard cells after layout
      - 14,008
      - 4,033
      - 3,346
+     - 12,074
      - 705
    * - Cell area (um2)
      - 2,680
      - 313
      - 385
+     - 1,831
      - 77
    * - Utilization
      - 48.8 percent
      - 11.0 percent
      - 53.6 percent
+     - 46.5 percent
      - 51.4 percent
    * - Macros
      - 8
+     - 0
      - 0
      - 0
      - 0
@@ -1172,43 +1189,52 @@ only a rough guide.
      - +540.2, 0.0
      - +278.5, 0.0
      - +877.1, 0.0
+     - +80.9, 0.0
      - +1,202.1, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +33.7, 0.0
      - +93.8, 0.0
      - +18.8, 0.0
+     - +24.8, 0.0
      - +44.7, 0.0
    * - Recovery WNS and TNS, WC (ps)
      - +1,682.9, 0.0
      - +2,060.9, 0.0
      - +1,732.9, 0.0
+     - +1,780.4, 0.0
      - +2,023.1, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +67.1, 0.0
      - +6.8, 0.0
      - +8.6, 0.0
+     - +47.8, 0.0
      - +1.0, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +730.2, 0.0
      - +606.6, 0.0
      - +1,247.5, 0.0
+     - +495.9, 0.0
      - +1,397.2, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +6.4, 0.0
      - +51.8, 0.0
      - +44.3, 0.0
+     - +35.2, 0.0
      - +49.2, 0.0
    * - Recovery WNS and TNS, BC (ps)
      - +1,886.0, 0.0
      - +2,076.2, 0.0
      - +1,911.4, 0.0
+     - +1,956.4, 0.0
      - +2,055.7, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +30.0, 0.0
      - +9.4, 0.0
      - +16.1, 0.0
+     - +21.5, 0.0
      - +12.2, 0.0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1217,18 +1243,22 @@ only a rough guide.
      - 13,239 and 0
      - 5,087 and 0
      - 3,168 and 0
+     - 11,366 and 0
      - 648 and 0
    * - Run time
      - 59 min
      - 14 min
      - 9 min
+     - 44 min
      - 6 min
    * - Peak memory
      - 4.59 GB
      - 2.87 GB
      - 1.62 GB
+     - 4.25 GB
      - 1.13 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1255,9 +1285,8 @@ the unit's ``synth_stat.txt`` from ``make synth``.
 - Metadata cache. ``cz_meta_tag`` (24,750 cells), ``cz_meta_miss`` (26,861,
   plus 11,857 in its write-back FIFO) and ``cz_meta_exec`` (61,256) in the
   unit run are above the budget, and none of them has a size parameter.
-- Tile cache. The state history (``cz_tile_hist``, 11,533 cells) is run
-  as ``tile_hist``. A slot group (``cz_tile_slot_group``, 13,911 cells)
-  and the bank pipelines were not run for lack of time.
+- Tile cache. A slot group (``cz_tile_slot_group``, 13,911 cells) and the
+  bank pipelines were not run for lack of time.
 - Codec. The smallest block the format functions accept is 4 by 4 samples
   of 16 bits (8 bits leave no bits for a QUARTER residual), as in the
   formal proofs. At that size the encoder has 36,012 cells and the decoder
