@@ -1101,6 +1101,12 @@ after the whole units.
        ``cz_clear``
      - 505
      - 45 percent
+   * - ``clear_walk``
+     - clear engine
+     - ``cz_clear_walk``
+     - none
+     - 12,253, with 6 ``fakeregfile_32x46``
+     - 45 percent
 
 A submodule's ports get the chip's port budgets (30 percent of the cycle on
 each side for setup, 5 percent for hold). Inside the unit a port meets a
@@ -1139,6 +1145,9 @@ What each run leaves out, besides the rest of the chip:
 - ``clear_mul`` is the clear engine's shift-and-add multiplier. The walk
   with its buffer register files, the tile engine and the write path are
   left out, which is nearly all of the unit.
+- ``clear_walk`` is the clear engine's layer walk with its buffer. The tile
+  engine, the write path with its FIFOs and the multiplier are left out. It
+  has no result yet (see below).
 
 We checked the reduced parameters of ``sb_table`` by elaborating the table
 at 64 entries in Verilator and running its elaboration checks, which passed.
@@ -1298,5 +1307,11 @@ the unit's ``synth_stat.txt`` from ``make synth``.
   lane (``cz_ds_lane``, 897 cells) has no reset flop, so it cannot pass
   the check for the same reason as the codec stages.
 - Clear engine. The layer walk (``cz_clear_walk``, 12,253 cells with 6
-  ``fakeregfile_32x46``) was not run for lack of time. The tile engine
-  (``cz_clear_tile``, 58,982 cells in the unit run) is above the budget.
+  ``fakeregfile_32x46``) is the ``clear_walk`` row of the table. Its first
+  run was stopped at the end of the time available, after the first pass
+  of detailed routing (3,802 violations left for the router's repair
+  passes, 4.68 GB peak), so it has no result. No earlier step failed, and
+  after global routing the flow's repair found no setup or hold violation
+  (1,833 hold violations after CTS were repaired with 1,611 buffers). The
+  tile engine (``cz_clear_tile``, 58,982 cells in the unit run) is above
+  the budget.
