@@ -1054,10 +1054,10 @@ Reduced and submodule runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The units above 40,000 cells are laid out at reduced parameters or as one of
-their submodules. Routing memory grows quickly with size (about 18 GB for
-60,000 cells and 7.7 GB for 23,000), so we size these runs at 8,000 to
-15,000 cells in synthesis where a suitable piece exists. The runs are rows
-of the same Makefile table (``PNR_RUNS_REDUCED``), with the same
+their submodules. Routing memory grows quickly with size (7.73 GB for the
+23,077 cells of ``hiz``), so we kept every run below 15,000 cells in
+synthesis, and every finished run peaked below 5 GB. The runs are rows of
+the same Makefile table (``PNR_RUNS_REDUCED``), with the same
 configuration, SDC and check as the whole units, and ``make pnr`` runs them
 after the whole units.
 
