@@ -1136,13 +1136,13 @@ The export unit has 4,224 ports. At 45 percent its die edge had 3,556 pin
 positions, so pin placement stopped, and at 25 percent the edge is about a
 third longer.
 
-Every run is a whole unit at its shipped parameters, so a run leaves out
-only the rest of the chip: the wires between units, the reset synchronizer
-and its buffer tree up to the unit's pin, and the clock tree above the unit.
-A unit's ports keep the chip's port budgets. The tile cache (1.1 M cells),
-the clear engine, the scoreboard, the metadata cache, the depth stage and
-the codecs (96,000 to 270,000 cells) have no layout run yet. They need
-reduced parameters or runs of their submodules.
+Every run in this table is a whole unit at its shipped parameters, so a run
+leaves out only the rest of the chip: the wires between units, the reset
+synchronizer and its buffer tree up to the unit's pin, and the clock tree
+above the unit. A unit's ports keep the chip's port budgets. The tile cache
+(1.1 M cells), the clear engine, the scoreboard, the metadata cache, the
+depth stage and the codecs (96,000 to 270,000 cells) are laid out only in
+pieces, described under "Reduced and submodule runs" below.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1282,8 +1282,8 @@ Runs that did not finish
   second run has not finished.
 - ``axi`` (``make pnr RUN=axi``) has not been run. Its routing is expected
   to need about 15 GB, so it runs alone.
-- The units above 40,000 cells other than ``axi`` have no reduced or
-  submodule runs.
+- The runs of pieces of the units above 40,000 cells that did not finish
+  or were not run are listed under "Reduced and submodule runs".
 
 Reduced and submodule runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
