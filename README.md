@@ -123,6 +123,11 @@ collected in `build/metrics.txt`).
 | Layout of `hiz` at 2,222 ps, RTL before the lookup stamp of the state history: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
 | Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
+| Layout of `sb_table` (the scoreboard's entry table at 64 of its 256 entries): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +540.2, +33.7, +1,682.9, +67.1 ps; BC +730.2, +6.4, +1,886.0, +30.0 ps | `make pnr RUN=sb_table` |
+| Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +278.5, +93.8, +2,060.9, +6.8 ps; BC +606.6, +51.8, +2,076.2, +9.4 ps | `make pnr RUN=meta_maint` |
+| Layout of `ds_count` (the depth stage's counters): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +877.1, +18.8, +1,732.9, +8.6 ps; BC +1,247.5, +44.3, +1,911.4, +16.1 ps | `make pnr RUN=ds_count` |
+| Layout of `tile_hist` (the tile cache's state history): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +80.9, +24.8, +1,780.4, +47.8 ps; BC +495.9, +35.2, +1,956.4, +21.5 ps | `make pnr RUN=tile_hist` |
+| Layout of `clear_mul` (the clear engine's multiplier at its instance widths): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +1,202.1, +44.7, +2,023.1, +1.0 ps; BC +1,397.2, +49.2, +2,055.7, +12.2 ps | `make pnr RUN=clear_mul` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 150 of 155, 5 waived | `make coverage` |
@@ -229,6 +234,17 @@ M09 and M34 of the mutant table equivalent.
   been run. The detailed router of `cmd` was stopped by the kernel for lack of
   memory at 12.8 GB while other jobs ran, and it has not been run again.
   `axi` has not been run.
+- The units above 40,000 cells are laid out only in pieces (`sb_table`,
+  `meta_maint`, `ds_count`, `tile_hist`, `clear_mul`; synthesis notes,
+  "Reduced and submodule runs"). Each leaves out the rest of its unit, and
+  its ports get the chip's port budgets in place of its neighbours inside
+  the unit. `make pnr RUN=clear_walk` was stopped after the first detailed
+  routing pass and has no result. The codecs have no layout run, because
+  the smallest block the format accepts (4 x 4, 16 bits) gives 36,012 cells
+  in the encoder and 18,470 in the decoder, and their stage modules have no
+  reset, which the layout check requires. The scoreboard's visit records, a
+  tile slot group, the depth stage's forward stage and the rest of the
+  metadata cache and the clear engine were not laid out.
 - The power figure (`make power`) has no clock tree, wires or macro power,
   which the synthesized netlists and the macros' liberty views do not have.
   OpenSTA ignores the clock's toggle count, so clock gating enters as each
