@@ -213,9 +213,9 @@ M09 and M34 of the mutant table equivalent.
   `own_done_b_current`. The fill proof's harness numbers each slot's
   allocations on their own, which the simulation checker no longer does,
   because that numbering let a write to the wrong slot pass whenever both
-  slots had been allocated equally often. The harness was not changed. The HiZ proof covers one tile, not
-  forwarding or widening by earlier tiles. The Q-channel rules are checked by
-  assertions in simulation, not by a proof.
+  slots had been allocated equally often. The harness was not changed. The
+  HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
+  Q-channel rules are checked by assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - The whole chip netlist has not run the top-level test, and the tile
