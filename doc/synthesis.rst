@@ -1097,7 +1097,7 @@ Runs
      - Hold buffer limit and margin
    * - ``hiz``
      - ``cz_hiz``
-     - 23,077
+     - 23,253
      - defaults
      - 45 percent
      - 20 percent, 0 ps
@@ -1163,15 +1163,15 @@ units.
      - ``pwr``
      - ``join``
    * - Standard cells after layout
-     - 25,775
+     - 26,034
      - 348
      - 19,357
    * - Cell area (um2)
-     - 3,422
+     - 3,467
      - 35
      - 2,523
    * - Utilization
-     - 48.4 percent
+     - 48.5 percent
      - 55.9 percent
      - 58.9 percent
    * - Macros
@@ -1179,35 +1179,35 @@ units.
      - 0
      - 1
    * - Setup WNS and TNS, WC (ps)
-     - +488.5, 0.0
+     - +517.2, 0.0
      - +309.2, 0.0
      - +509.5, 0.0
    * - Hold WNS and TNS, WC (ps)
-     - +35.9, 0.0
+     - +48.1, 0.0
      - +35.3, 0.0
      - +31.2, 0.0
    * - Recovery WNS and TNS, WC (ps)
-     - +1,717.0, 0.0
+     - +1,779.4, 0.0
      - +1,968.9, 0.0
      - +1,829.3, 0.0
    * - Removal WNS and TNS, WC (ps)
-     - +81.1, 0.0
+     - +101.0, 0.0
      - +20.3, 0.0
      - +105.7, 0.0
    * - Setup WNS and TNS, BC (ps)
-     - +712.4, 0.0
+     - +708.9, 0.0
      - +381.9, 0.0
      - +997.2, 0.0
    * - Hold WNS and TNS, BC (ps)
-     - +44.6, 0.0
+     - +44.7, 0.0
      - +28.0, 0.0
      - +9.6, 0.0
    * - Recovery WNS and TNS, BC (ps)
-     - +1,924.9, 0.0
+     - +1,945.2, 0.0
      - +2,025.3, 0.0
      - +1,976.6, 0.0
    * - Removal WNS and TNS, BC (ps)
-     - +38.8, 0.0
+     - +47.7, 0.0
      - +26.0, 0.0
      - +49.1, 0.0
    * - Router DRC violations
@@ -1215,15 +1215,15 @@ units.
      - 0
      - 0
    * - Routed and unrouted nets
-     - 25,647 and 0
+     - 25,903 and 0
      - 313 and 0
      - 19,677 and 0
    * - Run time
-     - 131 min
+     - 88 min
      - 2 min
      - 49 min
    * - Peak memory
-     - 7.73 GB
+     - 8.01 GB
      - 0.99 GB
      - 5.42 GB
    * - Check
@@ -1231,13 +1231,11 @@ units.
      - pass
      - pass
 
-The ``hiz`` layout steps were run with a configuration equal to the
-``hiz`` row (the same ``syn/config.mk``, 45 percent utilization, a
-density margin of 0.20 and the same reset constraints), before the hold
-repair settings existed, from the RTL as it was before the 8-bit lookup
-stamp was carried through HiZ. Its corner report
-and check were then made with the two commands that ``make pnr RUN=hiz``
-runs after the flow. It has to be run again on the current RTL. The ``pwr``
+The ``hiz`` column is a run of ``make pnr RUN=hiz`` on the current RTL,
+from the tree with the hold repair buffer limit and before the hold margin
+setting existed, whose default of 0 ps is the flow's own. An earlier run on
+the RTL before the lookup stamp was carried through HiZ also passed (25,775
+cells, WC setup +488.5 ps, BC hold +44.6 ps). The ``pwr``
 column is a run of ``make pnr RUN=pwr PNR_CORES=2`` on the current RTL, with
 the hold repair wrapper passing the default limit of 20 percent. Its
 figures differ slightly from an earlier run on the RTL before the
@@ -1261,7 +1259,7 @@ the 20 ps hold margin.
 
 The worst removal paths of every run go through the hold buffers that the
 flow put on the reset net. In ``hiz`` the recovery paths arrive about
-700 ps after the clock edge at WC.
+700 ps after the clock edge at WC (earlier run).
 
 The worst setup path of ``pwr`` is a gated clock. The SDC gives the
 ``unit_clk_o`` ports the output budget of every port, so the falling edge of

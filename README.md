@@ -120,7 +120,7 @@ collected in `build/metrics.txt`).
 | Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none (netlist of the previous `make synth` run, before the state history's lookup limit and the scoreboard's pass limit; not rerun) | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes | `make gate-smoke GATE_RTL_UNITS=tile` |
-| Layout of `hiz` at 2,222 ps, RTL before the lookup stamp of the state history: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.5, +35.9, +1,717.0, +81.1 ps; BC +712.4, +44.6, +1,924.9, +38.8 ps | `make pnr RUN=hiz` |
+| Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +517.2, +48.1, +1,779.4, +101.0 ps; BC +708.9, +44.7, +1,945.2, +47.7 ps | `make pnr RUN=hiz` |
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
 | Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
 | Layout of `sb_table` (the scoreboard's entry table at 64 of its 256 entries): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +540.2, +33.7, +1,682.9, +67.1 ps; BC +730.2, +6.4, +1,886.0, +30.0 ps | `make pnr RUN=sb_table` |
@@ -225,15 +225,13 @@ M09 and M34 of the mutant table equivalent.
   `make gate-smoke GATE_RTL_UNITS=tile` passes with every other unit as gates.
   `make gate-reset` (18.3 GB in iverilog) has not been rerun on the current
   chip netlist; it passed on the netlist of the previous synthesis run.
-- Layout (`make pnr`) has passed whole for `pwr` and `join` on the current
-  RTL. `join` needs a hold repair limit of 80 % of its instances and a 20 ps
-  repair margin, because every input feeds its FIFO registers directly (see
-  the synthesis notes). `hiz` passed on the RTL before the state history's
-  lookup stamp and has not passed on the current RTL. `export` stopped in pin
-  placement at 45 % utilization (4,224 pins), and its run at 25 % has not
-  been run. The detailed router of `cmd` was stopped by the kernel for lack of
-  memory at 12.8 GB while other jobs ran, and it has not been run again.
-  `axi` has not been run.
+- Layout (`make pnr`) has passed whole for `hiz`, `pwr` and `join`. `join`
+  needs a hold repair limit of 80 % of its instances and a 20 ps repair
+  margin, because every input feeds its FIFO registers directly (see the
+  synthesis notes). `export` stopped in pin placement at 45 % utilization
+  (4,224 pins), and its run at 25 % has not been run. The detailed router of
+  `cmd` was stopped by the kernel for lack of memory at 12.8 GB while other
+  jobs ran, and it has not been run again. `axi` has not been run.
 - The units above 40,000 cells are laid out only in pieces (`sb_table`,
   `meta_maint`, `ds_count`, `tile_hist`, `clear_mul`; synthesis notes,
   "Reduced and submodule runs"). Each leaves out the rest of its unit, and
