@@ -563,6 +563,10 @@ ports that its top level does not connect.
      - Verilator 16.5 min, 3.3 GB; C++ by hand, 19.5 min (1,788 s
        processor time, two jobs), 0.93 GB; run 1.3 s
    * - ``make gate-reset``
+     - current, whole chip, platform's models
+     - passed, no X on any control output in 32 cycles
+     - iverilog 2.9 min, 18.2 GB; vvp 2.1 min, 6.5 GB
+   * - ``make gate-reset``
      - previous, whole chip, platform's models
      - passed, no X on any control output in 32 cycles
      - iverilog 3 min, 18.3 GB; vvp 2.5 min, 6.6 GB
@@ -579,7 +583,7 @@ one by one with ``make -f Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_SLOW=-O0`` and
 ran the test with the plusargs of ``gate-smoke``. ``gate-smoke`` now
 compiles file by file after Verilator has exited.
 
-After the release the control outputs read ``axi_r_ready_o``,
+After the release the control outputs of both netlists read ``axi_r_ready_o``,
 ``axi_b_ready_o``, ``sh_ret_ready_o``, ``qaccept_no`` and ``apb_pready_o``
 high and the others low. To see that the reset check can fail we ran it
 once on a copy of the tile stand-in with ``idle_o`` X, and ``qactive_o`` was
@@ -596,9 +600,6 @@ What was not run
   A build with the tile cache alone as gates (1,083,120 cells) would need
   about 9 GB and was not started either, so the tile cache's netlist has
   run no top-level test.
-- ``gate-reset`` on the current netlist, which needs 18.3 GB in iverilog
-  and did not fit beside the layout runs. Its result above is that of the
-  previous netlist.
 - ``gate-smoke`` on a netlist with a planted fault, so the test's
   sensitivity on gates rests on the cell comparison and on the RTL
   mutation runs.
