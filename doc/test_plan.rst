@@ -1397,13 +1397,28 @@ limit, so the row remains a known survivor.
   further 20 minutes (3.5 minutes of processor time), when the run was
   stopped.
 
-Row M10 left the table when compression changed its line in ``cz_clear``
-(the clear engine's write request now also takes the tile worker's writes).
-Row M36 left it when the decoder's correction stopped using
-``cz_ddpcm_prefix``, and that module was removed. Row M23 left it when the
-slot table's hit reduction moved into slot groups, so its line is gone.
-The scoreboard, codec and power controller rows (M31 to M42) were drawn in
-the landing where their own tests first passed.
+Rows M10, M23 and M36 were taken out of the table when their lines changed
+and are back with their original faults, each on the line that now does its
+job. The table listed none of them as a survivor or a waiver when it left.
+
+- M10 inverts the walk-state term of the clear engine's write request in
+  ``cz_clear``. The line now also takes the tile worker's writes.
+- M23 inverts the hit condition of the slot number reduction in
+  ``cz_tile_slots``. It first stood on the per-slot match of the slot table
+  and followed the slot number to the group reduction when the slots moved
+  into groups. Row M43 puts the same fault on the per-slot reduction inside
+  ``cz_tile_slot_group``, where the original line's job is done now.
+- M36 negates the lane comparison that decides which residuals of row 0
+  enter the QUARTER decoder's prefix sums in ``cz_ddpcm_dec_corr``. It first
+  stood on the add-or-pass choice of the Kogge-Stone levels in
+  ``cz_ddpcm_prefix``, which the correction no longer uses.
+
+``scripts/mutants.py run --only M10,M23,M36,M43`` killed all four (78 to
+99 s each). One further row was rewritten in place: M41 keeps its fault
+(``||`` to ``&&`` between the enable and the APB select) on the gate enable
+of ``cz_pwr``, whose last term changed from the reset to ``run_q``. No row
+was redrawn. The scoreboard, codec and power controller rows (M31 to M42)
+were drawn in the landing where their own tests first passed.
 
 Row M34 (reset value of the returned flags in ``cz_sb_table``) is proved
 equivalent by ``dv/formal/mutants/M34.sby``. The config first checks that

@@ -367,6 +367,10 @@ def run(args):
         print(f"known survivor {row['id']}: {row['waiver'][len('known:'):].strip()}")
     for row, status in bad:
         print(f"mutant {row['id']} {status}: {row['old']}  ->  {row['new']}")
+    killed = sum(1 for _, s, _ in outcome if s == "killed")
+    proved = sum(1 for _, s, _ in outcome if s == "equivalent")
+    print(f"{len(outcome)} rows: {killed} killed, {proved} proved equivalent, "
+          f"{len(waived)} waived, {len(known)} known survivors, {len(bad)} other")
     if len(waived) > 2:
         print("more than two waived survivors")
         bad.append((None, "waivers"))
