@@ -87,10 +87,13 @@ functional check fails the target, a missed figure does not.
 The full-size run peaks at 2.4 GB of host memory, most of it the reference
 model's buffer of one entry per written sample. The AXI memory model keeps
 64-byte lines, because one entry per byte would have needed several more
-gigabytes. Up to the end of the frame the full-size run took about 10
-minutes of CPU time, the 1,024 run about 3 minutes and ``scene_small`` 35
-seconds. In ``make test`` the whole ``scene_window`` run, image check
-included, took 80 to 89 s of CPU time.
+gigabytes. The full-size run took 1,102 s of CPU time and 1,111 s of wall
+time, about 10 minutes up to the end of the frame and the rest in DECOMPRESS
+and the image check, and its largest resident set was 2,445,812 kB. Its
+trace split took 15 s more. Up to the end of the frame the 1,024 run took
+about 3 minutes of CPU time and ``scene_small`` 35 seconds. In ``make test``
+the whole ``scene_window`` run, image check included, took 80 to 89 s of CPU
+time.
 
 Results
 -------
@@ -104,8 +107,7 @@ strobed beats wrote for it (one for QUARTER, two for HALF, four for RAW). A
 write-back burst that spans several blocks of a row carries beats with no
 strobes for the blocks whose format holds fewer chunks than the row's index.
 Those beats write no chunk, and they have a row of their own, so the tile
-write figures add up to the tile stream writes. The ``full`` column is from
-a run made before the split was added.
+write figures add up to the tile stream writes.
 
 .. list-table::
    :header-rows: 1
@@ -148,13 +150,13 @@ a run made before the split was added.
      - 0.013
    * - Tile stream writes of QUARTER, HALF and RAW blocks
      -
-     - not measured
+     - 0.725, 0.622, 0.358
      - 0.725, 0.639, 0.325
      - 0.728, 0.638, 0.331
      - 0.159, 0.804, 5.087
    * - Tile stream write beats with no strobes
      -
-     - not measured
+     - 0.010
      - 0.011
      - 0.010
      - 0.044
@@ -178,13 +180,13 @@ a run made before the split was added.
      - 1,277,697
    * - Frame cycles
      -
-     - 3,947,170
+     - 3,982,012
      - 304,150
      - 1,087,808
      - 364,130
    * - Samples per clock over the frame
      -
-     - 13.88
+     - 13.76
      - 14.04
      - 13.70
      - 3.51
@@ -195,12 +197,21 @@ seed are unchanged. Its rate is low because every port sees random
 backpressure.
 
 The traffic target is missed at every size. At full size the frame moves
-131,323,840 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample.
+131,323,904 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample.
 A fully covered 4x tile written once as four QUARTER blocks costs exactly 1.0
 byte per sample, so the excess comes from partial visits, edge blocks, fills
 and metadata, as split below. Both layers of the full scene
 have 842 triangles, like ``scene_small``, because the generator scales the
 square sides with the width.
+
+The full-size run passed. The model checked every HiZ answer and pass mask
+of the frame (90,943,074 checks without an error), and after DECOMPRESS of
+both layers the image check compared 29,548,800 values per layer (every
+depth word, stencil byte and metadata entry) without a mismatch. The whole
+test ran 13,104,943 cycles, 3,982,012 of them the frame. The ``1024`` run
+passed with an image check of 16,809,984 values without a mismatch (its
+DECOMPRESS took 2.8 million cycles), and the ``small`` run passed with the
+figures of ``make test``.
 
 Where the bytes go
 ------------------
@@ -236,7 +247,7 @@ unchanged too, and ``traffic_write_depth_unstrobed`` gives those beats alone.
      - 66,524
      - 10,411
    * - Tile write-backs, bytes and bursts per write-back
-     - 240,873, 390.2, 1.14
+     - 240,872, 390.2, 1.14
      - 65,758, 387.0, 1.13
      - 9,145, 851.3, 1.85
    * - Tile fills, bytes and bursts per fill
@@ -244,7 +255,7 @@ unchanged too, and ``traffic_write_depth_unstrobed`` gives those beats alone.
      - 15,846, 461.8, 1.26
      - 7,695, 854.5, 1.91
    * - Depth reads after an ACCEPT, after a FINE (bytes per sample)
-     - 0.132, 0.394
+     - 0.131, 0.394
      - 0.125, 0.366
      - 0.793, 4.350
    * - Reads of CLEARED blocks or beyond the stored format
@@ -260,7 +271,7 @@ unchanged too, and ``traffic_write_depth_unstrobed`` gives those beats alone.
      - 0.082, none
      - 1.698, none
    * - Write beats with no strobes
-     - not measured
+     - 0.010
      - 0.010
      - 0.044
    * - Stencil surface reads and writes
@@ -268,14 +279,14 @@ unchanged too, and ``traffic_write_depth_unstrobed`` gives those beats alone.
      - none
      - none
    * - Metadata line reads, of lines in the surface
-     - 69,874 of 14,400
+     - 69,873 of 14,400
      - 19,377 of 4,096
      - 256 of 256
 
 These numbers point at the following levers, largest first.
 
 - Nearly every tile visit ends in its own write-back. At full size there
-  are 240,873 write-backs for 243,694 tiles that were not rejected, because
+  are 240,872 write-backs for 243,694 tiles that were not rejected, because
   with triangles in random order the 64 tiles of the cache are evicted before
   a later triangle comes back to them. A visit carries 225 samples on average
   and its write-back costs 390 bytes, which is 1.72 bytes per sample on its
@@ -347,37 +358,63 @@ the same (``floor_bytes_per_sample_changed_blocks``).
 .. list-table::
    :header-rows: 1
 
-   * - Bytes per fine-tested sample (``scene_window``)
-     - Measured
-     - Floor
+   * - Bytes per fine-tested sample
+     - ``window`` measured
+     - ``window`` floor
+     - ``full`` measured
+     - ``full`` floor
    * - Tile stream reads
      - 0.506
      - 0.493
+     - 0.526
+     - 0.512
    * - Tile stream writes
      - 1.700
      - 1.666 (1.651 without unchanged blocks)
+     - 1.715
+     - 1.679 (1.662 without unchanged blocks)
    * - Metadata, clear and query streams
      - 0.107
      - 0.107
+     - 0.155
+     - 0.155
    * - All streams (target at most 1.0)
      - 2.314
      - 2.266 (2.252 without unchanged blocks)
+     - 2.396
+     - 2.346 (2.329 without unchanged blocks)
 
-The figures were measured by ``make perf PERF_SCENE=window`` on seed 1. Of
-the 75,116 blocks written back, 48,369 were written QUARTER, 21,320 HALF and
-5,427 RAW. Every QUARTER block is best QUARTER, and no HALF or RAW block holds
-a block that the QUARTER rule accepts. Of the RAW blocks the search found two
-planes for 792. The frame also has 1,478 write beats with no strobes (47,296
-bytes, 0.011 bytes per sample), which the measured figure includes and the
-floor does not. The design is 2.1 % above the floor, so the encoder and the
+The ``window`` figures were measured by ``make perf PERF_SCENE=window`` and
+the ``full`` ones by ``make perf``, both on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Blocks written back
+     - ``window``
+     - ``full``
+   * - QUARTER, HALF, RAW
+     - 48,369, 21,320, 5,427
+     - 620,478, 266,394, 76,620
+   * - RAW blocks for which the search found two planes
+     - 792
+     - 11,193
+   * - Write beats with no strobes
+     - 1,478 (47,296 bytes)
+     - 17,706 (566,592 bytes)
+
+On both scenes every QUARTER block is best QUARTER, and no HALF or RAW block
+holds a block that the QUARTER rule accepts. The beats with no strobes (0.011
+bytes per sample on the window and 0.010 at full size) are in the measured
+figure and not in the floor.
+The design is 2.1 % above the floor on both scenes, so the encoder and the
 fills leave little to gain. The floor itself is 2.3 times the target, because
 it keeps the visits of the run, and nearly every visit ends in its own
 write-back. The target of at most 1.0 stays, and it stays a listed miss.
 
 On the other scenes ``make perf PERF_SCENE=1024`` gives a floor of 2.309
 against 2.357 measured, and ``make perf PERF_SCENE=small`` a floor of 10.859
-against 11.278. The full scene's floor was not measured, because
-``make perf`` at full size was not run again.
+against 11.278.
 
 Power
 -----
@@ -553,19 +590,8 @@ its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
 Not run
 -------
 
-- The image check of the ``full`` run. Its DECOMPRESS took longer than the
-  400,000 cycles that the test then allowed for the final FLUSH, so the run
-  stopped there with an error, after the figures above and after every HiZ
-  answer and pass mask of the frame had been checked without an error. The
-  test now waits as long as for the frame. The rerun had not ended when
-  these notes were written. With the longer wait the ``1024`` run passed,
-  with the same figures and an image check of 16,809,984 values without a
-  mismatch (its DECOMPRESS took 2.8 million cycles), and so did the
-  ``small`` run, with the figures of ``make test``.
 - Power with the clock tree, wires and placement, which the synthesized
   netlists do not have, and of the macros, whose liberty views carry no
   power.
-- The traffic floor of the full scene. ``make perf`` at full size takes
-  about 10 CPU minutes with 2.4 GB of memory, and we did not run it again.
 - The DRAM energy per frame, which needs a DRAM model that the project does
   not have.
