@@ -33,7 +33,7 @@ module cz_tile_fill_formal
     input logic                                          dec_res_ready_i
 );
 
-  localparam int unsigned GenWidth = 2;
+  localparam int unsigned GenWidth = $clog2(Slots + 1);
   localparam int unsigned CountWidth = 6;
   localparam int unsigned IndexWidth = $clog2(QueueDepth);
 
@@ -138,6 +138,12 @@ module cz_tile_fill_formal
   // ===========================================================================
   // A slot is reallocated only with no part outstanding, as the slot table
   // guarantees, and every job belongs to the slot's allocation at its push.
+  // Allocations are numbered in one sequence over all slots, so a number
+  // carried for one slot never matches the current number of another. The
+  // counter is narrow, so it skips the numbers that slots still hold when it
+  // wraps. At reset every slot holds an allocation numbered by its index.
+  gen_t allocs_q;
+  gen_t alloc_gen;
   gen_t [Slots-1:0] gen_q;
   gen_t [Slots-1:0] gen_now;
   count_t [Slots-1:0] parts_q;
@@ -150,20 +156,35 @@ module cz_tile_fill_formal
   assign job_parts = count_t'(job_i.read_blocks != '0) + count_t'(job_i.sten_read) +
       count_t'((job_i.clear_blocks != '0) || job_i.sten_clear);
 
+  // Next number not held by any slot
+  always_comb begin
+    logic held_number;
+    alloc_gen = allocs_q + gen_t'(1);
+    for (int unsigned k = 0; k < Slots; k++) begin
+      held_number = 1'b0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (gen_q[s] == alloc_gen) held_number = 1'b1;
+      end
+      if (held_number) alloc_gen = alloc_gen + gen_t'(1);
+    end
+  end
+
   always_comb begin
     parts_total = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
       parts_total = parts_total + parts_q[s];
-      gen_now[s]  = gen_q[s] + gen_t'(realloc_i && realloc_slot_i == slot_t'(s));
+      gen_now[s]  = (realloc_i && realloc_slot_i == slot_t'(s)) ? alloc_gen : gen_q[s];
     end
   end
 
   always_ff @(posedge clk_i) begin
     surface_q <= surface_i;
     if (!rst_ni) begin
-      gen_q   <= '0;
+      allocs_q <= gen_t'(Slots - 1);
+      for (int unsigned s = 0; s < Slots; s++) gen_q[s] <= gen_t'(s);
       parts_q <= '0;
     end else begin
+      if (realloc_i) allocs_q <= alloc_gen;
       gen_q <= gen_now;
       for (int unsigned s = 0; s < Slots; s++) begin
         parts_q[s] <= parts_q[s] + (job_push && job_i.slot == slot_t'(s) ? job_parts : '0) -
@@ -317,19 +338,47 @@ module cz_tile_fill_formal
   end
 
   // ===========================================================================
+  // SLOTS THE BANK WRITES NAME
+  // ===========================================================================
+  // The slot whose row and bank a write hits, from the slot placement, or
+  // Slots when no slot of the harness lives there
+  function automatic slot_t bank_slot(msaa_e msaa, row_t row, bank_t bank);
+    slot_t named;
+    bank_mask_t banks;
+    named = slot_t'(Slots);
+    for (int unsigned s = 0; s < Slots; s++) begin
+      banks = slot_banks(msaa, slot_t'(s));
+      if (slot_row(msaa, slot_t'(s)) == row && banks[bank]) named = slot_t'(s);
+    end
+    return named;
+  endfunction
+
+  slot_t [NumBanks-1:0] fdw_slot;
+  slot_t [NumBanks-1:0] cdw_slot;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      fdw_slot[b] = bank_slot(surface_i.msaa, fdw_row, bank_t'(b));
+      cdw_slot[b] = bank_slot(surface_i.msaa, cdw_row, bank_t'(b));
+    end
+  end
+
+  // ===========================================================================
   // PROPERTIES
   // ===========================================================================
   always_comb begin
     if (rst_ni) begin
       // Bank writes go to the allocation their job was pushed for, after the
       // gather of the slot's old contents
-      if ((fdw_req & fdw_grant_i) != '0) begin
-        assert (dut.op_slot_q < Slots && op_gen_q == gen_q[dut.op_slot_q]);
-        assert (!gather_pending_i[dut.op_slot_q]);
-      end
-      if ((cdw_req & cdw_grant_i) != '0) begin
-        assert (dut.clr_job.slot < Slots && clr_gen == gen_q[dut.clr_job.slot]);
-        assert (!gather_pending_i[dut.clr_job.slot]);
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (fdw_req[b] && fdw_grant_i[b]) begin
+          assert (fdw_slot[b] < Slots && op_gen_q == gen_q[fdw_slot[b]]);
+          assert (!gather_pending_i[fdw_slot[b]]);
+        end
+        if (cdw_req[b] && cdw_grant_i[b]) begin
+          assert (cdw_slot[b] < Slots && clr_gen == gen_q[cdw_slot[b]]);
+          assert (!gather_pending_i[cdw_slot[b]]);
+        end
       end
 
       // So do failed-fill marks and part completions
@@ -356,6 +405,9 @@ module cz_tile_fill_formal
       assert (dec_count_q <= 2'(DecDepth) && dut.u_decoder.count_q == dec_count_q);
       assert (dut.dec_count_q == 5'(dec_count_q));
       for (int unsigned s = 0; s < Slots; s++) assert (held[s] == parts_q[s]);
+      for (int unsigned s = 0; s < Slots; s++) begin
+        for (int unsigned t = s + 1; t < Slots; t++) assert (gen_q[s] != gen_q[t]);
+      end
       for (int unsigned i = 0; i < QueueDepth; i++) begin
         if (live_dat[i] || live_clr[i] || live_iss[i]) assert (job_shape(entry[i], surface_i.msaa));
       end
@@ -392,6 +444,7 @@ module cz_tile_fill_formal
       if (dut.sten_pend_q) assert (dut.sten_slot_q < Slots && sten_gen_q == gen_q[dut.sten_slot_q]);
       if (dut.op_valid_q) begin
         assert (dut.op_slot_q < Slots && op_gen_q == gen_q[dut.op_slot_q]);
+        assert ((dut.op_banks_q & ~slot_banks(surface_i.msaa, dut.op_slot_q)) == '0);
         if (!dut.op_sten_q && !dut.op_last_q) begin
           if (dec_count_q != '0) begin
             assert (dut.u_decoder.fifo_q[0][SlotWidth+2:3] == dut.op_slot_q && dec_fifo_q[0] == op_gen_q);
@@ -402,7 +455,10 @@ module cz_tile_fill_formal
         end
       end
       if (!dut.dec_fresh_q) assert (dut.stage_full_q[dut.dec_buf_q]);
-      if (dut.cop_active_q) assert (clear_part[dut.clr_ptr_q[IndexWidth-1:0]]);
+      if (dut.cop_active_q) begin
+        assert (clear_part[dut.clr_ptr_q[IndexWidth-1:0]]);
+        assert ((dut.cop_banks_q & ~slot_banks(surface_i.msaa, dut.clr_job.slot)) == '0);
+      end
       if (!dut.it_fresh_q) begin
         assert (dut.dat_ptr_q != dut.wr_ptr_q);
         assert (dut.it_sten_q ? entry[dut.dat_ptr_q[IndexWidth-1:0]].sten_read :
