@@ -688,17 +688,30 @@ a miss queue of two jobs (parameter ``QueueDepth``) and two slots. The
 decoder is cut out. A stand-in (``cz_tile_decoder_cut``) returns the fill
 blocks in order, each once, with free ready and valid and at most three blocks
 inside, and leaves the clear engine's side free. The slot table is replaced by
-a model that numbers each slot's allocations. A slot may be reallocated at any
-time that no part of it is outstanding, which is the slot table's rule above,
-and every job carries the number of its slot's allocation at its push. The
-harness carries that number beside the job through the queue, the staging
-buffers, the decoder, the stencil register and the scatter register. Jobs take
-the shapes the slot table forms, the banks grant only what is requested, and
-the memory returns beats freely. The properties are these.
+a model that numbers the allocations in one sequence over all slots, as the
+simulation checker below does. A slot may be reallocated at any time that no
+part of it is outstanding, which is the slot table's rule above, and every
+job carries the number of its slot's allocation at its push. The harness
+carries that number beside the job through the queue, the staging buffers,
+the decoder, the stencil register and the scatter register. Jobs take the
+shapes the slot table forms, the banks grant only what is requested, and the
+memory returns beats freely.
 
-- Every bank write of the scatter port and of the clear-value port, every
-  failed-fill mark and every part done belongs to the slot's current
-  allocation. Writes wait for the gather of the slot's old contents.
+The allocation counter of the harness is two bits wide. When it wraps it
+skips the numbers that slots still hold, so two slots never hold the same
+number. At reset each slot holds an allocation numbered by its index, because
+the harness accepts jobs for a slot that has not been reallocated.
+
+The properties are these.
+
+- Every bank write of the scatter port and of the clear-value port belongs to
+  the current allocation of the slot whose row and bank it writes. The slot
+  is found from the write's row and each granted bank through the slot
+  placement of ``cz_tile_pkg``, so a write into another slot's row or banks
+  fails even when the engine's own slot register is right. Writes wait for
+  the gather of that slot's old contents.
+- Every failed-fill mark and every part done belongs to the current
+  allocation of the slot it names.
 - Every part done was outstanding, and none is outstanding when the fill
   engine reports empty.
 
@@ -830,20 +843,22 @@ fill engine and the write-back table are empty. On the pinned-victim fault,
 run on past its first error, ``own_victim_unpinned`` failed one clock later,
 at the allocation. ``own_release_held`` checks the datapath's side of
 the interface, which the unit testbench models without faults, so its fault
-is in the datapath and it ran in the top-level tests. The fill harness's
-allocation check of the bank writes failed in the induction step on the
-wrong-slot fault.
+is in the datapath and it ran in the top-level tests.
 
 The fill harness leaves out the decoder's arithmetic, the slot table, the
 banks and the clear engine. Its proof is unbounded (k-induction,
-``smtbmc yices``, depth 1) with the accounting stated as invariants: for each
+``smtbmc yices``, depth 1) with the accounting stated as invariants. For each
 slot, the parts held in queue entries, staging buffers, decoder places, the
 stencil register and the scatter register add up to the harness count, and
-every holder carries its slot's current allocation number. At four jobs and
-four slots the same induction was stopped undecided after 8 minutes at depth
-3 and after 1 to 5 minutes at depths 1 and 2, and abc pdr did not decide it
-within 15 minutes, so ``make formal`` runs two jobs and two
-slots.
+every holder carries its slot's current allocation number. No two slots hold
+the same number, and the banks left in the scatter and clear-value operations
+are banks of the operation's slot. At four jobs and four slots the
+induction was stopped undecided after 8 minutes at depth 3 and after 1 to 5
+minutes at depths 1 and 2, and abc pdr did not decide it within 15 minutes,
+so ``make formal`` runs two jobs and two slots. Those runs were made with an
+earlier harness that numbered each slot's allocations on their own. With the
+present harness the induction at four jobs and four slots (depth 1) was
+stopped undecided after 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -863,10 +878,49 @@ slots.
    * - ``fill``
      - two jobs, two slots, three decoder places
      - k-induction, depth 1
-     - 83 s
+     - 16 s
 
 Each harness was run once on a copy with a planted fault, in bounded mode.
 With the slot table's hit ignored (every reservation allocates), the tag
 uniqueness assertion failed at step 7. With the scatter register taking the
 stencil register's slot instead of the decoded block's, the part accounting
 failed at step 6.
+
+The fill harness was also run on copies of ``cz_tile_fill`` with the planted
+faults below, in the ``fill`` task's prove mode and in bounded mode to 30
+steps, next to the earlier harness that numbered each slot's allocations on
+their own and checked the bank writes at the slot of the scatter register or
+the clear-value job. A prove run that fails in its induction step ends
+undecided, which ``make formal`` counts as a failure. The bounded runs give
+the counterexample from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Earlier harness, prove
+     - This harness, prove
+     - This harness, bounded
+   * - the scatter port writes the row of the other slot
+       (``slot_row(msaa, op_slot_q ^ slot_t'(1))``), a wrong-slot write at 4x
+     - passes
+     - induction fails
+     - bank write allocation and gather checks fail at step 6, also with no
+       reallocation
+   * - the scatter port's done names the other slot
+       (``done_a_slot_o = op_slot_q ^ slot_t'(1)``)
+     - induction fails; bounded, the part count fails at step 5
+     - induction fails
+     - allocation check of the done fails at step 5
+   * - the clear part reported done at every bank grant
+       (``done_b_valid_o = cop_active_q && (cdw_grant_i != '0)``)
+     - induction fails
+     - induction fails
+     - part accounting fails at step 4
+
+To tell the numbering apart from the row check, the row fault was also run in
+bounded mode on this harness with the per-slot numbering put back. With the
+gather input tied low it failed at step 6 on a trace in which slot 0 had been
+reallocated twice and slot 1 once. With reallocation also tied off, so that
+both slots had been allocated equally often, it passed all 30 steps, while
+this harness failed at step 6 under the same constraints.
