@@ -103,8 +103,8 @@ collected in `build/metrics.txt`).
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
 | DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.314 (floor of the formats and cache on the run's visits: 2.266) | `make test`, floor by `make perf PERF_SCENE=window` |
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
-| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.40 | `make perf` |
-| Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.88 | `make perf` |
+| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
+| Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
 | Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the `make synth` run (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 351.8 mW (tile cache 152.3, metadata cache 95.0, scoreboard 71.0); 379.8 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
@@ -182,11 +182,11 @@ M09 and M34 of the mutant table equivalent.
   scene's random order nearly every tile visit that is not rejected ends in
   its own write-back. The floor that the three formats and the 64 KiB cache
   allow on the window's visits, with a perfect encoder and no wasted read, is
-  2.266 (`doc/performance.rst`), so the target is out of reach without reuse
-  between tile visits or a denser format than QUARTER. At full size the
-  frame's HiZ answers and pass masks were checked, but the image check after
-  DECOMPRESS has not completed. The 1,024 x 1,024 run (2.36) passed its full
-  image check.
+  2.266, and 2.346 on the full-size scene's (`doc/performance.rst`), so the
+  target is out of reach without reuse between tile visits or a denser format
+  than QUARTER. At full size every HiZ answer and pass mask of the frame and,
+  after DECOMPRESS, the whole image of both layers (59,097,600 values) were
+  checked without a mismatch.
 - The encoder writes RAW for some blocks that two planes could hold, because
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
@@ -210,11 +210,11 @@ M09 and M34 of the mutant table equivalent.
   assertion has failed on a planted fault in a copy (tile cache notes), but
   `own_victim_unpinned` only one clock after the victim register's own
   checks, and `own_part_once_ab` only in the same clock as
-  `own_done_b_current`. The fill proof's harness numbers each slot's
-  allocations on their own, which the simulation checker no longer does,
-  because that numbering let a write to the wrong slot pass whenever both
-  slots had been allocated equally often. The harness was not changed. The
-  HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
+  `own_done_b_current`. The fill proof numbers allocations in one sequence
+  over all slots and checks each bank write at the slot its row and bank
+  hit. The simulation checker checks bank writes at the slot of the engine's
+  scatter register and of the clear job, not at the row written, so a write
+  into another slot's row passes it. The HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
   Q-channel rules are checked by assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
