@@ -1368,34 +1368,53 @@ request queues cut out, had proved 43 of 67 pieces and left the piece of
 ``err_q`` undecided, because that piece held the response queues and the
 write table without the relation between the copies.
 
-Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) was proved with
-``it_fresh_q`` left unmatched and ``abc pdr`` on every piece, and the same
-config failed when the reset value of ``it_fresh_q`` was changed. The fill
-engine then gained a DDPCM decoder, and pdr no longer decided the decoder's
-wide delay-line pieces within the limit. The decoder now sits in
-``cz_tile_decoder``, which the config cuts out with its ports exposed. No test
-can kill the row, because the register is loaded with the fresh value in the
-first clock after reset and read only once that flag is clear.
+Row M26 (reset value of ``it_s_q`` in ``cz_tile_fill``) is proved equivalent
+by ``dv/formal/mutants/M26.sby`` at the default queue depth of 32, which the
+tile cache uses. No test can kill the row, because the register is loaded
+with the fresh value in the first clock after reset and read only once
+``it_fresh_q`` is clear.
 
-Two further attempts were run on a loaded machine, and neither fits the runner's 600 s
-limit, so the row remains a known survivor.
+The config reads the fill engine and the renamed copy as two tops and turns
+the ``cz_tile_decoder`` instance of each into ports (``expose -evert``). The
+decoder outputs become inputs that both copies share, and its inputs become
+outputs. ``equiv_make`` then matches every signal by name except ``it_s_q``.
+Each matched bit is mapped to an assertion that the two copies agree, and the
+logic that reads it is given the gold value. This loses nothing, because at
+the first clock and signal where the copies differ, every input of that
+signal still agrees, so its own assertion fails. The script checks that all
+31 outputs, the 12 decoder inputs and the 70 registers other than ``it_s_q``
+are compared. With a blacklist of ``it_s_qx``, or one that also names ``cur_s``,
+``it_fresh_q`` or ``fdw_depth_o``, the script stopped on these checks. Logic
+that is the same in both copies then merges, and only the two bits of
+``cur_s`` are left for ``smtbmc bitwuzla``, which proves them by k-induction
+at depth 2. The guard flag ``it_fresh_q`` is matched here, unlike the rule
+above. This is safe because every matched signal stays driven by the gold
+logic in the same model and does not become a free cut point.
 
-- ``M26.eqy`` now also matches the beat position wires (``cur_s`` and its
-  neighbours), so the changed register sits only in small pieces, which
-  ``abc pdr`` proved in 3 to 5 s each. The bank write data ``fdw_depth_o``,
-  where bitwuzla found no answer, is given to pdr without X propagation and
-  was proved in 73 s (135 s in a second run). The run proved 41 of 79 pieces
-  in 15 minutes and then stopped, because sby fails with an internal error
-  when its 60 s piece limit falls inside model preparation, here on the
-  stencil write data ``fdw_sten_o``.
-- ``M26.sby`` puts the fill engine beside the mutated copy in one miter
-  (``cz_tile_fill_miter``), with both copies reading the same free decoder
-  outputs and the decoder's inputs asserted equal, and runs abc signal
-  correspondence ahead of pdr. Model preparation alone took 19 minutes (3.5
-  minutes of processor time), and the network has 47,408 latches and 740,333
-  AND nodes. Signal correspondence on that network had not ended after a
-  further 20 minutes (3.5 minutes of processor time), when the run was
-  stopped.
+Cutting the decoder out is sound. It is the same module with the same reset
+in both copies, and its inputs are asserted equal on every clock, so its state
+and outputs are equal as well. Its inputs come from registers and ports of the
+fill engine only, never from its own outputs in the same clock.
+
+``scripts/mutants.py run --only M26 --jobs 2`` reported the row
+``equivalent`` after 190 s on a loaded machine, of which the ``unit/tile``
+build and run took 105 s and sby 84 s. The same config was run on two copies
+that are not equivalent, and both failed:
+
+- With ``it_fresh_q`` also reset to zero, the base case failed in step 0 on
+  the assertion for ``it_fresh_q``, and sby printed ``DONE (FAIL, rc=2)``.
+- With ``cur_s`` also reading ``it_s_q`` unconditionally, the base case failed
+  in step 1 on ``cur_s`` and ``it_s_d``, with ``DONE (FAIL, rc=2)``.
+
+A third copy, which loads zero into ``op_err_q`` instead of ``sten_fail_q``
+when a stencil operation starts, passed the base case and failed induction on ``op_err_q``, so sby ended with
+``DONE (UNKNOWN, rc=4)``. A fault that needs more than two clocks to show
+therefore ends undecided rather than failed, and the runner reports it as
+``proof-failed``.
+
+The eqy config used before proved 41 of 79 pieces in 15 minutes, and a miter
+of both copies on ``abc scorr`` and pdr took 19 minutes to prepare its model,
+so neither fitted the 600 s limit. Both were removed.
 
 Row M10 left the table when compression changed its line in ``cz_clear``
 (the clear engine's write request now also takes the tile worker's writes).
