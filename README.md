@@ -172,8 +172,8 @@ notes give each property and what its harness leaves out.
 
 Every property but the state history's refill rule also runs as a concurrent
 assertion or a bound checker at full size in `make test`, where the refill
-rule is checked by the reference images. `make mutants` runs the induction miters that prove rows M04,
-M09 and M34 of the mutant table equivalent.
+rule is checked by the reference images. `make mutants` runs the induction proofs that show rows M04,
+M09, M26 and M34 of the mutant table equivalent.
 
 ## Known issues
 
@@ -251,14 +251,9 @@ M09 and M34 of the mutant table equivalent.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
   array, replaces slots by second chance rather than exact LRU, and takes two
   clocks to reserve a tile that needs a slot.
-- One planted fault (M26 in `dv/mutants.tsv`, the reset value of `it_s_q` in
-  the fill engine, loaded in the first clock after reset and read only once a
-  flag is clear) survives its test, and no equivalence proof of it finishes
-  within the runner's 600 s: its eqy config proved 41 of 79 pieces in 15
-  minutes before an sby error, and its sby miter took 19 minutes to prepare
-  its model. `make mutants` reports it as a known survivor. Two more rows are
-  waived. Rows M10, M23 and M36 left the table when their lines changed or
-  their module was removed.
+- Two rows of the mutant table are waived (M12 and M17, whose payload
+  differs only while its valid is low). Every other row is killed by
+  its test or proved equivalent (`make mutants` prints the counts).
 - Five test plan cover points are not sampled and are waived in
   `dv/coverage_waivers.txt`: a Q-channel deny for a queued command and for an
   open draw, and a request during CLEAR, FLUSH and DECOMPRESS.
