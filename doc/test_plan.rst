@@ -1323,15 +1323,15 @@ run then writes the mutated file with its module renamed to ``<name>_gate``
 into the work folder, next to ``gold``, and runs sby there with the same limit.
 A PASS of the miter counts like an eqy PASS.
 
-A proof config reads the module and its submodules with ``CZ_NO_ASSERT``
-defined. Both designs are simulated through one reset cycle and the resulting
-state is written back as initial values (``sim -w``), so the proof starts from
-reset and sees the changed reset value. Flops without reset start at zero in
-both. The changed register and the valid flag that guards it are left
-unmatched, because a matched valid flag becomes a free cut point and would let
-the old value through. Note that a multiplier behind an unmatched register
-(for example the tile index products in ``cz_cmd_tile``) keeps the solver from
-finishing, because its two copies see different operands.
+Every proof in the table is now an sby config. A config reads the module and
+its submodules with ``SYNTHESIS`` or ``CZ_NO_ASSERT`` defined, so the RTL
+assertions stay out of the proof. Flops without reset start at zero in both
+copies. The miters of M04 and M09 assume reset in the first cycle and leave it
+free afterwards, the M34 miter leaves it free throughout, and the M26 config
+writes the state after one reset cycle back as initial values (``sim -w``).
+Note that a multiplier behind an unmatched register (for example the tile
+index products in ``cz_cmd_tile``) keeps the solver from finishing, because
+its two copies see different operands.
 
 Row M04 (reset value of the port tile ``in_tile_q`` in ``cz_cmd_tile``)
 is proved equivalent by the miter ``dv/formal/mutants/M04.sby``, and its
@@ -1387,9 +1387,10 @@ are compared. With a blacklist of ``it_s_qx``, or one that also names ``cur_s``,
 ``it_fresh_q`` or ``fdw_depth_o``, the script stopped on these checks. Logic
 that is the same in both copies then merges, and only the two bits of
 ``cur_s`` are left for ``smtbmc bitwuzla``, which proves them by k-induction
-at depth 2. The guard flag ``it_fresh_q`` is matched here, unlike the rule
-above. This is safe because every matched signal stays driven by the gold
-logic in the same model and does not become a free cut point.
+at depth 2. The guard flag ``it_fresh_q`` is matched too. In an eqy
+partition a matched flag would become a free cut point and let the old value
+through, but here every matched signal stays driven by the gold logic in the
+same model.
 
 Cutting the decoder out is sound. It is the same module with the same reset
 in both copies, and its inputs are asserted equal on every clock, so its state
@@ -1407,8 +1408,8 @@ that are not equivalent, and both failed:
   in step 1 on ``cur_s`` and ``it_s_d``, with ``DONE (FAIL, rc=2)``.
 
 A third copy, which loads zero into ``op_err_q`` instead of ``sten_fail_q``
-when a stencil operation starts, passed the base case and failed induction on ``op_err_q``, so sby ended with
-``DONE (UNKNOWN, rc=4)``. A fault that needs more than two clocks to show
+when a stencil operation starts, passed the base case and failed induction
+on ``op_err_q``, so sby ended with ``DONE (UNKNOWN, rc=4)``. A fault that needs more than two clocks to show
 therefore ends undecided rather than failed, and the runner reports it as
 ``proof-failed``.
 
