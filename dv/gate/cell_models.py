@@ -461,7 +461,8 @@ def cell_model(cell):
             if kind in group.attrs:
                 assert_edge, release_edge, pin, active = edge_of(group.attrs[kind], kind)
                 asynchronous.append((kind, value, assert_edge, release_edge, pin, active))
-        events = " or ".join([f"{clock_edge} {clock_pin}"] + [f"{a[2]} {a[4]}" for a in asynchronous])
+        events = " or ".join([f"{clock_edge} {clock_pin}"]
+                             + [f"{a[2]} {a[4]}" for a in asynchronous])
         release = None
         if len(asynchronous) == 2:
             both = group.attrs.get("clear_preset_var1")
@@ -556,8 +557,8 @@ def latch_lines(latch, state, rename=None):
     def on_nets(text):
         return NAME_RE.sub(lambda match: rename.get(match.group(0), match.group(0)), text)
 
-    return ["  always_latch begin", f"    if ({on_nets(latch.enable)}) {state} = {on_nets(latch.data)};",
-            "  end"]
+    load = f"    if ({on_nets(latch.enable)}) {state} = {on_nets(latch.data)};"
+    return ["  always_latch begin", load, "  end"]
 
 
 NAME_RE = re.compile(r"(?<![\w'$\\])[A-Za-z_][A-Za-z0-9_]*")
