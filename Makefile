@@ -358,8 +358,8 @@ GATE_SMOKE_RTL = $(if $(GATE_RTL_UNITS),$(shell printf '%s\n' $(shell grep -hv '
 	$(foreach unit,$(GATE_RTL_ORDER),$(if $(filter $(unit),$(GATE_RTL_UNITS)),$(GATE_RTL_FILES_$(unit)))) \
 	| awk '!seen[$$0]++'),rtl/pkg/cz_pkg.sv)
 # gate-smoke reads the netlist with every cell instance replaced by its model
-# (GATE_SMOKE_MODELLED), and the models as modules for the clock gates of the
-# units taken from the RTL.
+# and the nets between cells folded into expressions (GATE_SMOKE_MODELLED),
+# and the models as modules for the clock gates of the units taken from the RTL.
 GATE_MODEL_WORK := $(GATE_WORK)/cells
 GATE_MODELS := $(GATE_MODEL_WORK)/cells.v
 GATE_SMOKE_MODELLED := $(GATE_WORK)/smoke_netlist.v
@@ -376,10 +376,12 @@ GATE_TB_DROP = $(foreach unit,$(GATE_GATE_UNITS),$(GATE_BINDS_$(unit)))
 # Verilator reports as MULTIDRIVEN. A unit's port that the netlist leaves open
 # is reported as PINMISSING, and gate-smoke fails on it, because it means the
 # netlist and the RTL read with it differ.
-# The C++ is compiled after Verilator has exited, so that its memory is free.
+# The C++ is compiled after Verilator has exited, so that its memory is free,
+# and in functions of at most 1,000 statements, which compile in less time and
+# memory than Verilator's default.
 GATE_VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-MULTIDRIVEN -Wwarn-PINMISSING --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	-DCZ_ASAP7_MACROS -DCZ_ASAP7_CELLS
+	--output-split-cfuncs 1000 -DCZ_ASAP7_MACROS -DCZ_ASAP7_CELLS
 GATE_BUILD_JOBS ?= 2
 
 .PHONY: gate gate-netlist gate-reset gate-smoke-netlist gate-cells gate-smoke

@@ -447,7 +447,11 @@ listed by the flow's ``LIB_FILES``). They are not committed, because they are
 derived from the PDK.
 
 - A combinational cell is one continuous assignment of its output pin's
-  ``function``.
+  ``function``. The liberty files give the OA, AOI, XOR and XNOR cells as
+  sums of products, which read some pins more than once, so the script
+  writes every function in a form that reads each pin once where there is
+  one (``(A1 | A2) & B`` for ``OA21x2``, ``A ^ ~B`` for ``XNOR2x2``).
+  ``MAJx2`` has no such form and keeps its sum of products.
 - A flop is an ``always_ff`` on the edge of ``clocked_on`` that loads
   ``next_state``, with ``clear`` and ``preset`` as asynchronous inputs.
   ``DFFASRHQNx1`` has both and gets two ``always`` processes instead. While
@@ -458,19 +462,36 @@ derived from the PDK.
   ``ENA | SE``, taken from its ``statetable``, and ``GCLK`` is ``CLK & IQ``
   from its ``state_function``.
 
-The netlist that Verilator reads is rewritten as well. The script replaces
-every cell instance by the body of its model, with the pins replaced by the
-connected nets and the state named after the instance
-(``build/gate/smoke_netlist.v``). Verilator inlines module instances one at
-a time, and on the scoreboard's netlist that step took 490 of the 653
-seconds of verilation. On the rewritten netlist the whole verilation took
-138 seconds at 1.12 GB. The module form is kept for the clock gates
-of the units taken from the RTL.
+The netlist that Verilator reads is rewritten as well
+(``build/gate/smoke_netlist.v``). The script replaces every cell instance by
+its model, with the pins replaced by the connected nets and the state named
+after the instance. Verilator inlines module instances one at a time, and on
+the scoreboard's netlist that step took 490 of the 653 seconds of
+verilation. Verilator's memory grows with the nets it declares and the
+statements and tokens it reads, so the rewrite also folds the netlist where
+that is exact.
+
+- A net that exactly one combinational or data input reads is written into
+  that input's expression and is not declared, up to 24 cells deep. A net
+  that only copies another net or a flop's state is written as that net.
+  Nets read by a clock, reset or latch pin, port nets and nets read by unit
+  or macro instances stay declared nets, so every process is still
+  sensitive to a net.
+- The flops of one cell type on the same clock and reset nets share
+  processes of at most 64 flops.
+- Only the parentheses that precedence needs are written, and the
+  netlist's attributes are left out.
+
+On the whole chip 1,384,145 of the 1,700,673 cell outputs are folded. The
+module form of the models is kept for the clock gates of the units taken
+from the RTL.
 
 ``make gate-cells`` checks every used cell in Icarus against the platform's
 model, independently of the design. Each cell's platform model, our module
-and a rewritten single instance on escaped, indexed nets (as the netlists
-have them) run side by side.
+and a rewritten single instance run side by side. The single instance is a
+small netlist of the cell on escaped, indexed nets (as the netlists have
+them) joined to the ports by plain assignments, and it goes through the same
+rewrite, so its nets are folded as the nets between cells are.
 
 - A combinational cell gets every input combination. All three outputs must
   be equal and known.
@@ -483,52 +504,154 @@ A cell fails on any mismatch, and a cell with no result fails as well, so
 ``gate-smoke`` does not start. Only the values 0 and 1 are compared. The
 models need no X behavior in Verilator, which has none, and the check from
 X stays with ``gate-reset`` and the platform's models. To see that the
-comparison can fail we ran it on four altered copies of the models. An
-``AO21x1`` module with an OR in place of its AND failed 2 of 8
-combinations, the ``ICGx1`` module's latch open while ``CLK`` is high gave
-587 mismatches, ``DFFASRHQNx1`` without its second process gave 497, and
-the rewritten ``XOR2x2`` instance with its output inverted failed 4 of 4
-combinations.
-
-Verilator time and memory
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We verilated single units' netlists of the previous chip netlist (see
-below) on their own, with ``verilator --cc`` and the Verilator flags of
-``gate-smoke``, then ``make -j 2 OPT_FAST=-O1 OPT_SLOW=-O0``, on a machine
-shared with a chip synthesis and layout runs. Memory is the peak resident size of the largest
-process.
+comparison can fail we ran it on altered copies of the models written for
+the whole chip, and once with a copy of the script.
 
 .. list-table::
    :header-rows: 1
 
-   * - Netlist
-     - Cells
-     - Verilator, cells as module instances
-     - Verilator, rewritten netlist
-     - C++ compile of the rewritten netlist
-   * - ``hiz``
-     - 23,077
-     - 20 s, 0.39 GB
-     - 13 s, 0.18 GB
-     - 42 s processor time, 0.35 GB
-   * - ``cmd``
-     - 36,744
-     - 50 s, 0.69 GB
-     - 31 s, 0.33 GB
-     - 102 s processor time, 0.38 GB
-   * - ``sb``
-     - 144,695
-     - 577 s, 2.43 GB
-     - 138 s, 1.12 GB
-     - 308 s processor time, 0.54 GB
+   * - Altered copy
+     - Result
+   * - ``AO21x1`` module with an OR in place of its AND
+     - failed 2 of 8 combinations
+   * - ``ICGx1`` module with its latch open while ``CLK`` is high
+     - 587 mismatches
+   * - ``DFFASRHQNx1`` module without its second process
+     - 497 mismatches
+   * - rewritten ``XOR2x2`` instance with its output inverted
+     - failed 4 of 4 combinations
+   * - rewritten ``DFFASRHQNx1`` instance without its second process
+     - 497 mismatches
+   * - rewritten ``OA21x2`` instance without its parentheses
+     - failed 2 of 8 combinations
+   * - rewritten ``XNOR2x2`` instance written as an XOR
+     - failed 4 of 4 combinations
+   * - the script writing no parentheses at all, on the 64 cells of the
+       build with ``hiz`` as gates
+     - 11 of 64 cells failed
 
-Verilator's memory grows with the cells at about 8 kB per cell, and most
-of it is taken while the netlist is read and linked. Hierarchical
-verilation does not lower that peak, because its first run reads the whole
-design. The scoreboard with three hierarchical blocks (``--hierarchical``)
-took 12 minutes and 1,111 s of processor time at a peak of 1.18 GB, more
-than the flat build.
+The folding between cells was also checked by simulation. We built the
+``hiz`` netlist rewritten one statement per cell (the previous rewrite) and
+rewritten as above side by side in Verilator (flops started at 0), held
+reset for four cycles and drove random inputs for 20,000 cycles. Every
+output agreed in every cycle, and so did those of the scoreboard's netlist
+in the same run. With one term of an output flop's folded input inverted in
+the second copy, ``rsv_o`` differed first in cycle 5. A first altered copy,
+with a term of a FIFO storage flop's input changed, was not caught in the
+20,000 cycles, so the random run samples the folding and does not prove it.
+
+Verilator time and memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured where Verilator's memory goes on single units' netlists of the
+current chip netlist, each verilated on its own with ``verilator --cc
+--stats`` and the Verilator flags of ``gate-smoke``. Memory is the peak
+resident size. With one statement per cell, the scoreboard's netlist held
+0.71 GB once it was read, of a 1.09 GB peak, and linking, scoping and the
+DFG passes took most of the rest. Heaptrack on the ``hiz`` netlist showed
+one 48-byte allocation for about every token read and 160 to 184 bytes for
+every syntax-tree node, and the linking and scoping passes grow with the
+declared nets. We therefore cut the declared nets, the processes and the
+tokens, one step at a time. The intermediate steps were tried with scripts
+on the rewritten netlist, which were not kept, and the last row is
+``cell_models.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scoreboard netlist (143,788 cells)
+     - Verilator
+     - Read only (``--debug-exit-parse``)
+   * - one statement per cell
+     - 110 s, 1.09 GB
+     - 0.71 GB
+   * - the same with ``-fno-dfg``
+     - 102 s, 1.06 GB
+     -
+   * - the same with ``-O0``
+     - 85 s, 1.34 GB
+     -
+   * - attributes left out
+     -
+     - 0.70 GB
+   * - escaped names replaced by short ones
+     -
+     - 0.68 GB
+   * - single-reader nets and copies folded
+     - 82 s, 0.79 GB
+     - 0.55 GB
+   * - folded, and all flops on a clock in one process
+     - 70 s, 1.21 GB
+     - 0.48 GB
+   * - folded, processes of 1,024 flops
+     - 73 s, 0.91 GB
+     -
+   * - folded, processes of 64 flops (16 flops gave the same)
+     - 68 s, 0.71 GB
+     -
+   * - ``cell_models.py``, also with read-once functions and no
+       unneeded parentheses
+     - 44 s, 0.56 GB
+     - 0.32 GB
+
+One process for all flops on a clock made Verilator's expand step grow by
+0.49 GB, which processes of 64 flops avoid. On the ``hiz`` netlist (23,253
+cells) the cells as module instances took 21 s at 0.38 GB, 23 s at 0.49 GB
+with Verilator's ``no_inline_module`` metacomment in every cell model and
+the same 0.38 GB with ``--inline-mult 1``. One statement per cell took 11 s
+at 0.18 GB and ``cell_models.py`` 4.6 s at 0.10 GB. The tile cache's bank
+module (183,688 cells with its RAM wrappers) took 102 s at 0.73 GB, or
+3.9 kB per cell.
+
+In ``gate-smoke`` the testbench and the units taken from the RTL are built
+as well. The first two rows ran the Verilator command of ``gate-smoke`` with
+``--stats`` added, and the last is ``make gate-smoke``, whose figures for one
+statement per cell are those of its earlier run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GATE_RTL_UNITS``
+     - Cells as gates
+     - One statement per cell
+     - ``cell_models.py``
+   * - all nine units
+     - 11,306
+     - 40 s, 0.46 GB
+     - 37 s, 0.43 GB
+   * - every unit but ``sb``
+     - 155,094
+     - 146 s, 1.55 GB
+     - 99 s, 0.83 GB
+   * - ``tile``
+     - 617,601
+     - 13.3 min, 4.9 GB
+     - 4.5 min, 2.28 GB
+
+The build with every unit but ``sb`` reached 0.93 GB with ``-fno-dfg``, so
+the DFG passes stay on. With ``--hierarchical`` and a ``hier_block``
+metacomment in the netlist's ``cz_sb`` module, Verilator stopped with
+"Unsupported: --lib-create with --timing and delays", because each block is
+built as a library with the testbench's options. Its first run, which reads
+and links the whole design, peaked at 0.61 GB before that. Verilator gives
+every block's run all the source files, so each of them reads the whole
+netlist again, and hierarchical verilation cannot bring the peak below that
+of reading it.
+
+The C++ compile of the build with every unit but ``sb`` (``make -f
+Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_SLOW=-O0``) took 813 s of processor time at
+0.60 GB with Verilator's default functions, and 649 s at 0.43 GB with
+``--output-split-cfuncs 1000``, which ``gate-smoke`` now passes. The two
+compiles overlapped for part of the time, so their wall times (7.4 and 6.0
+minutes) compare less well. Both binaries passed ``smoke`` in 0.48 s. On
+the ``tile`` build the compile took 1,677 s at 0.97 GB with the default
+functions and 1,146 s at 0.70 GB with the smaller ones, in runs at
+different loads. ``--output-split`` stays at its default.
+
+Taking the scoreboard from its netlist instead of its RTL added 2.8 kB per
+cell with ``cell_models.py``, against 7.5 kB with one statement per cell.
+Between the builds with every unit but ``sb`` and with ``tile`` the peak
+grew by 1.45 GB for 462,507 cells, or 3.1 kB per cell.
 
 Runs
 ~~~~
@@ -537,7 +660,8 @@ The last runs gave these results. The current chip netlist is that of
 ``make synth`` on this RTL (1,700,789 cells). The previous one (1,714,215
 cells) was built from the RTL before its last two changes, and a
 gate-level build reads it only with that RTL, because the current RTL has
-ports that its top level does not connect.
+ports that its top level does not connect. The 393,000-cell build used the
+rewrite with one statement per cell.
 
 .. list-table::
    :header-rows: 1
@@ -549,12 +673,12 @@ ports that its top level does not connect.
    * - ``make gate-cells``
      - current, whole chip, 76 cell types in 1,700,673 instances
      - all 76 models match the platform's models
-     - 2.1 min, 0.47 GB
+     - 1.8 min, 0.47 GB
    * - ``make gate-smoke GATE_RTL_UNITS=tile``
      - current, top level and every unit but the tile cache, 617,669 cells
      - ``smoke`` passed, 3 checks, 4,367 cycles
-     - Verilator 13.3 min, 4.9 GB; C++ 21.6 min (2,249 s processor time,
-       two jobs), 1.1 GB; run 1.7 s
+     - Verilator 4.5 min, 2.28 GB; C++ 9.6 min (1,146 s processor time,
+       two jobs), 0.70 GB; run 0.8 s
    * - ``make gate-smoke GATE_RTL_UNITS="tile clear meta"``, with the RTL
        of the previous netlist
      - previous, top level, ``sb``, ``ds``, ``axi``, ``cmd``, ``hiz`` and
@@ -575,13 +699,13 @@ ports that its top level does not connect.
      - passed
      - iverilog 1.3 min, 6.6 GB; vvp 1 min, 2.4 GB
 
-The two ``gate-smoke`` builds ran on a machine loaded to about ten jobs on
-eight cores, so their times are long. The 393,000-cell build ran with
-``--build-jobs 2``, which puts the generated C++ into two files. We stopped
-their compile after 11 minutes at 2.5 GB each, compiled the generated files
-one by one with ``make -f Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_SLOW=-O0`` and
-ran the test with the plusargs of ``gate-smoke``. ``gate-smoke`` now
-compiles file by file after Verilator has exited.
+The ``gate-smoke`` builds ran on a machine shared with layout runs and
+loaded to about ten jobs on eight cores, so their times are long. The
+393,000-cell build ran with ``--build-jobs 2``, which puts the generated C++
+into two files. We stopped its compile after 11 minutes at 2.5 GB, compiled
+the generated files one by one with ``make -f Vtb_top.mk -j 2 OPT_FAST=-O1
+OPT_SLOW=-O0`` and ran the test with the plusargs of ``gate-smoke``.
+``gate-smoke`` now compiles file by file after Verilator has exited.
 
 After the release the control outputs of both netlists read ``axi_r_ready_o``,
 ``axi_b_ready_o``, ``sh_ret_ready_o``, ``qaccept_no`` and ``apb_pready_o``
@@ -592,14 +716,16 @@ X from the fourth cycle after the release on (29 of 32 cycles failed).
 What was not run
 ~~~~~~~~~~~~~~~~
 
-- ``gate-smoke`` on the whole chip. The builds above need about 8 kB of
-  Verilator memory per cell, so the 1,700,789 cells need about 13 to 15
-  GB and, at the rate of the 617,669-cell build, about 40 minutes of
-  verilation and more than an hour of C++ processor time. The layout runs
-  take up to 12 GB of the machine's 24 GB, so the build was not started.
-  A build with the tile cache alone as gates (1,083,120 cells) would need
-  about 9 GB and was not started either, so the tile cache's netlist has
-  run no top-level test.
+- ``gate-smoke`` on the whole chip. It adds the tile cache's 1,083,072
+  cells to the ``tile`` build and drops the tile cache's RTL. At 3.1 kB per
+  cell Verilator's peak would be about 5.7 GB, and at the 3.9 kB per cell
+  of the bank module alone about 6.5 GB. At the rate of the ``tile`` build
+  the verilation would take about 12 minutes and the C++ compile about 55
+  minutes of processor time. The layout runs take up to 16 GB of the
+  machine's 24 GB, so the build was not started. A build with the tile
+  cache alone as gates (1,094,378 cells) would need about 3.8 GB, and no
+  more than 4.5 GB, and was not started either, so the tile cache's
+  netlist has run no top-level test.
 - ``gate-smoke`` on a netlist with a planted fault, so the test's
   sensitivity on gates rests on the cell comparison and on the RTL
   mutation runs.
