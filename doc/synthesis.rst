@@ -1289,55 +1289,69 @@ units.
      - ``hiz``
      - ``pwr``
      - ``join``
+     - ``cmd``
    * - Standard cells after layout
      - 26,034
      - 348
      - 19,357
+     - 48,162
    * - Cell area (um2)
      - 3,467
      - 35
      - 2,523
+     - 6,116
    * - Utilization
      - 48.5 percent
      - 55.9 percent
      - 58.9 percent
+     - 51.6 percent
    * - Macros
      - 0
      - 0
+     - 1
      - 1
    * - Setup WNS and TNS, WC (ps)
      - +517.2, 0.0
      - +309.2, 0.0
      - +509.5, 0.0
+     - +181.6, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +48.1, 0.0
      - +35.3, 0.0
      - +31.2, 0.0
+     - +25.0, 0.0
    * - Recovery WNS and TNS, WC (ps)
      - +1,779.4, 0.0
      - +1,968.9, 0.0
      - +1,829.3, 0.0
+     - +1,167.8, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +101.0, 0.0
      - +20.3, 0.0
      - +105.7, 0.0
+     - +189.0, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +708.9, 0.0
      - +381.9, 0.0
      - +997.2, 0.0
+     - +539.1, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +44.7, 0.0
      - +28.0, 0.0
      - +9.6, 0.0
+     - +0.6, 0.0
    * - Recovery WNS and TNS, BC (ps)
      - +1,945.2, 0.0
      - +2,025.3, 0.0
      - +1,976.6, 0.0
+     - +1,653.5, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +47.7, 0.0
      - +26.0, 0.0
      - +49.1, 0.0
+     - +71.7, 0.0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1345,15 +1359,19 @@ units.
      - 25,903 and 0
      - 313 and 0
      - 19,677 and 0
+     - 46,907 and 0
    * - Run time
      - 88 min
      - 2 min
      - 49 min
+     - 83 min
    * - Peak memory
      - 8.01 GB
      - 0.99 GB
      - 5.42 GB
+     - 12.73 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1369,6 +1387,12 @@ figures differ slightly from an earlier run on the RTL before the
 out-of-reset flag (347 cells, WC removal +2.5 ps), and we cannot separate
 the effect of that flop from that of the core count. The ``join`` column is
 its third run, the first with both hold repair settings of the table.
+The ``cmd`` column is its second run, ``make pnr RUN=cmd PNR_CORES=5``
+on the current RTL. The first run came through CTS and global routing, and
+the kernel stopped its detailed routing for lack of memory at 12.8 GB while
+other jobs ran. The second run had the machine to itself during detailed
+routing, whose 10,220 violations after the first iteration were down to 0
+after the last, and its largest process held 13.3 GB.
 
 The ``join`` run passed at its third attempt. The first run stopped in
 CTS. After the clock tree was built, 2,400 endpoints missed hold or removal,
@@ -1399,12 +1423,6 @@ Runs that did not finish
 - ``export`` (``make pnr RUN=export``) stopped in pin placement at 45
   percent utilization (``PPL-0024``, 4,224 pins for 3,556 positions). The
   run at 25 percent has not finished.
-- ``cmd`` (``make pnr RUN=cmd``) has not finished. The first run came
-  through CTS (2,958 hold buffers within the 20 percent limit) and global
-  routing, and the kernel stopped its detailed routing for lack of memory
-  at 12.8 GB, in the second of the router's iterations (10,220 violations
-  after the first). The other jobs on the 24 GB machine held the rest. A
-  second run has not finished.
 - ``axi`` (``make pnr RUN=axi``) has not been run. Its routing is expected
   to need about 15 GB, so it runs alone.
 - The runs of pieces of the units above 40,000 cells that did not finish
