@@ -10,6 +10,10 @@ module cz_tile_fill_check
     input logic clk_i,
     input logic rst_ni,
 
+    // Surface mode and gathers of the slot table
+    input msaa_e             msaa_i,
+    input logic  [Slots-1:0] gathering_i,
+
     // Allocations of the slot table
     input logic  alloc_i,
     input slot_t alloc_slot_i,
@@ -31,8 +35,10 @@ module cz_tile_fill_check
     input slot_t                     op_slot_i,
     input slot_t                     clr_slot_i,
     input bank_mask_t                fdw_req_i,
+    input row_t                      fdw_row_i,
     input bank_mask_t                fdw_grant_i,
     input bank_mask_t                cdw_req_i,
+    input row_t                      cdw_row_i,
     input bank_mask_t                cdw_grant_i,
     input logic                      done_a_valid_i,
     input slot_t                     done_a_slot_i,
@@ -109,6 +115,57 @@ module cz_tile_fill_check
   end
 
   // ===========================================================================
+  // SLOTS THE BANK WRITES HIT
+  // ===========================================================================
+  // The placement is inverted directly instead of searched. A slot takes one
+  // row and, below it in the slot number, the bank bits that pick its banks
+  // (none at 4x, bank bit 2 at 2x, bank bits 2:1 at 1x).
+  function automatic slot_t bank_slot(msaa_e msaa, row_t row, bank_t bank);
+    case (msaa)
+      MSAA_4X: return slot_t'(row);
+      MSAA_2X: return slot_t'({row, bank[2]});
+      default: return slot_t'({row, bank[2:1]});
+    endcase
+  endfunction
+
+  // The slot found must exist and map back to the row and bank through the
+  // package placement, which keeps the inversion above in step with it
+  function automatic logic slot_placed(msaa_e msaa, slot_t slot, row_t row, bank_t bank);
+    logic exists;
+    bank_mask_t banks;
+    exists = int'(slot) < Slots && slot < num_slots(msaa);
+    banks  = slot_banks(msaa, slot);
+    return exists && slot_row(msaa, slot) == row && banks[bank];
+  endfunction
+
+  bank_mask_t fdw_write;
+  bank_mask_t fdw_unplaced;
+  bank_mask_t fdw_stale;
+  bank_mask_t fdw_ungathered;
+  bank_mask_t cdw_write;
+  bank_mask_t cdw_unplaced;
+  bank_mask_t cdw_stale;
+  bank_mask_t cdw_ungathered;
+  slot_t fdw_slot[NumBanks];
+  slot_t cdw_slot[NumBanks];
+
+  assign fdw_write = fdw_req_i & fdw_grant_i;
+  assign cdw_write = cdw_req_i & cdw_grant_i;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      fdw_slot[b] = bank_slot(msaa_i, fdw_row_i, bank_t'(b));
+      fdw_unplaced[b] = !slot_placed(msaa_i, fdw_slot[b], fdw_row_i, bank_t'(b));
+      fdw_stale[b] = op_gen_q != gen_q[fdw_slot[b]];
+      fdw_ungathered[b] = gathering_i[fdw_slot[b]];
+      cdw_slot[b] = bank_slot(msaa_i, cdw_row_i, bank_t'(b));
+      cdw_unplaced[b] = !slot_placed(msaa_i, cdw_slot[b], cdw_row_i, bank_t'(b));
+      cdw_stale[b] = clr_gen != gen_q[cdw_slot[b]];
+      cdw_ungathered[b] = gathering_i[cdw_slot[b]];
+    end
+  end
+
+  // ===========================================================================
   // CHECKS
   // ===========================================================================
   `CZ_ASSERT(own_decoder_order, dec_pop_i |-> dec_gen_q.size() != 0)
@@ -116,6 +173,12 @@ module cz_tile_fill_check
              (fdw_req_i & fdw_grant_i) != '0 |-> op_gen_q == gen_q[op_slot_i])
   `CZ_ASSERT(own_clear_write_current,
              (cdw_req_i & cdw_grant_i) != '0 |-> clr_gen == gen_q[clr_slot_i])
+  `CZ_ASSERT(own_fill_bank_placed, (fdw_write & fdw_unplaced) == '0)
+  `CZ_ASSERT(own_fill_bank_current, (fdw_write & fdw_stale) == '0)
+  `CZ_ASSERT(own_fill_bank_gathered, (fdw_write & fdw_ungathered) == '0)
+  `CZ_ASSERT(own_clear_bank_placed, (cdw_write & cdw_unplaced) == '0)
+  `CZ_ASSERT(own_clear_bank_current, (cdw_write & cdw_stale) == '0)
+  `CZ_ASSERT(own_clear_bank_gathered, (cdw_write & cdw_ungathered) == '0)
   `CZ_ASSERT(own_fill_error_current,
              ferr_valid_i |-> (sten_load_i ? sten_gen_q : dec_gen) == gen_q[ferr_slot_i])
   `CZ_ASSERT(own_done_a_current, done_a_valid_i |-> op_valid_i && op_gen_q == gen_q[done_a_slot_i])
