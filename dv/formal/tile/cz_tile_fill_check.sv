@@ -120,6 +120,7 @@ module cz_tile_fill_check
   // The placement is inverted directly instead of searched. A slot takes one
   // row and, below it in the slot number, the bank bits that pick its banks
   // (none at 4x, bank bit 2 at 2x, bank bits 2:1 at 1x).
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic slot_t bank_slot(msaa_e msaa, row_t row, bank_t bank);
     case (msaa)
       MSAA_4X: return slot_t'(row);
@@ -127,13 +128,14 @@ module cz_tile_fill_check
       default: return slot_t'({row, bank[2:1]});
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The slot found must exist and map back to the row and bank through the
   // package placement, which keeps the inversion above in step with it
   function automatic logic slot_placed(msaa_e msaa, slot_t slot, row_t row, bank_t bank);
     logic exists;
     bank_mask_t banks;
-    exists = int'(slot) < Slots && slot < num_slots(msaa);
+    exists = int'(slot) < Slots && (SlotWidth + 1)'(slot) < num_slots(msaa);
     banks  = slot_banks(msaa, slot);
     return exists && slot_row(msaa, slot) == row && banks[bank];
   endfunction
