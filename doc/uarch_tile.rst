@@ -722,6 +722,27 @@ the allocations in one sequence over all slots, so a write or a completion
 that carries one slot's number and names another slot fails even when both
 slots have been allocated equally often.
 
+Like the harness, the checker finds the slot of every granted bank of the
+scatter and clear-value ports from the row the port drives and the bank, at
+the surface's sample count. It does not search the 256 slots for it. A slot
+takes one row, and the bank bits that select its banks sit below the row in
+the slot number, so the slot is the row with those bank bits appended (none
+at 4x, bank bit 2 at 2x, bank bits 2 and 1 at 1x). Each granted bank is
+checked as follows.
+
+- The slot found maps back to the row and bank through ``slot_row`` and
+  ``slot_banks`` and is below the mode's slot count (``own_fill_bank_placed``,
+  ``own_clear_bank_placed``). At full size every row and bank belongs to a
+  slot, so these two fail only when the inversion above and the package
+  placement disagree.
+- The slot carries the allocation number of the job being written
+  (``own_fill_bank_current``, ``own_clear_bank_current``).
+- The slot's gather is not pending (``own_fill_bank_gathered``,
+  ``own_clear_bank_gathered``).
+
+The checks at the slot of the scatter register and of the clear-value job
+(``own_fill_write_current``, ``own_clear_write_current``) are kept.
+
 Each simulation checker was run on copies of the repository with one
 planted fault each, a deliberate test bug that is never part of the product.
 The table gives the fault, the test that ran on the copy and the first
@@ -762,11 +783,12 @@ numbered allocations in one sequence.
        before when it takes a decoded block (``op_slot_q <= dec_out_user.slot``
        removed), so the block is written with a stale slot number
      - ``unit/tile``
-     - ``own_fill_write_current``
+     - ``own_fill_bank_current``, ``own_fill_write_current``
    * - ``cz_tile_fill``: the clear-value port reads the job at the data
        pointer (``queue_q[dat_ptr_q]`` for ``queue_q[clr_ptr_q]``)
      - ``unit/tile``
-     - ``own_clear_write_current``, ``own_done_b_current``
+     - ``own_clear_bank_current``, ``own_clear_write_current``,
+       ``own_done_b_current``
    * - ``cz_tile_fill``: a failed stencil fill is marked on the slot of the
        decode stage (``ferr_slot_o = dec_info.slot``)
      - ``unit/tile``
@@ -822,6 +844,37 @@ numbered allocations in one sequence.
      - ``smoke``, ``random_draws`` (seed 1)
      - ``own_release_held`` (in ``smoke`` with ``group_release_valid``,
        ``group_release_pinned`` and ``ctx_release_needs_tile``)
+   * - ``cz_tile_fill``: the scatter port writes the row of the other slot
+       (``fdw_row_o = slot_row(msaa, op_slot_q ^ slot_t'(1))``), a wrong-slot
+       write at 4x
+     - ``unit/tile``, ``miss_stream_4x``
+     - ``own_fill_bank_current``
+   * - ``cz_tile_fill``: the clear-value port writes the row of the other slot
+       (``cdw_row_o = slot_row(msaa, clr_job.slot ^ slot_t'(1))``)
+     - ``unit/tile``
+     - ``own_clear_bank_current``
+   * - ``cz_tile_fill``: the scatter port writes without waiting for the
+       slot's gather (``fdw_req_o = op_valid_q ? op_banks_q : '0``)
+     - ``backpressure``, ``fill_error`` (seed 1)
+     - ``own_fill_bank_gathered``
+
+The last three rows were run with the bank checks at the slot of the row
+and bank. The two wrong-row faults were also run with the checker as it was
+before those checks, and no checker assertion failed. ``unit/tile`` then
+failed at its read check in clock 88 on both, and ``miss_stream_4x`` passed
+on both. With the bank checks the wrong-row clear fault still passes
+``miss_stream_4x``. Neither ``unit/tile`` nor ``miss_stream_4x`` has a fill
+write wait for a gather (the cover point ``fill_wait_gather`` is not hit in
+them), so the gather fault ran in ``backpressure`` and ``fill_error``, where
+it is hit. Run on past their first errors, the three faults failed no other
+checker assertion. The testbench then failed its read check in ``unit/tile``
+and found image mismatches in ``backpressure`` and ``fill_error``, while
+``miss_stream_4x`` still reported a pass.
+
+The stale scatter slot and the clear port at the data pointer were run again
+with the bank checks. Before them, these two faults failed first at
+``own_fill_write_current`` and at ``own_clear_write_current`` with
+``own_done_b_current``. The other rows were not run again.
 
 With the earlier numbering, in which each slot counted its own allocations,
 the first five ``cz_tile_fill`` faults of the table failed elsewhere first:
