@@ -1198,10 +1198,11 @@ stay as they are, and a run can give hold repair more room in two ways:
   layout can take some of that slack back. The check still fails any slack
   below zero.
 
-Only ``join`` departs from the defaults, with a limit of 80 percent and a
-margin of 20 ps. Its inputs feed the output FIFO's registers and the job
-FIFO's register file directly, and its first run stopped in CTS at the
-20 percent limit. Its second run needed 4,003 hold buffers in CTS, about
+``join``, ``export`` and ``axi`` depart from the defaults, with a limit of
+80 percent and a margin of 20 ps. ``export`` and ``axi`` stopped in CTS at
+the 20 percent limit on the same kind of input paths (below). The inputs of
+``join`` feed the output FIFO's registers and the job FIFO's register file
+directly, and its first run stopped in CTS at the 20 percent limit. Its second run needed 4,003 hold buffers in CTS, about
 29 percent of the 13,683 instances placed, and then missed hold at the
 register file's address and write data pins by up to 5.7 ps. We timed that
 run's global routing database with the same per-endpoint sort as the final
@@ -1233,7 +1234,7 @@ Runs
      - 24,036
      - defaults
      - 25 percent
-     - 20 percent, 0 ps
+     - 80 percent, 20 ps
    * - ``cmd``
      - ``cz_cmd``
      - 36,745
@@ -1245,7 +1246,7 @@ Runs
      - 48,500
      - defaults
      - 45 percent
-     - 20 percent, 0 ps
+     - 80 percent, 20 ps
    * - ``join``
      - ``cz_pkt_join``
      - 11,474
@@ -1290,67 +1291,81 @@ units.
      - ``pwr``
      - ``join``
      - ``cmd``
+     - ``export``
    * - Standard cells after layout
      - 26,034
      - 348
      - 19,357
      - 48,162
+     - 35,668
    * - Cell area (um2)
      - 3,467
      - 35
      - 2,523
      - 6,116
+     - 4,122
    * - Utilization
      - 48.5 percent
      - 55.9 percent
      - 58.9 percent
      - 51.6 percent
+     - 31.9 percent
    * - Macros
      - 0
      - 0
      - 1
      - 1
+     - 0
    * - Setup WNS and TNS, WC (ps)
      - +517.2, 0.0
      - +309.2, 0.0
      - +509.5, 0.0
      - +181.6, 0.0
+     - +455.4, 0.0
    * - Hold WNS and TNS, WC (ps)
      - +48.1, 0.0
      - +35.3, 0.0
      - +31.2, 0.0
      - +25.0, 0.0
+     - +98.5, 0.0
    * - Recovery WNS and TNS, WC (ps)
      - +1,779.4, 0.0
      - +1,968.9, 0.0
      - +1,829.3, 0.0
      - +1,167.8, 0.0
+     - +1,860.0, 0.0
    * - Removal WNS and TNS, WC (ps)
      - +101.0, 0.0
      - +20.3, 0.0
      - +105.7, 0.0
      - +189.0, 0.0
+     - +201.0, 0.0
    * - Setup WNS and TNS, BC (ps)
      - +708.9, 0.0
      - +381.9, 0.0
      - +997.2, 0.0
      - +539.1, 0.0
+     - +684.7, 0.0
    * - Hold WNS and TNS, BC (ps)
      - +44.7, 0.0
      - +28.0, 0.0
      - +9.6, 0.0
      - +0.6, 0.0
+     - +45.6, 0.0
    * - Recovery WNS and TNS, BC (ps)
      - +1,945.2, 0.0
      - +2,025.3, 0.0
      - +1,976.6, 0.0
      - +1,653.5, 0.0
+     - +1,990.5, 0.0
    * - Removal WNS and TNS, BC (ps)
      - +47.7, 0.0
      - +26.0, 0.0
      - +49.1, 0.0
      - +71.7, 0.0
+     - +85.1, 0.0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1360,17 +1375,21 @@ units.
      - 313 and 0
      - 19,677 and 0
      - 46,907 and 0
+     - 34,907 and 0
    * - Run time
      - 88 min
      - 2 min
      - 49 min
      - 83 min
+     - 116 min
    * - Peak memory
      - 8.01 GB
      - 0.99 GB
      - 5.42 GB
      - 12.73 GB
+     - 9.95 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1393,6 +1412,12 @@ the kernel stopped its detailed routing for lack of memory at 12.8 GB while
 other jobs ran. The second run had the machine to itself during detailed
 routing, whose 10,220 violations after the first iteration were down to 0
 after the last, and its largest process held 13.3 GB.
+The ``export`` column is its third run, at 25 percent utilization with the
+hold repair settings of ``join``. Its second run, the first at 25 percent,
+placed its 4,224 pins and stopped in CTS at the 20 percent buffer limit
+(5,350 hold buffers, worst hold slack -45.5 ps on the output registers
+``split_q`` and ``round_d``, which its inputs feed through little logic). The
+third run added 8,938 hold buffers in CTS.
 
 The ``join`` run passed at its third attempt. The first run stopped in
 CTS. After the clock tree was built, 2,400 endpoints missed hold or removal,
@@ -1420,11 +1445,12 @@ it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
 Runs that did not finish
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``export`` (``make pnr RUN=export``) stopped in pin placement at 45
-  percent utilization (``PPL-0024``, 4,224 pins for 3,556 positions). The
-  run at 25 percent has not finished.
-- ``axi`` (``make pnr RUN=axi``) has not been run. Its routing is expected
-  to need about 15 GB, so it runs alone.
+- ``axi`` (``make pnr RUN=axi``) has not passed. The first run stopped in
+  CTS at the 20 percent buffer limit (10,405 hold buffers, worst hold slack
+  -25.1 ps at the read channel FIFO's registers, which ``rdata`` and the
+  other R channel inputs feed directly). The second run, with a limit of 80
+  percent and a margin of 20 ps, added 12,724 hold buffers in CTS and had
+  not finished detailed routing when these notes were written.
 - The runs of pieces of the units above 40,000 cells that did not finish
   or were not run are listed under "Reduced and submodule runs".
 

@@ -124,6 +124,7 @@ collected in `build/metrics.txt`).
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
 | Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
 | Layout of `cmd` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +181.6, +25.0, +1,167.8, +189.0 ps; BC +539.1, +0.6, +1,653.5, +71.7 ps | `make pnr RUN=cmd` |
+| Layout of `export` at 2,222 ps, 25 % utilization, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +455.4, +98.5, +1,860.0, +201.0 ps; BC +684.7, +45.6, +1,990.5, +85.1 ps | `make pnr RUN=export` |
 | Layout of `sb_table` (the scoreboard's entry table at 64 of its 256 entries): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +540.2, +33.7, +1,682.9, +67.1 ps; BC +730.2, +6.4, +1,886.0, +30.0 ps | `make pnr RUN=sb_table` |
 | Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +278.5, +93.8, +2,060.9, +6.8 ps; BC +606.6, +51.8, +2,076.2, +9.4 ps | `make pnr RUN=meta_maint` |
 | Layout of `ds_count` (the depth stage's counters): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +877.1, +18.8, +1,732.9, +8.6 ps; BC +1,247.5, +44.3, +1,911.4, +16.1 ps | `make pnr RUN=ds_count` |
@@ -224,11 +225,13 @@ M09, M26 and M34 of the mutant table equivalent.
   Verilator build needs about 8 kB per cell, 13 to 15 GB for the whole chip,
   which did not fit beside the layout runs on our 24 GB machine.
   `make gate-smoke GATE_RTL_UNITS=tile` passes with every other unit as gates.
-- Layout (`make pnr`) has passed whole for `hiz`, `pwr`, `join` and `cmd`. `join`
-  needs a hold repair limit of 80 % of its instances and a 20 ps repair
-  margin, because every input feeds its FIFO registers directly (see the
-  synthesis notes). `export` stopped in pin placement at 45 % utilization
-  (4,224 pins), and its run at 25 % has not been run. `axi` has not been run.
+- Layout (`make pnr`) has passed whole for `hiz`, `pwr`, `join`, `cmd` and
+  `export`. `join` and `export` need a hold repair limit of 80 % of their
+  instances and a 20 ps repair margin, because their inputs feed registers
+  through little logic (see the synthesis notes), and `export` runs at 25 %
+  utilization for its 4,224 pins. `axi` stopped in CTS at the 20 %
+  hold buffer limit on its first run, and its second run, with the settings
+  of `join`, has not finished.
 - The units above 40,000 cells are laid out only in pieces (`sb_table`,
   `meta_maint`, `ds_count`, `tile_hist`, `clear_mul`; synthesis notes,
   "Reduced and submodule runs"). Each leaves out the rest of its unit, and
