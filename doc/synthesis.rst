@@ -1449,8 +1449,12 @@ Runs that did not finish
   CTS at the 20 percent buffer limit (10,405 hold buffers, worst hold slack
   -25.1 ps at the read channel FIFO's registers, which ``rdata`` and the
   other R channel inputs feed directly). The second run, with a limit of 80
-  percent and a margin of 20 ps, added 12,724 hold buffers in CTS and had
-  not finished detailed routing when these notes were written.
+  percent and a margin of 20 ps, fixed hold in CTS with 12,724 buffers and
+  then stopped in global routing with congestion (``GRT-0116``, 1,180
+  overflowing edges on M2 to M7, 33 percent of the routing resource used).
+  These are the two attempts of the run, and its miss is listed in the
+  README. The next run would lower ``PNR_UTIL_axi`` from 45 percent, so the
+  hold buffers get room around the R channel FIFO.
 - The runs of pieces of the units above 40,000 cells that did not finish
   or were not run are listed under "Reduced and submodule runs".
 

@@ -229,9 +229,11 @@ M09, M26 and M34 of the mutant table equivalent.
   `export`. `join` and `export` need a hold repair limit of 80 % of their
   instances and a 20 ps repair margin, because their inputs feed registers
   through little logic (see the synthesis notes), and `export` runs at 25 %
-  utilization for its 4,224 pins. `axi` stopped in CTS at the 20 %
-  hold buffer limit on its first run, and its second run, with the settings
-  of `join`, has not finished.
+  utilization for its 4,224 pins. `axi` has no layout after two
+  runs: the first stopped in CTS at the 20 % hold buffer limit (worst hold
+  slack -25.1 ps at the read channel FIFO), and the second, with the hold
+  settings of `join`, fixed hold with 12,724 buffers and stopped in global
+  routing with 1,180 overflowing edges at 45 % utilization.
 - The units above 40,000 cells are laid out only in pieces (`sb_table`,
   `meta_maint`, `ds_count`, `tile_hist`, `clear_mul`; synthesis notes,
   "Reduced and submodule runs"). Each leaves out the rest of its unit, and
