@@ -212,11 +212,11 @@ M09, M26 and M34 of the mutant table equivalent.
   assertion has failed on a planted fault in a copy (tile cache notes), but
   `own_victim_unpinned` only one clock after the victim register's own
   checks, and `own_part_once_ab` only in the same clock as
-  `own_done_b_current`. The fill proof numbers allocations in one sequence
-  over all slots and checks each bank write at the slot its row and bank
-  hit. The simulation checker checks bank writes at the slot of the engine's
-  scatter register and of the clear job, not at the row written, so a write
-  into another slot's row passes it. The HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
+  `own_done_b_current`. The fill proof and the simulation checker number
+  allocations in one sequence over all slots and check each bank write at
+  the slot its row and bank hit. The checker's gather rule is reached only
+  in `backpressure` and `fill_error`, the tests in which a fill write waits
+  for a gather. The HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
   Q-channel rules are checked by assertions in simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
