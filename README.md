@@ -174,8 +174,8 @@ notes give each property and what its harness leaves out.
 
 Every property but the state history's refill rule also runs as a concurrent
 assertion or a bound checker at full size in `make test`, where the refill
-rule is checked by the reference images. `make mutants` runs the induction proofs that show rows M04,
-M09, M26 and M34 of the mutant table equivalent.
+rule is checked by the reference images. `make mutants` runs the induction
+proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 
 ## Known issues
 
@@ -216,8 +216,9 @@ M09, M26 and M34 of the mutant table equivalent.
   allocations in one sequence over all slots and check each bank write at
   the slot its row and bank hit. The checker's gather rule is reached only
   in `backpressure` and `fill_error`, the tests in which a fill write waits
-  for a gather. The HiZ proof covers one tile, not forwarding or widening by earlier tiles. The
-  Q-channel rules are checked by assertions in simulation, not by a proof.
+  for a gather. The HiZ proof covers one tile, not forwarding or widening by
+  earlier tiles. The Q-channel rules are checked by assertions in
+  simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - The whole chip netlist has not run the top-level test, and the tile
