@@ -243,7 +243,7 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
-PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk
+PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -256,6 +256,16 @@ PNR_TOP_clear_mul := cz_clear_mul
 # The widths of the clear engine's instance (TileCountWidth, MulBWidth)
 PNR_PARAMS_clear_mul := AWidth 27 BWidth 10 PWidth 27
 PNR_TOP_clear_walk := cz_clear_walk
+# The AXI manager's read and write sides, each with the hold repair settings
+# of join, at a lower utilization for the hold buffers at their channel inputs
+PNR_TOP_axi_rd := cz_axi_rd
+PNR_TOP_axi_wr := cz_axi_wr
+PNR_UTIL_axi_rd := 35
+PNR_UTIL_axi_wr := 35
+PNR_HOLD_BUFFERS_axi_rd := 80
+PNR_HOLD_BUFFERS_axi_wr := 80
+PNR_HOLD_MARGIN_axi_rd := 20
+PNR_HOLD_MARGIN_axi_wr := 20
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
