@@ -674,6 +674,11 @@ rewrite with one statement per cell.
      - current, whole chip, 76 cell types in 1,700,673 instances
      - all 76 models match the platform's models
      - 1.8 min, 0.47 GB
+   * - ``make gate-smoke GATE_BUILD_JOBS=4``
+     - current, whole chip, 1,700,673 cells
+     - ``smoke`` passed, 3 checks, 4,367 cycles
+     - Verilator 19.6 min, 6.24 GB; C++ 39.3 min (four jobs), 3.86 GB;
+       run 11.3 s
    * - ``make gate-smoke GATE_RTL_UNITS=tile``
      - current, top level and every unit but the tile cache, 617,669 cells
      - ``smoke`` passed, 3 checks, 4,367 cycles
@@ -701,6 +706,9 @@ rewrite with one statement per cell.
 
 The ``gate-smoke`` builds ran on a machine shared with layout runs and
 loaded to about ten jobs on eight cores, so their times are long. The
+whole-chip build ran beside the CI script and two layout runs. Its
+Verilator peak of 6.24 GB is 3.7 kB per gate cell, within the 5.7 to
+6.5 GB estimated from the ``tile`` build and the bank module. The
 393,000-cell build ran with ``--build-jobs 2``, which puts the generated C++
 into two files. We stopped its compile after 11 minutes at 2.5 GB, compiled
 the generated files one by one with ``make -f Vtb_top.mk -j 2 OPT_FAST=-O1
@@ -716,16 +724,6 @@ X from the fourth cycle after the release on (29 of 32 cycles failed).
 What was not run
 ~~~~~~~~~~~~~~~~
 
-- ``gate-smoke`` on the whole chip. It adds the tile cache's 1,083,072
-  cells to the ``tile`` build and drops the tile cache's RTL. At 3.1 kB per
-  cell Verilator's peak would be about 5.7 GB, and at the 3.9 kB per cell
-  of the bank module alone about 6.5 GB. At the rate of the ``tile`` build
-  the verilation would take about 12 minutes and the C++ compile about 55
-  minutes of processor time. The layout runs take up to 16 GB of the
-  machine's 24 GB, so the build was not started. A build with the tile
-  cache alone as gates (1,094,378 cells) would need about 3.8 GB, and no
-  more than 4.5 GB, and was not started either, so the tile cache's
-  netlist has run no top-level test.
 - ``gate-smoke`` on a netlist with a planted fault, so the test's
   sensitivity on gates rests on the cell comparison and on the RTL
   mutation runs.

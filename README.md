@@ -119,7 +119,8 @@ collected in `build/metrics.txt`).
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,789 cells, 222,133 register bits, +90.5 ps, none | `make synth` |
 | Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
-| Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes | `make gate-smoke GATE_RTL_UNITS=tile` |
+| Top-level test `smoke` on the whole chip netlist (1,700,673 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.24 GB) | `make gate-smoke` |
+| Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes (Verilator 2.28 GB) | `make gate-smoke GATE_RTL_UNITS=tile` |
 | Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +517.2, +48.1, +1,779.4, +101.0 ps; BC +708.9, +44.7, +1,945.2, +47.7 ps | `make pnr RUN=hiz` |
 | Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
 | Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
@@ -221,11 +222,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
-- The whole chip netlist has not run the top-level test, and the tile
-  cache's netlist (1,083,120 of the 1,700,789 cells) has run none at all. A
-  Verilator build needs about 8 kB per cell, 13 to 15 GB for the whole chip,
-  which did not fit beside the layout runs on our 24 GB machine.
-  `make gate-smoke GATE_RTL_UNITS=tile` passes with every other unit as gates.
 - Layout (`make pnr`) has passed whole for `hiz`, `pwr`, `join`, `cmd` and
   `export`. `join` and `export` need a hold repair limit of 80 % of their
   instances and a 20 ps repair margin, because their inputs feed registers
