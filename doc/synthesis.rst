@@ -1513,6 +1513,18 @@ after the whole units.
      - none
      - 12,253, with 6 ``fakeregfile_32x46``
      - 45 percent
+   * - ``axi_rd``
+     - AXI manager
+     - ``cz_axi_rd``
+     - none
+     - 16,124
+     - 35 percent
+   * - ``axi_wr``
+     - AXI manager
+     - ``cz_axi_wr``
+     - none
+     - 31,922
+     - 35 percent
 
 A submodule's ports get the chip's port budgets (30 percent of the cycle on
 each side for setup, 5 percent for hold). Inside the unit a port meets a
@@ -1554,6 +1566,14 @@ What each run leaves out, besides the rest of the chip:
 - ``clear_walk`` is the clear engine's layer walk with its buffer. The tile
   engine, the write path with its FIFOs and the multiplier are left out. It
   has no result yet (see below).
+- ``axi_rd`` and ``axi_wr`` are the AXI manager's read and write sides,
+  which together hold the whole unit but the error port's select and the
+  idle output in ``cz_axi_mst``. Each leaves out the other, so the paths between them (the
+  write table and write queues that the read side's guard reads, and the
+  read queue the write side sees) meet port budgets instead. They run at 35
+  percent utilization with the hold repair settings of ``join``, after the
+  whole unit's second run stopped in global routing. Neither had finished
+  when these notes were written.
 
 We checked the reduced parameters of ``sb_table`` by elaborating the table
 at 64 entries in Verilator and running its elaboration checks, which passed.
