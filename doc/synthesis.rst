@@ -1572,8 +1572,12 @@ What each run leaves out, besides the rest of the chip:
   write table and write queues that the read side's guard reads, and the
   read queue the write side sees) meet port budgets instead. They run at 35
   percent utilization with the hold repair settings of ``join``, after the
-  whole unit's second run stopped in global routing. Neither had finished
-  when these notes were written.
+  whole unit's second run stopped in global routing. Their first runs
+  were stopped unfinished. ``axi_rd`` had come through CTS (2,316 hold
+  buffers) and global routing, and its detailed routing was down to 1,061
+  violations after the second pass. ``axi_wr`` had come through CTS (5,143
+  hold buffers) and global routing without congestion and was in its first
+  detailed routing pass.
 
 We checked the reduced parameters of ``sb_table`` by elaborating the table
 at 64 entries in Verilator and running its elaboration checks, which passed.

@@ -237,8 +237,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   its ports get the chip's port budgets in place of its neighbours inside
   the unit. `make pnr RUN=clear_walk` was stopped after the first detailed
   routing pass and has no result. The AXI manager (48,500 cells) is also
-  past the line, and the runs of its read and write sides (`axi_rd`,
-  `axi_wr`) have no result yet. The codecs have no layout run, because
+  past the line, and the first runs of its read and write sides
+  (`axi_rd`, `axi_wr`) were stopped in detailed routing, after CTS and
+  global routing had passed. The codecs have no layout run, because
   the smallest block the format accepts (4 x 4, 16 bits) gives 36,012 cells
   in the encoder and 18,470 in the decoder, and their stage modules have no
   reset, which the layout check requires. The scoreboard's visit records, a
