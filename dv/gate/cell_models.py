@@ -233,19 +233,13 @@ def read_once(tree):
 
     The liberty files give most functions as sums of products, which read a
     pin in several products. A net folded into such a pin would be copied."""
-    names = sorted(leaves_set(tree))
+    names = sorted(set(leaves(tree)))
     if not names or len(names) > 8:
         return tree
     count = len(names)
     table = tuple(evaluate(tree, {name: bool(index >> bit & 1) for bit, name in enumerate(names)})
                   for index in range(2 ** count))
     return decompose(names, table) or tree
-
-
-def leaves_set(node):
-    if isinstance(node, str):
-        return set() if node in ("0", "1") else {node}
-    return set().union(*(leaves_set(child) for child in node[1]))
 
 
 def decompose(names, table):
@@ -518,20 +512,27 @@ def cell_model(cell):
     return CellModel(inputs, outputs, states, body, functions, flop, latch)
 
 
+def nets_renamer(rename):
+    """A function that writes pin names as the nets in rename."""
+    rename = rename or {}
+    return lambda text: NAME_RE.sub(lambda match: rename.get(match.group(0), match.group(0)), text)
+
+
 def flop_lines(flop, members, indent, rename=None):
     """One process, or two, for flops of one kind on the same nets."""
-    rename = rename or {}
+    on_nets = nets_renamer(rename)
 
-    def on_nets(text):
-        return NAME_RE.sub(lambda match: rename.get(match.group(0), match.group(0)), text)
+    def asynchronous_lines():
+        lines = []
+        prefix = "if"
+        for active, value in flop.branches:
+            lines.append(f"{indent}  {prefix} ({on_nets(active)}) begin")
+            lines += [f"{indent}    {state} <= {value};" for state, _ in members]
+            lines.append(f"{indent}  end")
+            prefix = "else if"
+        return lines
 
-    lines = [f"{indent}{flop.kind} @({on_nets(flop.events)}) begin"]
-    prefix = "if"
-    for active, value in flop.branches:
-        lines.append(f"{indent}  {prefix} ({on_nets(active)}) begin")
-        lines += [f"{indent}    {state} <= {value};" for state, _ in members]
-        lines.append(f"{indent}  end")
-        prefix = "else if"
+    lines = [f"{indent}{flop.kind} @({on_nets(flop.events)}) begin"] + asynchronous_lines()
     if flop.branches:
         lines.append(f"{indent}  else begin")
     inner = indent + ("    " if flop.branches else "  ")
@@ -541,22 +542,13 @@ def flop_lines(flop, members, indent, rename=None):
     lines.append(f"{indent}end")
     if flop.release:
         lines.append(f"{indent}always @({on_nets(flop.release)}) begin")
-        prefix = "if"
-        for active, value in flop.branches:
-            lines.append(f"{indent}  {prefix} ({on_nets(active)}) begin")
-            lines += [f"{indent}    {state} <= {value};" for state, _ in members]
-            lines.append(f"{indent}  end")
-            prefix = "else if"
+        lines += asynchronous_lines()
         lines.append(f"{indent}end")
     return lines
 
 
 def latch_lines(latch, state, rename=None):
-    rename = rename or {}
-
-    def on_nets(text):
-        return NAME_RE.sub(lambda match: rename.get(match.group(0), match.group(0)), text)
-
+    on_nets = nets_renamer(rename)
     load = f"    if ({on_nets(latch.enable)}) {state} = {on_nets(latch.data)};"
     return ["  always_latch begin", load, "  end"]
 
