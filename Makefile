@@ -256,16 +256,12 @@ PNR_TOP_clear_mul := cz_clear_mul
 # The widths of the clear engine's instance (TileCountWidth, MulBWidth)
 PNR_PARAMS_clear_mul := AWidth 27 BWidth 10 PWidth 27
 PNR_TOP_clear_walk := cz_clear_walk
-# The AXI manager's read and write sides, each with the hold repair settings
-# of join, at a lower utilization for the hold buffers at their channel inputs
+# The AXI manager's read and write sides, at a lower utilization for the hold
+# buffers at their channel inputs
 PNR_TOP_axi_rd := cz_axi_rd
 PNR_TOP_axi_wr := cz_axi_wr
 PNR_UTIL_axi_rd := 35
 PNR_UTIL_axi_wr := 35
-PNR_HOLD_BUFFERS_axi_rd := 80
-PNR_HOLD_BUFFERS_axi_wr := 80
-PNR_HOLD_MARGIN_axi_rd := 20
-PNR_HOLD_MARGIN_axi_wr := 20
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
@@ -279,13 +275,11 @@ PNR_DENSITY_DEFAULT := 0.20
 # 4,224 ports, so its core is made larger.
 PNR_UTIL_export := 25
 PNR_HOLD_BUFFERS_DEFAULT := 20
-PNR_HOLD_BUFFERS_join := 80
-PNR_HOLD_BUFFERS_export := 80
-PNR_HOLD_BUFFERS_axi := 80
 PNR_HOLD_MARGIN_DEFAULT := 0
-PNR_HOLD_MARGIN_join := 20
-PNR_HOLD_MARGIN_export := 20
-PNR_HOLD_MARGIN_axi := 20
+# Runs whose inputs feed registers through little logic (synthesis notes,
+# "Hold repair")
+PNR_HOLD_INPUT_RUNS := join export axi axi_rd axi_wr
+$(foreach run,$(PNR_HOLD_INPUT_RUNS),$(eval PNR_HOLD_BUFFERS_$(run) := 80)$(eval PNR_HOLD_MARGIN_$(run) := 20))
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
