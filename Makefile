@@ -323,7 +323,7 @@ pnr-sdc:
 	  || { echo "syn/constraints.sdc has no single false path on rst_ni to replace"; exit 1; }
 	@{ sed -e 's/^current_design .*/current_design $(PNR_TOP)/' \
 	    -e '/^set_false_path -from \[get_ports rst_ni\]$$/d' syn/constraints.sdc; \
-	  cat syn/pnr_reset.sdc; } > $(PNR_SDC).tmp
+	  cat syn/pnr_reset.sdc syn/pnr_clock.sdc; } > $(PNR_SDC).tmp
 	@cmp -s $(PNR_SDC).tmp $(PNR_SDC) && rm $(PNR_SDC).tmp || mv $(PNR_SDC).tmp $(PNR_SDC)
 
 # GATE-LEVEL CHECKS (outside CI)

@@ -4,6 +4,12 @@ current_design cz_top
 set clk_period 2222
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
+# A neighbouring block's register at one of our ports is clocked from the
+# chip's clock tree like our own, so port delays count from clk_port, a
+# virtual copy of clk_i. Both clocks are ideal here and in synthesis, and the
+# layout SDC gives clk_port the tree's insertion delay and skew.
+create_clock -name clk_port -period $clk_period
+
 # PORT DELAYS
 # Every port meets a register of a neighbouring SoC block on clk_i. We give
 # that block 30 percent of the cycle on each side (its clock-to-output and
@@ -16,10 +22,10 @@ set port_max [expr {0.30 * $clk_period}]
 set port_min [expr {0.05 * $clk_period}]
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $port_max -clock clk_i $data_inputs
-set_input_delay -min $port_min -clock clk_i $data_inputs
-set_output_delay -max $port_max -clock clk_i [all_outputs]
-set_output_delay -min $port_min -clock clk_i [all_outputs]
+set_input_delay -max $port_max -clock clk_port $data_inputs
+set_input_delay -min $port_min -clock clk_port $data_inputs
+set_output_delay -max $port_max -clock clk_port [all_outputs]
+set_output_delay -min $port_min -clock clk_port [all_outputs]
 
 # EXCEPTIONS
 # rst_ni asserts asynchronously and is released to the flops only through the

@@ -49,6 +49,22 @@ emit "== ROUTING"
 emit "routed nets $routed"
 emit "unrouted nets $unrouted"
 
+# PORT CLOCK
+# The latency and uncertainty that CTS gave clk_port, as the stage SDC holds
+# them, beside the finished tree's sinks at each corner.
+emit "== PORT CLOCK"
+set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc]
+foreach line [split [read $sdc_file] "\n"] {
+  if { [regexp {^set_clock_(latency|uncertainty) .*clk_port} $line] } {
+    emit "sdc $line"
+  }
+}
+close $sdc_file
+foreach name [sta::scenes] {
+  lassign [cz_tree_latency $name] early late
+  emit [format "tree %s sinks %.1f to %.1f" $name $early $late]
+}
+
 # CHECKS PER CORNER
 # Every endpoint's worst path is sorted by its check (setup, hold, recovery,
 # removal), so that reset recovery and removal are reported apart from the
@@ -109,8 +125,10 @@ close $out
 
 foreach name [sta::scenes] {
   foreach delay {max min} {
-    report_checks -scenes $name -path_delay $delay -path_group clk_i \
-      -fields {slew cap fanout} -format full_clock_expanded >> $report
+    foreach group {clk_i clk_port} {
+      report_checks -scenes $name -path_delay $delay -path_group $group \
+        -fields {slew cap fanout} -format full_clock_expanded >> $report
+    }
     report_checks -scenes $name -path_delay $delay -path_group asynchronous \
       -fields {slew cap fanout} -format full_clock_expanded >> $report
   }
