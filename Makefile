@@ -310,8 +310,11 @@ pnr-one: pnr-sdc
 	$(MAKE) --no-print-directory pnr-check RUN=$(RUN) || status=1; \
 	exit $$status
 
+# The check reads the asynchronous pins of the netlist's cells from the
+# liberty files that the flow read.
 pnr-check:
-	set -o pipefail; $(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) \
+	set -o pipefail; libs="$$($(PNR_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	$(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) --liberty $$libs \
 	  | tee $(PNR_DIR)/summary.txt
 
 # The chip's false path on rst_ni is dropped, and the rule fails unless

@@ -3,11 +3,13 @@
 
 The run fails on any unrouted net, any router DRC violation, any negative
 setup, hold, recovery or removal slack at a corner, and on any report, metric
-or section that is missing or cannot be read.
+or section that is missing or cannot be read. Recovery and removal endpoints
+are required unless the final netlist has no asynchronous reset or set pin.
 """
 
 import argparse
 import glob
+import gzip
 import json
 import os
 import re
@@ -15,10 +17,20 @@ import sys
 
 CORNERS = ("WC", "BC")
 ROLES = ("setup", "hold", "recovery", "removal")
+ASYNC_ROLES = ("recovery", "removal")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
                      r"(?: wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+))?$")
+LIB_CELL = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
+LIB_ASYNC = re.compile(r'^\s*(?:clear|preset)\s*:\s*"([^"]*)"')
+# Escaped identifiers come first, so that a comment start inside one is not
+# taken for a comment. Comments, attributes and strings are dropped.
+TOKEN = re.compile(r"\\\S+|//[^\n]*|/\*.*?\*/|\(\*.*?\*\)|\"(?:\\.|[^\"\\])*\""
+                   r"|[A-Za-z_][\w$]*|\d*'[sS]?[bBoOdDhH][\w?]+|\d+|\S", re.S)
+CONSTANT = re.compile(r"\d*'[bB][01]+")
+KEYWORDS = {"module", "endmodule", "input", "output", "inout", "wire", "reg", "assign",
+            "supply0", "supply1", "tri", "parameter", "localparam", "defparam"}
 
 
 class Check:
@@ -94,6 +106,97 @@ def read_corners(path, check):
     return routing, summary, recovery_enabled
 
 
+def read_async_pins(paths, check):
+    """Cells of the liberty files and the pins named in their clear and preset."""
+    cells = {}
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        try:
+            with opener(path, "rt", errors="replace") as handle:
+                cell = None
+                for line in handle:
+                    if "cell" not in line and "clear" not in line and "preset" not in line:
+                        continue
+                    match = LIB_CELL.match(line)
+                    if match:
+                        cell = match.group(1)
+                        cells.setdefault(cell, set())
+                        continue
+                    match = LIB_ASYNC.match(line)
+                    if match and cell is not None:
+                        cells[cell].update(re.findall(r"[A-Za-z_]\w*", match.group(1)))
+        except OSError as error:
+            check.fail(f"cannot read {path}: {error}")
+    if not cells:
+        check.fail("no liberty cells read")
+    return cells
+
+
+def count_async_pins(path, cells, check):
+    """Connected asynchronous reset and set pins of the cell instances in a netlist.
+
+    Returns None when the netlist cannot be read or holds an instance of a
+    type that is neither a liberty cell nor a module of the netlist.
+    """
+    try:
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+    except OSError as error:
+        check.fail(f"cannot read {path}: {error}")
+        return None
+    tokens = [token for token in TOKEN.findall(text)
+              if not token.startswith(("//", "/*", "(*", '"'))]
+    modules = {tokens[i + 1] for i, token in enumerate(tokens[:-1]) if token == "module"}
+    unknown = set()
+    pins = 0
+    index = 0
+    start = True
+    while index < len(tokens):
+        token = tokens[index]
+        if token == ";":
+            start = True
+            index += 1
+            continue
+        if not start or token in KEYWORDS or index + 2 >= len(tokens):
+            start = False
+            index += 1
+            continue
+        start = False
+        if tokens[index + 2] != "(" or tokens[index + 1] in ("(", "#", "="):
+            index += 1
+            continue
+        if token not in cells and token not in modules:
+            unknown.add(token)
+        index += 3
+        depth = 1
+        pin = None
+        connected = False
+        while index < len(tokens) and depth > 0:
+            item = tokens[index]
+            if item == "(":
+                depth += 1
+            elif item == ")":
+                depth -= 1
+                if depth == 1 and pin is not None:
+                    if connected and pin in cells.get(token, ()):
+                        pins += 1
+                    pin = None
+            elif depth == 1 and item == "." and index + 1 < len(tokens):
+                pin = tokens[index + 1]
+                connected = False
+                index += 1
+            elif depth >= 2 and pin is not None and not CONSTANT.fullmatch(item):
+                connected = True
+            index += 1
+    if unknown:
+        check.fail(f"{path}: instances of types in no liberty file: {', '.join(sorted(unknown))}")
+        return None
+    if not modules:
+        check.fail(f"{path}: no module")
+        return None
+    return pins
+
+
 def read_drc(path, check):
     """Violations listed in the router's DRC report (absent means none written)."""
     if not os.path.exists(path):
@@ -131,12 +234,15 @@ def main():
     parser.add_argument("--dir", required=True, help="WORK_HOME of the run")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
+    parser.add_argument("--liberty", nargs="+", required=True,
+                        help="liberty files of the run, for the asynchronous pins of its cells")
     args = parser.parse_args()
 
     check = Check()
     sub = os.path.join(args.platform, args.top, args.variant)
     logs = os.path.join(args.dir, "logs", sub)
     reports = os.path.join(args.dir, "reports", sub)
+    results = os.path.join(args.dir, "results", sub)
 
     # SIZE
     final = read_json(os.path.join(logs, "6_report.json"), check)
@@ -163,14 +269,22 @@ def main():
     if not recovery_enabled:
         check.fail("recovery and removal checks were not enabled")
 
+    # RESET PINS
+    # A netlist without asynchronous reset or set pins has no recovery or
+    # removal endpoint, and that count stands in for the missing figures.
+    async_pins = count_async_pins(os.path.join(results, "6_final.v"),
+                                  read_async_pins(args.liberty, check), check)
+
     # TIMING
     for corner in CORNERS:
         for role in ROLES:
             entry = summary.get((corner, role))
             if entry is None:
                 check.fail(f"no {role} line for corner {corner}")
-            elif entry["endpoints"] == 0:
+            elif entry["endpoints"] == 0 and not (role in ASYNC_ROLES and async_pins == 0):
                 check.fail(f"no {role} checks at corner {corner}")
+            elif entry["endpoints"] > 0 and role in ASYNC_ROLES and async_pins == 0:
+                check.fail(f"{role} endpoints at corner {corner} without asynchronous pins")
     for (corner, role), entry in sorted(summary.items()):
         if corner not in CORNERS:
             check.fail(f"unexpected corner {corner}")
@@ -182,6 +296,8 @@ def main():
 
     def slack(corner, role):
         entry = summary.get((corner, role))
+        if role in ASYNC_ROLES and entry and entry["endpoints"] == 0 and async_pins == 0:
+            return "none, asynchronous reset pins 0"
         if not entry or "wns" not in entry:
             return "missing"
         return f"{entry['wns']:+.1f} / {entry['tns']:.1f} ({entry['violators']})"
@@ -195,6 +311,7 @@ def main():
         ("Cell area (um2)", shown(area, ",.0f")),
         ("Utilization", "missing" if util is None else f"{100 * util:.1f} %"),
         ("Macros", shown(macros, "d")),
+        ("Asynchronous reset pins", shown(async_pins, ",")),
     ]
     for corner in CORNERS:
         for role in ROLES:
