@@ -262,6 +262,16 @@ PNR_TOP_axi_rd := cz_axi_rd
 PNR_TOP_axi_wr := cz_axi_wr
 PNR_UTIL_axi_rd := 35
 PNR_UTIL_axi_wr := 35
+# One of the eight slot groups of the tile cache, at the chip's parameters
+PNR_RUNS_REDUCED += tile_group
+PNR_TOP_tile_group := cz_tile_slot_group
+# The metadata cache's tag pipeline with its two tag register files
+PNR_RUNS_REDUCED += meta_tag
+PNR_TOP_meta_tag := cz_meta_tag
+# The scoreboard's release datapath with its payload and return register files
+# at the chip's 256 tags
+PNR_RUNS_REDUCED += sb_release
+PNR_TOP_sb_release := cz_sb_release
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
