@@ -272,6 +272,10 @@ PNR_TOP_meta_tag := cz_meta_tag
 # at the chip's 256 tags
 PNR_RUNS_REDUCED += sb_release
 PNR_TOP_sb_release := cz_sb_release
+# The scoreboard's key lookup with its compare and reduce stages over the
+# chip's 256 entries
+PNR_RUNS_REDUCED += sb_lookup
+PNR_TOP_sb_lookup := cz_sb_lookup
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
