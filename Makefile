@@ -276,6 +276,12 @@ PNR_TOP_sb_release := cz_sb_release
 # chip's 256 entries
 PNR_RUNS_REDUCED += sb_lookup
 PNR_TOP_sb_lookup := cz_sb_lookup
+# The codec's decoder at the smallest block of the format (4 x 4 samples, 8 x 8
+# in the chip) at the chip's sample width, with the user width of the tile
+# cache's decoder
+PNR_RUNS_REDUCED += dec
+PNR_TOP_dec := cz_ddpcm_dec
+PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
