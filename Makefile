@@ -282,6 +282,13 @@ PNR_TOP_sb_lookup := cz_sb_lookup
 PNR_RUNS_REDUCED += dec
 PNR_TOP_dec := cz_ddpcm_dec
 PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
+# The depth stage's forward stage, whose forward flags lead the depth stage's
+# worst chip path
+PNR_RUNS_REDUCED += ds_fwd
+PNR_TOP_ds_fwd := cz_ds_fwd
+# The clear engine's write path
+PNR_RUNS_REDUCED += clear_wr
+PNR_TOP_clear_wr := cz_clear_wr
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
