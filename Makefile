@@ -276,6 +276,9 @@ PNR_TOP_sb_release := cz_sb_release
 # chip's 256 entries
 PNR_RUNS_REDUCED += sb_lookup
 PNR_TOP_sb_lookup := cz_sb_lookup
+# The entry views on its ports are 8,853 pins, so its die is about two and a
+# half times as wide as 45 percent utilization gives.
+PNR_UTIL_sb_lookup := 10
 # The codec's decoder at the smallest block of the format (4 x 4 samples, 8 x 8
 # in the chip) at the chip's sample width, with the user width of the tile
 # cache's decoder
@@ -286,6 +289,8 @@ PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
 # worst chip path
 PNR_RUNS_REDUCED += ds_fwd
 PNR_TOP_ds_fwd := cz_ds_fwd
+# 3,895 ports, which would take 86 percent of the die edge at 45 percent
+PNR_UTIL_ds_fwd := 35
 # The clear engine's write path
 PNR_RUNS_REDUCED += clear_wr
 PNR_TOP_clear_wr := cz_clear_wr
