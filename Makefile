@@ -276,9 +276,14 @@ PNR_TOP_sb_release := cz_sb_release
 # chip's 256 entries
 PNR_RUNS_REDUCED += sb_lookup
 PNR_TOP_sb_lookup := cz_sb_lookup
-# The entry views on its ports are 8,853 pins, so its die is about two and a
-# half times as wide as 45 percent utilization gives.
+# The entry views on its ports are 8,853 pins, so its die is about twice as
+# wide as 45 percent utilization gives.
 PNR_UTIL_sb_lookup := 10
+# The codec's encoder at the smallest block of the format and 16-bit samples.
+# At the chip's 32 bits it has 70,874 cells.
+PNR_RUNS_REDUCED += enc
+PNR_TOP_enc := cz_ddpcm_enc
+PNR_PARAMS_enc := Side 4 Width 16 UserWidth 5
 # The codec's decoder at the smallest block of the format (4 x 4 samples, 8 x 8
 # in the chip) at the chip's sample width, with the user width of the tile
 # cache's decoder
