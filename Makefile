@@ -243,7 +243,8 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
-PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr
+PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr \
+  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd clear_wr
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -262,42 +263,23 @@ PNR_TOP_axi_rd := cz_axi_rd
 PNR_TOP_axi_wr := cz_axi_wr
 PNR_UTIL_axi_rd := 35
 PNR_UTIL_axi_wr := 35
-# One of the eight slot groups of the tile cache, at the chip's parameters
-PNR_RUNS_REDUCED += tile_group
 PNR_TOP_tile_group := cz_tile_slot_group
-# The metadata cache's tag pipeline with its two tag register files
-PNR_RUNS_REDUCED += meta_tag
 PNR_TOP_meta_tag := cz_meta_tag
-# The scoreboard's release datapath with its payload and return register files
-# at the chip's 256 tags
-PNR_RUNS_REDUCED += sb_release
-PNR_TOP_sb_release := cz_sb_release
-# The scoreboard's key lookup with its compare and reduce stages over the
-# chip's 256 entries
-PNR_RUNS_REDUCED += sb_lookup
 PNR_TOP_sb_lookup := cz_sb_lookup
-# The entry views on its ports are 8,853 pins, so its die is about twice as
-# wide as 45 percent utilization gives.
+PNR_TOP_sb_release := cz_sb_release
+# The entry views on the lookup's ports are 8,853 pins, so its die is about
+# twice as wide as 45 percent utilization gives.
 PNR_UTIL_sb_lookup := 10
-# The codec's encoder at the smallest block of the format and 16-bit samples.
-# At the chip's 32 bits it has 70,874 cells.
-PNR_RUNS_REDUCED += enc
+# The codec at the smallest block of the format (4 x 4 samples, 8 x 8 in the
+# chip) with the user widths of the chip's instances. The encoder has 70,874
+# cells at the chip's 32-bit samples, so it runs at 16 bits.
 PNR_TOP_enc := cz_ddpcm_enc
 PNR_PARAMS_enc := Side 4 Width 16 UserWidth 5
-# The codec's decoder at the smallest block of the format (4 x 4 samples, 8 x 8
-# in the chip) at the chip's sample width, with the user width of the tile
-# cache's decoder
-PNR_RUNS_REDUCED += dec
 PNR_TOP_dec := cz_ddpcm_dec
 PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
-# The depth stage's forward stage, whose forward flags lead the depth stage's
-# worst chip path
-PNR_RUNS_REDUCED += ds_fwd
 PNR_TOP_ds_fwd := cz_ds_fwd
-# 3,895 ports, which would take 86 percent of the die edge at 45 percent
+# 3,895 ports would take 86 percent of the die edge at 45 percent.
 PNR_UTIL_ds_fwd := 35
-# The clear engine's write path
-PNR_RUNS_REDUCED += clear_wr
 PNR_TOP_clear_wr := cz_clear_wr
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
