@@ -244,7 +244,7 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
 PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr \
-  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd clear_wr
+  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd ds_lane clear_wr
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -280,6 +280,7 @@ PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
 PNR_TOP_ds_fwd := cz_ds_fwd
 # 3,895 ports would take 86 percent of the die edge at 45 percent.
 PNR_UTIL_ds_fwd := 35
+PNR_TOP_ds_lane := cz_ds_lane
 PNR_TOP_clear_wr := cz_clear_wr
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
