@@ -1173,7 +1173,19 @@ fanout net. Recovery and removal checks are enabled in OpenSTA
 (``sta_recovery_removal_checks_enabled``) by ``syn/pnr_platform.tcl``, which
 the flow sources wherever it loads the design, so timing repair sees them
 too. The check script fails a run whose corner report has no recovery or no
-removal endpoints.
+removal endpoints, unless the layout has no asynchronous reset or set pin.
+
+Some modules have no reset at all, for example a sample lane of the depth
+stage (``cz_ds_lane``). The check
+script counts the connected asynchronous pins in the final netlist
+(``6_final.v``), taking the pins of each cell from the ``clear`` and
+``preset`` functions of the liberty files that the flow read. With a count of
+zero it prints ``none, asynchronous reset pins 0`` in place of the recovery
+and removal figures. A layout with such pins must still have recovery and
+removal endpoints at both corners, and a layout without them must have none.
+The run fails if the netlist is missing or holds a cell that no liberty file
+describes, and the recovery and removal checks must be enabled in either
+case.
 
 Hold repair
 ~~~~~~~~~~~
@@ -1461,9 +1473,11 @@ Reduced and submodule runs
 
 The units above 40,000 cells are laid out at reduced parameters or as one of
 their submodules. Routing memory grows quickly with size (7.73 GB for the
-23,077 cells of ``hiz``), so we kept every run below 15,000 cells in
-synthesis, and every finished run peaked below 5 GB. The runs are rows of
-the same Makefile table (``PNR_RUNS_REDUCED``), with the same
+23,077 cells of ``hiz``), so the first eight runs were kept below 15,000
+cells in synthesis, and every finished run peaked below 5 GB. The later runs
+(from ``tile_group`` on) go up to 45,000 cells, so that the long pipelines of
+these units are laid out at the chip's widths where they fit. The runs are
+rows of the same Makefile table (``PNR_RUNS_REDUCED``), with the same
 configuration, SDC and check as the whole units, and ``make pnr`` runs them
 after the whole units.
 
@@ -1525,6 +1539,67 @@ after the whole units.
      - none
      - 31,922
      - 35 percent
+   * - ``tile_group``
+     - tile cache
+     - ``cz_tile_slot_group``
+     - none (32 slots, as in the chip)
+     - 13,911
+     - 45 percent
+   * - ``meta_tag``
+     - metadata cache
+     - ``cz_meta_tag``
+     - none
+     - 24,132, with 2 ``fakeregfile_128x64``
+     - 45 percent
+   * - ``sb_lookup``
+     - scoreboard
+     - ``cz_sb_lookup``
+     - none (256 entries and visit records, as in the chip)
+     - 41,431
+     - 10 percent
+   * - ``sb_release``
+     - scoreboard
+     - ``cz_sb_release``
+     - none (256 tags, as in the chip)
+     - 17,955, with 20 ``fakeregfile_128x64``
+     - 45 percent
+   * - ``enc``
+     - codec
+     - ``cz_ddpcm_enc``
+     - ``Side`` 4, ``Width`` 16, ``UserWidth`` 5 (8, 32 and 5 in the chip)
+     - 35,948
+     - 45 percent
+   * - ``dec``
+     - codec
+     - ``cz_ddpcm_dec``
+     - ``Side`` 4, ``Width`` 32, ``UserWidth`` 12 (8, 32 and 12 in the chip)
+     - 41,214
+     - 45 percent
+   * - ``ds_fwd``
+     - depth stage
+     - ``cz_ds_fwd``
+     - none
+     - 33,366
+     - 35 percent
+   * - ``ds_lane``
+     - depth stage
+     - ``cz_ds_lane``
+     - none
+     - 897
+     - 45 percent
+   * - ``clear_wr``
+     - clear engine
+     - ``cz_clear_wr``
+     - none
+     - 17,603
+     - 45 percent
+
+The cells of the rows from ``tile_group`` on are the design hierarchy total
+of ``synth_stat.txt``, macros included, from the flow's ``synth`` target run
+alone with the variables that ``make pnr RUN=<run>`` passes. The macros and
+the asynchronous reset pins given below for these rows are counted in the
+netlist of the same step (``1_2_yosys.v``). None of these runs has a layout
+result yet.
 
 A submodule's ports get the chip's port budgets (30 percent of the cycle on
 each side for setup, 5 percent for hold). Inside the unit a port meets a
@@ -1579,9 +1654,91 @@ What each run leaves out, besides the rest of the chip:
   hold buffers) and global routing without congestion and was in its first
   detailed routing pass.
 
+- ``tile_group`` is one of the eight slot groups of the tile cache's slot
+  table: the state of 32 slots, their tag match and the indexed reads. The other seven groups, the 256-way hit select
+  and request pipeline of ``cz_tile_slots``, the LRU with its register files
+  and the rest of the unit are left out.
+- ``meta_tag`` is the metadata cache's tag pipeline with its input buffer,
+  the two tag register files, the hit check, line allocation and the line
+  state. The execute pipeline with its 32 register files, the miss queue and
+  memory stream, the maintenance walk and the update arbiter and credits of
+  ``cz_meta_cache`` are left out.
+- ``sb_lookup`` is the scoreboard's key lookup through its stages C
+  (compare), R (route), S and W, over all 256 entries. The entry table with its
+  queues, the visit records, the release datapath and the early and output
+  FIFOs are left out. The entry views reach it through 8,853 port bits, so
+  the run uses 10 percent utilization to give the pins enough die edge (at
+  45 percent the edge would have about 4,800 pin positions, scaled from the
+  ``export`` unit).
+- ``sb_release`` is the scoreboard's release datapath with its payload and
+  return RAMs (20 ``fakeregfile_128x64`` at 256 tags) and the release queue.
+  The entry table, the lookup, the visit records and the FIFOs of
+  ``cz_sb`` are left out.
+- ``enc`` and ``dec`` are the codec's encoder and decoder at the smallest
+  block of the format, 4 by 4 samples where the chip has 8 by 8. The
+  decoder keeps the chip's 32-bit samples. The encoder has 70,874 cells at
+  32 bits and runs at 16 bits, so its adders, compares and bounds trees are
+  half the chip's width, and at that size both residuals are 1 bit. At 4 by
+  4 the bounds trees have one level less, the decoder's pipeline is one
+  stage shorter and its correction sums have fewer operands (see the codec
+  microarchitecture note), so the chip's longest codec paths may be longer
+  than those of these runs. The tile cache's decoder and evict logic around
+  them are left out.
+- ``ds_fwd`` is the depth stage's forward stage: the read data register,
+  the history of recent results and the address compares that select a
+  forwarded word. The 32 sample lanes with their compares, bounds, clamp and
+  stencil sides, the request and test stage registers, the result FIFO and
+  the counters are left out. The depth stage has no lane-count parameter and
+  no module for a group of lanes, and the forward stage with all 32 lanes
+  would be about 62,000 cells (32 lanes of 897 cells in the unit run). The
+  depth stage's worst chip path starts at the forward flags of this stage
+  and ends in the lanes, so this run times only its first part, up to the
+  output budget of ``test_fwd_depth_o``. Its 3,895 ports would take 86 percent of the
+  die edge at 45 percent utilization, so it runs at 35 percent.
+- ``ds_lane`` is one of the 32 sample lanes of the depth stage: the D32F
+  and D24 compares, the depth bounds, the clamp, both stencil sides and the
+  lane's result register. Its inputs come from ports with the chip's input
+  budget, where in the chip they come from the test stage registers and the
+  forward flags of ``cz_ds_fwd`` (152 loads in the chip netlist). The lane
+  has no reset.
+- ``clear_wr`` is the clear engine's write path: its request and beat FIFOs
+  and the count of outstanding writes. The tile engine, the layer walk, the
+  multiplier and the route FIFO are left out.
+
 We checked the reduced parameters of ``sb_table`` by elaborating the table
 at 64 entries in Verilator and running its elaboration checks, which passed.
-The scoreboard's formal proofs run with tables of 4 and 8 entries.
+The scoreboard's formal proofs run with tables of 4 and 8 entries. The
+parameters of ``enc`` and ``dec`` were checked the same way, each module
+built alone with ``verilator --binary --assert``, the macro define and those
+parameters, and run to the end of its initial blocks, where the elaboration
+checks passed.
+
+Every run from ``tile_group`` on but ``ds_lane`` has asynchronous reset pins
+in its synthesized netlist (18 in ``enc`` and 22 in ``dec``, from the flow
+control around the codec's stages), so each of them still needs recovery and
+removal endpoints to pass the check. The synthesized netlist of ``ds_lane``
+has none, so its check prints ``none, asynchronous reset pins 0`` in place
+of the recovery and removal figures (see "Reset timing").
+
+The RAM macros of the chip are placed in these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Runs (macros in synthesis)
+   * - ``fakeram7_64x256``
+     - none
+   * - ``fakeregfile_32x46``
+     - ``sb_table`` (8), ``clear_walk`` (6)
+   * - ``fakeregfile_64x64``
+     - ``cmd`` (1), ``join`` (1)
+   * - ``fakeregfile_128x64``
+     - ``sb_release`` (20), ``meta_tag`` (2), ``axi`` and ``axi_rd`` (2)
+
+The tile cache's banks hold every ``fakeram7_64x256`` of the chip, and the
+bank module has 183,688 cells with its RAM wrappers and no size parameter,
+so no run places that macro (see below).
 
 Reduced and submodule results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1714,28 +1871,40 @@ with the variables that ``make pnr`` passes for a run of that top module and
 those parameters. Figures marked as the unit run are per-module lines of
 the unit's ``synth_stat.txt`` from ``make synth``.
 
+The budget was 15,000 cells for the first eight rows of the table and is
+45,000 cells for the later ones.
+
 - Scoreboard, whole. At 16 entries and 16 visit records ``cz_sb`` still has
   127,180 cells. Its four FIFOs (early packets, output, shader requests,
   release queue) do not scale with the entry count and hold 44,600 cells,
   and below 16 words the release return RAM no longer maps to register
-  files and becomes 45,973 cells of flops. The visit records
+  files and becomes 45,973 cells of flops. The key lookup and the release
+  datapath are the ``sb_lookup`` and ``sb_release`` rows. The visit records
   (``cz_sb_visit``, 15,636 cells at their shipped 256) were not run for
   lack of time.
-- Metadata cache. ``cz_meta_tag`` (24,750 cells), ``cz_meta_miss`` (26,861,
-  plus 11,857 in its write-back FIFO) and ``cz_meta_exec`` (61,256) in the
-  unit run are above the budget, and none of them has a size parameter.
-- Tile cache. A slot group (``cz_tile_slot_group``, 13,911 cells) and the
-  bank pipelines were not run for lack of time.
+- Metadata cache. It has no set-count parameter. The tag pipeline is the
+  ``meta_tag`` row (24,132 cells in its own run, 24,750 in the unit run).
+  The execute pipeline (``cz_meta_exec``, 61,256 cells in the unit run) is
+  above the budget and has no size parameter. The miss queue
+  (``cz_meta_miss``, 26,861 cells plus 11,857 in its write-back FIFO in the
+  unit run) would fit and is not a row.
+- Tile cache. The banks (``cz_tile_banks``, 183,688 cells with their RAM
+  wrappers in the chip netlist) have no parameter, because the bank count
+  and widths are constants of the tile cache's package. The fill engine
+  (``cz_tile_fill``) holds the tile cache's decoder, whose codec decoder
+  alone has 170,882 cells at 8 by 8 samples (codec unit run), so neither was
+  run. A slot group is the ``tile_group`` row.
 - Codec. The smallest block the format functions accept is 4 by 4 samples
   of 16 bits (8 bits leave no bits for a QUARTER residual), as in the
-  formal proofs. At that size the encoder has 36,012 cells and the decoder
-  18,470, both above the budget. The encoder's QUARTER, HALF and corner
-  stages and the decoder's correction have no reset, and
-  ``syn/pnr_check.py`` fails a run without recovery and removal checks, so
-  they cannot pass as runs of their own. No codec run was made.
-- Depth stage. ``cz_ds_fwd`` has 33,366 cells, above the budget. A sample
-  lane (``cz_ds_lane``, 897 cells) has no reset flop, so it cannot pass
-  the check for the same reason as the codec stages.
+  formal proofs. At that block the encoder has 35,948 cells at 16 bits and
+  70,874 at 32 bits, and the decoder 41,214 at 32 bits (with the user widths
+  of the ``enc`` and ``dec`` rows). The encoder's QUARTER, HALF and corner
+  stages and the decoder's correction have no reset, but both tops have
+  reset flops in their flow control.
+- Depth stage. ``cz_ds`` has 32 lanes and no lane-count parameter (104,600
+  cells in the unit run). The forward stage is the ``ds_fwd`` row and one
+  sample lane the ``ds_lane`` row. A group of lanes with the forward stage
+  would need a module that the design does not have.
 - Clear engine. The layer walk (``cz_clear_walk``, 12,253 cells with 6
   ``fakeregfile_32x46``) is the ``clear_walk`` row of the table. Its first
   run was stopped at the end of the time available, after the first pass
@@ -1743,5 +1912,5 @@ the unit's ``synth_stat.txt`` from ``make synth``.
   passes, 4.68 GB peak), so it has no result. No earlier step failed, and
   after global routing the flow's repair found no setup or hold violation
   (1,833 hold violations after CTS were repaired with 1,611 buffers). The
-  tile engine (``cz_clear_tile``, 58,982 cells in the unit run) is above
-  the budget.
+  tile engine (``cz_clear_tile``) has 59,634 cells in its own run, above the
+  budget, and no parameter. The write path is the ``clear_wr`` row.

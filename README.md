@@ -239,12 +239,15 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   routing pass and has no result. The AXI manager (48,500 cells) is also
   past the line, and the first runs of its read and write sides
   (`axi_rd`, `axi_wr`) were stopped in detailed routing, after CTS and
-  global routing had passed. The codecs have no layout run, because
-  the smallest block the format accepts (4 x 4, 16 bits) gives 36,012 cells
-  in the encoder and 18,470 in the decoder, and their stage modules have no
-  reset, which the layout check requires. The scoreboard's visit records, a
-  tile slot group, the depth stage's forward stage and the rest of the
-  metadata cache and the clear engine were not laid out.
+  global routing had passed. The rows `tile_group`, `meta_tag`,
+  `sb_lookup`, `sb_release`, `enc`, `dec`, `ds_fwd`, `ds_lane` and
+  `clear_wr` (up to 45,000 cells in synthesis) have no layout result yet.
+  The codecs run at a 4 x 4 block, and the encoder at 16-bit samples. The
+  tile cache's banks and fill engine, the metadata cache's execute pipeline,
+  the clear engine's tile engine and a group of depth stage lanes with the
+  forward stage are above 45,000 cells or have no module of their own, so
+  no run places a `fakeram7_64x256`. The scoreboard's visit records and the
+  metadata cache's miss queue were not laid out.
 - The power figure (`make power`) has no clock tree, wires or macro power,
   which the synthesized netlists and the macros' liberty views do not have.
   OpenSTA ignores the clock's toggle count, so clock gating enters as each
