@@ -243,7 +243,8 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
-PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr
+PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr \
+  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd ds_lane clear_wr
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -262,6 +263,25 @@ PNR_TOP_axi_rd := cz_axi_rd
 PNR_TOP_axi_wr := cz_axi_wr
 PNR_UTIL_axi_rd := 35
 PNR_UTIL_axi_wr := 35
+PNR_TOP_tile_group := cz_tile_slot_group
+PNR_TOP_meta_tag := cz_meta_tag
+PNR_TOP_sb_lookup := cz_sb_lookup
+PNR_TOP_sb_release := cz_sb_release
+# The entry views on the lookup's ports are 8,853 pins, so its die is about
+# twice as wide as 45 percent utilization gives.
+PNR_UTIL_sb_lookup := 10
+# The codec at the smallest block of the format (4 x 4 samples, 8 x 8 in the
+# chip) with the user widths of the chip's instances. The encoder has 70,874
+# cells at the chip's 32-bit samples, so it runs at 16 bits.
+PNR_TOP_enc := cz_ddpcm_enc
+PNR_PARAMS_enc := Side 4 Width 16 UserWidth 5
+PNR_TOP_dec := cz_ddpcm_dec
+PNR_PARAMS_dec := Side 4 Width 32 UserWidth 12
+PNR_TOP_ds_fwd := cz_ds_fwd
+# 3,895 ports would take 86 percent of the die edge at 45 percent.
+PNR_UTIL_ds_fwd := 35
+PNR_TOP_ds_lane := cz_ds_lane
+PNR_TOP_clear_wr := cz_clear_wr
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
@@ -310,8 +330,11 @@ pnr-one: pnr-sdc
 	$(MAKE) --no-print-directory pnr-check RUN=$(RUN) || status=1; \
 	exit $$status
 
+# The check reads the asynchronous pins of the netlist's cells from the
+# liberty files that the flow read.
 pnr-check:
-	set -o pipefail; $(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) \
+	set -o pipefail; libs="$$($(PNR_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	$(PYTHON) syn/pnr_check.py --run $(RUN) --top $(PNR_TOP) --dir $(PNR_DIR) --liberty $$libs \
 	  | tee $(PNR_DIR)/summary.txt
 
 # The chip's false path on rst_ni is dropped, and the rule fails unless
