@@ -296,10 +296,9 @@ PNR_DENSITY_DEFAULT := 0.20
 PNR_UTIL_export := 25
 PNR_HOLD_BUFFERS_DEFAULT := 20
 PNR_HOLD_MARGIN_DEFAULT := 0
-# Runs whose inputs feed registers through little logic (synthesis notes,
-# "Hold repair")
-PNR_HOLD_INPUT_RUNS := join export axi axi_rd axi_wr
-$(foreach run,$(PNR_HOLD_INPUT_RUNS),$(eval PNR_HOLD_BUFFERS_$(run) := 80)$(eval PNR_HOLD_MARGIN_$(run) := 20))
+# The job FIFO's register file pins of the packet join lose up to 15 ps of
+# hold slack from the estimated wires of repair to the extracted ones.
+PNR_HOLD_MARGIN_join := 20
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
@@ -346,7 +345,7 @@ pnr-sdc:
 	  || { echo "syn/constraints.sdc has no single false path on rst_ni to replace"; exit 1; }
 	@{ sed -e 's/^current_design .*/current_design $(PNR_TOP)/' \
 	    -e '/^set_false_path -from \[get_ports rst_ni\]$$/d' syn/constraints.sdc; \
-	  cat syn/pnr_reset.sdc syn/pnr_clock.sdc; } > $(PNR_SDC).tmp
+	  cat syn/pnr_reset.sdc; } > $(PNR_SDC).tmp
 	@cmp -s $(PNR_SDC).tmp $(PNR_SDC) && rm $(PNR_SDC).tmp || mv $(PNR_SDC).tmp $(PNR_SDC)
 
 # GATE-LEVEL CHECKS (outside CI)

@@ -20,6 +20,10 @@ ROLES = ("setup", "hold", "recovery", "removal")
 ASYNC_ROLES = ("recovery", "removal")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
+PORT_LATENCY = re.compile(r"^sdc set_clock_latency -(min|max) ([-0-9.]+) \[get_clocks \{clk_port\}\]$")
+PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -from \[get_clocks \{(clk_i|clk_port)\}\] "
+                              r"-to \[get_clocks \{(?:clk_i|clk_port)\}\] ([-0-9.]+)$")
+PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
                      r"(?: wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+))?$")
 LIB_CELL = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
@@ -69,6 +73,7 @@ def read_corners(path, check):
         check.fail(f"cannot read {path}: {error}")
         return routing, summary, False
     recovery_enabled = False
+    port_clock = {}
     section = None
     for line in lines:
         if line.startswith("== "):
@@ -81,6 +86,18 @@ def read_corners(path, check):
                 routing[match.group(1)] = int(match.group(2))
             elif line.startswith("recovery removal checks "):
                 recovery_enabled = line.split()[-1] == "1"
+            elif line.strip():
+                check.fail(f"{path}: unparsed line '{line}'")
+        elif section == "PORT CLOCK":
+            latency = PORT_LATENCY.match(line)
+            uncertainty = PORT_UNCERTAINTY.match(line)
+            tree = PORT_TREE.match(line)
+            if latency:
+                port_clock[latency.group(1)] = float(latency.group(2))
+            elif uncertainty:
+                port_clock[f"from {uncertainty.group(1)}"] = float(uncertainty.group(2))
+            elif tree:
+                port_clock[f"tree {tree.group(1)}"] = (float(tree.group(2)), float(tree.group(3)))
             elif line.strip():
                 check.fail(f"{path}: unparsed line '{line}'")
         elif section == "SUMMARY":
@@ -97,13 +114,16 @@ def read_corners(path, check):
                 entry.update(wns=float(match.group(4)), tns=float(match.group(5)),
                              violators=int(match.group(6)))
             summary[(corner, role)] = entry
-    for name in ("ROUTING", "SUMMARY"):
+    for name in ("ROUTING", "PORT CLOCK", "SUMMARY"):
         if name not in sections:
             check.fail(f"{path} lacks section '{name}'")
     for key in ("routed", "unrouted"):
         if key not in routing:
             check.fail(f"{path} lacks the {key} net count")
-    return routing, summary, recovery_enabled
+    for key in ("max", "min", "from clk_i", "from clk_port") + tuple(f"tree {corner}" for corner in CORNERS):
+        if key not in port_clock:
+            check.fail(f"{path} lacks the port clock's {key} value")
+    return routing, summary, recovery_enabled, port_clock
 
 
 def read_async_pins(paths, check):
@@ -260,7 +280,7 @@ def main():
     if listed:
         check.fail(f"DRC report lists {listed} violations")
 
-    routing, summary, recovery_enabled = read_corners(
+    routing, summary, recovery_enabled, port_clock = read_corners(
         os.path.join(reports, "6_final_corners.rpt"), check)
     if routing.get("unrouted", 0) != 0:
         check.fail(f"{routing['unrouted']} unrouted nets")
@@ -312,7 +332,14 @@ def main():
         ("Utilization", "missing" if util is None else f"{100 * util:.1f} %"),
         ("Macros", shown(macros, "d")),
         ("Asynchronous reset pins", shown(async_pins, ",")),
+        ("Port clock latency late / early, uncertainty ps",
+         f"{shown(port_clock.get('max'), '.1f')} / {shown(port_clock.get('min'), '.1f')}, "
+         f"{shown(port_clock.get('from clk_i'), '.1f')}"),
     ]
+    for corner in CORNERS:
+        sinks = port_clock.get(f"tree {corner}")
+        rows.append((f"{corner} clock tree sinks ps",
+                     "missing" if sinks is None else f"{sinks[0]:.1f} to {sinks[1]:.1f}"))
     for corner in CORNERS:
         for role in ROLES:
             rows.append((f"{corner} {role} WNS / TNS ps (endpoints failing)", slack(corner, role)))

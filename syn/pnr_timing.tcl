@@ -48,6 +48,7 @@ foreach net [$block getNets] {
 emit "== ROUTING"
 emit "routed nets $routed"
 emit "unrouted nets $unrouted"
+emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 
 # PORT CLOCK
 # The latency and uncertainty that CTS gave clk_port, as the stage SDC holds
@@ -69,7 +70,6 @@ foreach name [sta::scenes] {
 # Every endpoint's worst path is sorted by its check (setup, hold, recovery,
 # removal), so that reset recovery and removal are reported apart from the
 # data paths.
-emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 foreach name [sta::scenes] {
   foreach delay {max min} {
     foreach path [find_timing_paths -scenes $name -path_delay $delay \
