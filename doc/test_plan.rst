@@ -995,7 +995,8 @@ Scoreboard proofs
 
 ``make formal`` also runs the scoreboard tasks of ``dv/formal/sb``. The
 scoreboard microarchitecture note, section "Formal proofs", gives each
-property, the harness and the run times. All of them are bounded.
+property, the harness and the run times. All of them are bounded except
+``links``, which is proved by k-induction.
 
 .. list-table::
    :header-rows: 1
@@ -1012,6 +1013,9 @@ property, the harness and the run times. All of them are bounded.
    * - ``progress``
      - 8 tags, 8 visit records
      - bounded, depth 26
+   * - ``links``
+     - 8 tags, 8 visit records
+     - proved, k-induction
    * - ``cover``
      - 4 tags, 2 visit records
      - cover, depth 15

@@ -126,6 +126,11 @@ W links ``T`` only if ``T`` is still valid and is not released by P in the same
 cycle. It then sets ``T``'s successor pointer to the new tag and marks the new
 entry waiting. Otherwise the new entry starts with its predecessor done.
 
+The successor pointer is written only together with an entry write, although
+the W registers keep the last tag and predecessor between writes. A pointer
+therefore changes only when a new entry is linked behind it (assertion
+``link_only_on_write``).
+
 Tag reuse
 ~~~~~~~~~
 
@@ -491,11 +496,16 @@ as well. The harness keeps its own shadow state rather than a copy of the RTL:
   ready-queue head register, which it reaches only after it has returned and
   its predecessor has been released. It asserts that at most
   ``PassLimit + NumEntries - 1`` other releases pass it (11 at 8 tags).
+- ``links`` keeps a copy of the table's successor pointers from the cycle
+  before and asserts that they are unchanged after a cycle without an entry
+  write.
 
-Every property is bounded, because pdr did not close at these sizes (see
-below) and k-induction would need invariants we have not written. The depths
-are set by the CI budget. In the ``cover`` run at 4 tags every tag is in use
-with a packet waiting behind S by step 8, a freed tag is allocated again and
+``links`` is proved by k-induction, because the property follows from one
+step of the table. The other properties are bounded, because pdr did not
+close at these sizes (see below) and k-induction would need invariants we
+have not written. The depths are set by the CI budget. In the ``cover`` run
+at 4 tags every tag is in use with a packet waiting behind S by step 8, a
+freed tag is allocated again and
 the chain register releases by step 10, and B leaves the tracked position
 after A by step 14 in each of the three cases (A late and B converted, A late
 and B early, A early and B late). ``order`` at depth 16 therefore covers the
@@ -534,6 +544,11 @@ the allocation hold fails at step 22.
      - smtbmc bitwuzla
      - bounded, depth 26
      - 58 s
+   * - ``links``
+     - 8 tags, 8 visit records
+     - smtbmc bitwuzla
+     - proved, k-induction
+     - 3 s
    * - ``cover``
      - 4 tags, 2 visit records
      - smtbmc bitwuzla
@@ -541,7 +556,8 @@ the allocation hold fails at step 22.
      - 99 s
 
 The process times come from ``make formal`` runs of these tasks three at a
-time on the shared machine under load. Depth 17 for ``order`` and depth 20 for
+time on the shared machine under load, and for ``links`` from a run of that
+task alone. Depth 17 for ``order`` and depth 20 for
 ``tags`` and ``buffer`` also passed, but took 297 to 442 s each, too close to
 the budget of a task.
 
@@ -569,8 +585,8 @@ The full-size twins run in ``make test``: ``position_order`` in
 ``cz_sb_check``, ``tag_alloc_once``, ``tag_release_once``,
 ``tag_release_returned``, ``return_outstanding``, ``request_outstanding`` and
 ``idle_no_tag`` in ``cz_sb``, ``return_no_overwrite`` and
-``release_reads_return`` in ``cz_sb_release``, and ``head_pass_bound`` in
-``cz_sb_table``.
+``release_reads_return`` in ``cz_sb_release``, and ``head_pass_bound`` and
+``link_only_on_write`` in ``cz_sb_table``.
 
 Decisions where the contract is silent
 --------------------------------------

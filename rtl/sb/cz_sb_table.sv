@@ -277,8 +277,8 @@ module cz_sb_table
       key_q[wr_tag_i]   <= wr_key_i;
       quad_q[wr_tag_i]  <= wr_quad_i;
       visit_q[wr_tag_i] <= wr_visit_i;
+      if (pred_live) succ_q[wr_pred_i] <= wr_tag_i;
     end
-    if (pred_live) succ_q[wr_pred_i] <= wr_tag_i;
   end
 
   logic unused_counts;
@@ -314,6 +314,7 @@ module cz_sb_table
       head_is_ready,
       head_valid_q |-> valid_q[head_q.tag] && returned_q[head_q.tag] && !waiting_q[head_q.tag])
   `CZ_ASSERT(candidate_visit, cand_valid |-> (cand.visit == visit_q[cand.tag]))
+  `CZ_ASSERT(link_only_on_write, !wr_valid_i |=> $stable(succ_q))
   `CZ_COVER(release_chained, rel_fire_o && chain_valid_q)
   `CZ_COVER(return_meets_release,
             ret_valid_i && rel_fire_o && rel_has_succ && (rel_succ == ret_tag_i))

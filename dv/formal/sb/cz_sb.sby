@@ -3,15 +3,21 @@ order
 tags
 buffer
 progress
+links
 cover
 
 [options]
-~cover: mode bmc
+order: mode bmc
+tags: mode bmc
+buffer: mode bmc
+progress: mode bmc
+links: mode prove
 cover: mode cover
 order: depth 16
 tags: depth 19
 buffer: depth 19
 progress: depth 26
+links: depth 2
 cover: depth 15
 
 [engines]
@@ -22,6 +28,7 @@ order: read_slang -DSYNTHESIS -I . -G Check=1 -G NumEntries=4 -G NumVisits=2 -f 
 tags: read_slang -DSYNTHESIS -I . -G Check=2 -G NumEntries=4 -G NumVisits=2 -f files.f --top cz_sb_formal
 buffer: read_slang -DSYNTHESIS -I . -G Check=3 -G NumEntries=4 -G NumVisits=2 -f files.f --top cz_sb_formal
 progress: read_slang -DSYNTHESIS -I . -G Check=4 -G NumEntries=8 -G NumVisits=8 -f files.f --top cz_sb_formal
+links: read_slang -DSYNTHESIS -I . -G Check=5 -G NumEntries=8 -G NumVisits=8 -f files.f --top cz_sb_formal
 cover: read_slang -DSYNTHESIS -I . -G Check=0 -G NumEntries=4 -G NumVisits=2 -f files.f --top cz_sb_formal
 prep -flatten -top cz_sb_formal
 async2sync

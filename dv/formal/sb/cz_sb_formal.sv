@@ -6,7 +6,7 @@ module cz_sb_formal
     parameter int unsigned NumEntries = 8,
     parameter int unsigned NumVisits = 4,
     parameter int unsigned PassLimit = cz_sb_pkg::ChainPassLimit,
-    parameter int unsigned Check = 0  // 1 order, 2 tags, 3 return buffer, 4 progress, 0 cover
+    parameter int unsigned Check = 0  // 1 order, 2 tags, 3 return buffer, 4 progress, 5 links, 0 cover
 ) (
     input logic clk_i,
 
@@ -334,6 +334,20 @@ module cz_sb_formal
   end
 
   // ===========================================================================
+  // LINKS
+  // ===========================================================================
+  logic [NumEntries-1:0][TagWidth-1:0] succ;
+  logic [NumEntries-1:0][TagWidth-1:0] succ_last_q;
+  logic wr_last_q;
+
+  assign succ = u_sb.u_table.succ_q;
+
+  always_ff @(posedge clk_i) begin
+    succ_last_q <= succ;
+    wr_last_q   <= wr_valid;
+  end
+
+  // ===========================================================================
   // PROPERTIES
   // ===========================================================================
   always_comb begin
@@ -365,6 +379,9 @@ module cz_sb_formal
     end
 
     if (rst_ni && (Check == 4)) assert (32'(passed_q) <= PassLimit + NumEntries - 1);
+
+    // a successor pointer changes only after an entry write
+    if (rst_ni && (Check == 5) && !wr_last_q) assert (succ == succ_last_q);
   end
 
   // ===========================================================================

@@ -166,7 +166,7 @@ notes give each property and what its harness leaves out.
 | Unit | Size | Properties | Kind |
 |---|---|---|---|
 | DDPCM codec | N = 4, W = 36 (W = 16 for RAW) | format rules decode their own QUARTER, HALF and RAW images; decoder against the rules for QUARTER and HALF; encoder against the rules for QUARTER, and for HALF in assume-guarantee stages; decode of encode for every HALF block, one task per corner pair; decode of encode for RAW blocks; one block per clock and stream order | bounded (depths 16 to 32, RAW 26), flow and bounds unbounded |
-| Scoreboard | 4 tags and 2 visit records (8 and 8 for progress), 4 quad positions | releases per position in primitive order, each tag released once and only after its return, no return-buffer overwrite, a returned head quad passed by a bounded number of releases | bounded (depths 16, 19, 19 and 26) |
+| Scoreboard | 4 tags and 2 visit records (8 and 8 for progress and links), 4 quad positions | releases per position in primitive order, each tag released once and only after its return, no return-buffer overwrite, a returned head quad passed by a bounded number of releases, a successor pointer changes only with an entry write | bounded (depths 16, 19, 19 and 26), links unbounded (k-induction) |
 | Tile cache slot table | 2 groups of 2 and of 4 slots | one tile per slot, a valid tag leaves only by its eviction, no pinned or busy slot is a victim, pins and fill parts counted once | unbounded (k-induction) |
 | Tile cache fill engine | 2 jobs, 2 slots, decoder cut out | every bank write, error mark and part done belongs to the slot's current allocation, each part ends once | unbounded (k-induction) |
 | Tile cache state history | 4 records, 4-bit stamps | every reservation finds every record from its lookup's stamp, and installs the states of the tile's last write-back | unbounded (k-induction) |
