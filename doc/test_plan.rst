@@ -1451,9 +1451,8 @@ equivalent by ``dv/formal/mutants/M34.sby``. The config first checks that
 4 tags and 2 visit records, with free inputs and a free reset, and compares
 every output the scoreboard reads where it reads it (keys and quads of valid
 entries, the tag when one can be allocated, the release tag and visit on a
-release). The one input rule is that the write payload holds between writes,
-as the lookup's W registers do. Without that rule pdr finds a difference in
-seven cycles, through a successor pointer written while no write is valid. With
-it, ``abc pdr`` proves the miter in 38 s of process time. The same miter fails
-in four cycles when the allocation leaves a tag's flag set instead of clearing
-it.
+release). The write payload is free between writes as well, because the
+table writes a successor pointer only with an entry write. ``abc pdr`` proves
+the miter in 24 s of process time (``make mutants``, run as
+``scripts/mutants.py run --only M34``). The same miter fails in four cycles
+when the allocation leaves a tag's flag set instead of clearing it.

@@ -103,36 +103,6 @@ module cz_sb_table_miter
       .rel_visit_o   (gate_view.rel_visit)
   );
 
-  // WRITE PAYLOAD
-  // The lookup loads the write payload only with a write, so between writes the
-  // table sees the payload of the last one. Before the first write after reset
-  // no entry is valid and the payload is free.
-  logic written_q;
-  logic [TagWidth-1:0] last_tag_q;
-  logic last_has_pred_q;
-  logic [TagWidth-1:0] last_pred_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) written_q <= 1'b0;
-    else if (wr_valid_i) written_q <= 1'b1;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
-      last_tag_q <= wr_tag_i;
-      last_has_pred_q <= wr_has_pred_i;
-      last_pred_q <= wr_pred_i;
-    end
-  end
-
-  always_comb begin
-    if (written_q && !wr_valid_i) begin
-      assume (wr_tag_i == last_tag_q);
-      assume (wr_has_pred_i == last_has_pred_q);
-      assume (wr_pred_i == last_pred_q);
-    end
-  end
-
   // Both copies start in reset
   logic init_q = 1'b1;
 
