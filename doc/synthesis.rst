@@ -1187,15 +1187,51 @@ The run fails if the netlist is missing or holds a cell that no liberty file
 describes, and the recovery and removal checks must be enabled in either
 case.
 
+Port clock
+~~~~~~~~~~
+
+A register of a neighbouring block that launches an input or captures an
+output sits on the chip's clock tree, as ours do. The port delays therefore
+count from ``clk_port``, a virtual clock of the same period as ``clk_i``,
+and keep the budgets of synthesis (30 percent of the cycle for the maximum
+and 5 percent for the minimum). In synthesis and in the layout flow up to
+CTS both clocks are ideal, so ``clk_port`` times the ports exactly as
+``clk_i`` did. Once CTS has built the tree and before its timing repair,
+``syn/pnr_platform.tcl`` measures the tree at every sink of ``clk_i`` and
+sets, per run:
+
+- the late latency of ``clk_port`` to the insertion delay at WC, and its
+  early latency to the insertion delay at BC, each taken as the mean of the
+  earliest and the latest sink,
+- the uncertainty between ``clk_port`` and ``clk_i``, both ways, to the
+  larger of the two corners' skews (latest less earliest sink).
+
+The flow writes these values into the SDC of the CTS step, so hold repair
+after CTS and after global routing and the final timing all read the same
+ones, and the corner report prints them beside the finished tree's sinks.
+
+An SDC serves both corners, and a clock latency has one early and one late
+value, not one per corner. Setup at WC and hold at BC, the checks that
+decide, see the tree of their own corner on the neighbour's side. Hold at WC
+and setup at BC see the other corner's value, which is pessimistic by the
+difference between the corners (84 ps on ``join``). The reset input is
+timed from ``clk_port`` as well, because the chip's reset synchronizer sits
+on the same tree.
+
+The runs before this change took the port delays from the ideal edge of
+``clk_i``, so every input that reaches a register through little logic
+missed hold by about the tree's latency less the 111.1 ps minimum delay.
+``join``, ``export`` and ``axi`` then needed hold repair of up to 80 percent
+of their instances. On ``join`` after placement, CTS with the port clock
+(WC sinks 200.9 to 233.5 ps, BC sinks 118.7 to 148.2 ps, uncertainty
+32.5 ps) found 54 endpoints with hold violations and inserted 39 hold
+buffers at the flow's 20 percent limit and no margin. Its last run before
+the change, with a margin of 20 ps, had inserted 5,390.
+
 Hold repair
 ~~~~~~~~~~~
 
-The port delays of a layout run are those of synthesis and count from the
-ideal clock edge, while after CTS a register is clocked at the end of the
-clock tree. An input that reaches a register through little or no logic
-therefore misses hold by about the tree's latency less the 111.1 ps minimum
-input delay, and hold repair must add that delay as buffers. The constraints
-stay as they are, and a run can give hold repair more room in two ways:
+Two settings give hold repair more room:
 
 - ``PNR_HOLD_BUFFERS_<run>`` is the largest number of buffers that one hold
   repair may add, in percent of the instances (``-max_buffer_percent`` of
@@ -1208,18 +1244,11 @@ stay as they are, and a run can give hold repair more room in two ways:
   layout can take some of that slack back. The check still fails any slack
   below zero.
 
-``join``, ``export`` and ``axi`` depart from the defaults, with a limit of
-80 percent and a margin of 20 ps. ``export`` and ``axi`` stopped in CTS at
-the 20 percent limit on the same kind of input paths (below). The inputs of
-``join`` feed the output FIFO's registers and the job FIFO's register file
-directly, and its first run stopped in CTS at the 20 percent limit. Its second run needed 4,003 hold buffers in CTS, about
-29 percent of the 13,683 instances placed, and then missed hold at the
-register file's address and write data pins by up to 5.7 ps. We timed that
-run's global routing database with the same per-endpoint sort as the final
-timing. Of the endpoints within 50 ps of a hold violation there, the
-register file pins lost the most slack in the final layout, up to 14.6 ps
-at BC, which the 20 ps margin covers. The third run, with both settings,
-added 5,390 hold buffers in CTS and 10 after global routing, and passed.
+Every run takes the 20 percent limit. Only ``join`` keeps a margin, of
+20 ps. Its job FIFO's register file pins lost up to 14.6 ps of hold slack at
+BC from the global routing database to the final layout in an earlier run,
+which left the register file's address and write data pins short by up to
+5.7 ps.
 
 Runs
 ~~~~
@@ -1244,7 +1273,7 @@ Runs
      - 24,036
      - defaults
      - 25 percent
-     - 80 percent, 20 ps
+     - 20 percent, 0 ps
    * - ``cmd``
      - ``cz_cmd``
      - 36,745
@@ -1256,13 +1285,13 @@ Runs
      - 48,500
      - defaults
      - 45 percent
-     - 80 percent, 20 ps
+     - 20 percent, 0 ps
    * - ``join``
      - ``cz_pkt_join``
      - 11,474
      - defaults
      - 45 percent
-     - 80 percent, 20 ps
+     - 20 percent, 20 ps
    * - ``pwr``
      - ``cz_pwr``
      - 211
