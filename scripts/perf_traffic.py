@@ -7,7 +7,10 @@ strobes), tile beat (T) and HiZ answer (A), in cycle order, between the marks
 "clear" and "flushed". Each tile write-back also has a line (B) at its first
 cycle with the format each block was written in, the best format its contents
 allow and whether it changed. A block's written format comes from its
-strobed chunks, and the beats with no strobes count only as bus bytes.
+strobed chunks, and the beats with no strobes count only as bus bytes. Just
+before "flushed" every tile has a line (S) with the block states of its
+metadata entry, against which the last written format of each block is
+checked.
 
 The floor is the tile traffic of the same visits with every block written in
 its best format and every fill reading only the blocks it needs, each in the
@@ -23,7 +26,10 @@ LINE = 64
 BEAT = 32
 ANSWERS = {0: "reject", 1: "accept", 2: "fine"}
 EPISODE_GAP = 256
-BLOCK_BYTES = {"Q": 64, "H": 128, "R": 256, "X": 256, "C": 0}
+BLOCK_BYTES = {"Q": 64, "H": 128, "R": 256, "C": 0}
+FORMAT_NAMES = {"Q": "quarter", "H": "half", "R": "raw", "C": "cleared"}
+# Streams by AXI ID and the surfaces each may touch
+STREAM_REGIONS = {0: ("depth", "stencil"), 1: ("meta",), 2: ("meta",), 3: ("other",)}
 
 
 def parse_args():
@@ -48,6 +54,17 @@ def read_metric(log, name):
     sys.exit(f"perf_traffic: {log} has no METRIC {name}")
 
 
+def read_blocks(log):
+    """Block states of the final metadata as the test prints them: CLEARED, QUARTER, HALF, RAW."""
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"^\S+: blocks CLEARED (\d+) QUARTER (\d+) HALF (\d+) RAW (\d+)$",
+                             line)
+            if match:
+                return tuple(int(v) for v in match.groups())
+    sys.exit(f"perf_traffic: {log} has no line with the metadata block states")
+
+
 def main():
     args = parse_args()
     samples = read_metric(args.log, "fine_tested_samples")
@@ -59,13 +76,14 @@ def main():
     m = args.samples
     depth_end = args.depth_base + tiles * m * 256
     stencil_end = args.stencil_base + tiles * m * 64
-    meta_end = args.meta_base + tiles * 8
+    meta_line_end = args.meta_base + (tiles * 8 + LINE - 1) // LINE * LINE
 
     # EVENTS OF THE FRAME
     events = []
     beats_in = []
     answers_in = []
     marks = set()
+    states = {}  # tile -> block states of its metadata entry at the end of the frame
     inside = False
     with open(args.trace) as handle:
         for number, line in enumerate(handle, 1):
@@ -93,6 +111,8 @@ def main():
                     beat = (cycle, int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16))
                     beats_in.append(beat)
                 elif kind == "A":
+                    if len(fields) != 6 or int(fields[5]) not in ANSWERS:
+                        raise ValueError(kind)
                     answers_in.append((int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5])))
                 elif kind == "B":
                     written, best, changed = fields[3], fields[4], fields[5]
@@ -102,6 +122,12 @@ def main():
                             c not in "01-" for c in changed):
                         raise ValueError(kind)
                     events.append(("B", cycle, int(fields[2]), written, best, changed))
+                elif kind == "S":
+                    index, entry = int(fields[2]), fields[3]
+                    if (len(fields) != 4 or len(entry) != m or index in states
+                            or any(c not in FORMAT_NAMES for c in entry)):
+                        raise ValueError(kind)
+                    states[index] = entry
                 else:
                     raise ValueError(kind)
             except (ValueError, IndexError):
@@ -141,9 +167,18 @@ def main():
             return "depth"
         if args.stencil_base <= addr < stencil_end:
             return "stencil"
-        if args.meta_base <= addr < meta_end:
+        if args.meta_base <= addr < meta_line_end:
             return "meta"
         return "other"
+
+    # A burst lies in one surface that its stream may touch, or it cannot be classified
+    def region_of_burst(kind, cycle, stream, addr, length):
+        region = region_of(addr)
+        last = region_of(addr + (length + 1) * BEAT - 1)
+        if region != last or region not in STREAM_REGIONS.get(stream, ()):
+            sys.exit(f"perf_traffic: cannot classify the {kind} burst of stream {stream} at "
+                     f"{addr:#x}, {length + 1} beats, cycle {cycle} ({region} to {last})")
+        return region
 
     def episode(kind, cycle, addr, beats, unchanged=0):
         index = (addr - args.depth_base) // (m * 256)
@@ -172,6 +207,9 @@ def main():
     floor_counted = set()  # (tile, fill number, block) already charged
     floor = collections.Counter()
     best_blocks = collections.Counter()
+    written_blocks = collections.Counter()
+    written_bytes = collections.Counter()
+    last_format = {}  # (tile, block) -> format of its last write-back
     back_lines = 0
     for event in events:
         kind = event[0]
@@ -181,6 +219,12 @@ def main():
             for block in range(m):
                 if written[block] == "-":
                     continue
+                if written[block] == "X":
+                    sys.exit(f"perf_traffic: write-back of tile {index} at cycle {cycle} wrote "
+                             f"block {block} in chunks that form no format")
+                written_blocks[written[block]] += 1
+                written_bytes[written[block]] += BLOCK_BYTES[written[block]]
+                last_format[(index, block)] = written[block]
                 size = BLOCK_BYTES[best[block]]
                 floor["write"] += size
                 if changed[block] == "1":
@@ -194,13 +238,13 @@ def main():
             latest_beat[index] = (full_cover, answer)
             since[index].append((full_cover, answer))
             beat_number[index] += 1
-            tile_beats[ANSWERS.get(answer, "bad")] += 1
+            tile_beats[ANSWERS[answer]] += 1
             continue
         if kind == "W":
             _, cycle, stream, addr, length, unchanged, blank = event
             size = (length + 1) * BEAT
             write_number += 1
-            region = region_of(addr)
+            region = region_of_burst("write", cycle, stream, addr, length)
             if region == "depth":
                 if episode("W", cycle, addr, length + 1, unchanged):
                     since.pop((addr - args.depth_base) // (m * 256), None)
@@ -217,7 +261,7 @@ def main():
 
         _, cycle, stream, addr, length = event
         size = (length + 1) * BEAT
-        region = region_of(addr)
+        region = region_of_burst("read", cycle, stream, addr, length)
         bytes_by[f"read_{region}"] += size
         bursts_by[f"read_{region}"] += 1
         beats_by[f"read_{region}"] += length + 1
@@ -313,6 +357,48 @@ def main():
     print(f"METRIC floor_bytes_per_sample_changed_blocks "
           f"{(floor['read'] + floor['write_changed']) / samples + others:.4f}")
     print(f"METRIC measured_bytes_per_sample {measured:.4f}")
+
+    # SPLIT BY FORMAT
+    # The last format traced for each block must be the state of its metadata entry
+    if set(states) != set(range(tiles)):
+        sys.exit(f"perf_traffic: {len(states)} metadata (S) lines for the {tiles} tiles")
+    final = collections.Counter()
+    mismatches = []
+    for index in range(tiles):
+        for block in range(m):
+            traced = last_format.get((index, block), "C")
+            final[states[index][block]] += 1
+            if traced != states[index][block]:
+                mismatches.append(f"tile {index} block {block} traced {traced}, "
+                                  f"metadata {states[index][block]}")
+    if mismatches:
+        sys.exit(f"perf_traffic: {len(mismatches)} of {tiles * m} blocks were last written in "
+                 f"another format than their metadata state holds, first "
+                 f"{'; '.join(mismatches[:4])}")
+    logged = read_blocks(args.log)
+    if logged != tuple(final[c] for c in "CQHR"):
+        sys.exit(f"perf_traffic: the log counts the metadata block states {logged}, "
+                 f"the S lines {tuple(final[c] for c in 'CQHR')}")
+
+    # The testbench splits the same writes from the memory model's burst log
+    logged = {name: read_metric(args.log, f"bytes_per_sample_tile_write_{name}")
+              for name in ("quarter", "half", "raw", "other", "unstrobed")}
+    traced = {FORMAT_NAMES[c]: written_bytes[c] / samples for c in "QHR"}
+    traced["other"] = 0.0
+    traced["unstrobed"] = bytes_by["write_depth_unstrobed"] / samples
+    for name, value in traced.items():
+        # the log prints four decimals
+        if abs(value - logged[name]) > 0.00006:
+            sys.exit(f"perf_traffic: tile writes of {name} blocks are {value:.4f} bytes per "
+                     f"sample in the trace and {logged[name]:.4f} in the log")
+    for c in "QHR":
+        print(f"METRIC tile_write_{FORMAT_NAMES[c]} {written_bytes[c] / samples:.4f}")
+    print(f"METRIC tile_write_unstrobed {traced['unstrobed']:.4f}")
+    for c in "QHR":
+        print(f"METRIC tile_write_blocks_{FORMAT_NAMES[c]} {written_blocks[c]}")
+    for c in "CQHR":
+        print(f"METRIC metadata_blocks_{FORMAT_NAMES[c]} {final[c]}")
+    print(f"METRIC metadata_blocks_matching_trace {tiles * m}")
     return 0
 
 

@@ -54,6 +54,8 @@ class cz_scene_trace;
   // Surface and open write-backs
   cz_ddpcm_model codec;
   cz_addr_t depth_base;
+  cz_addr_t meta_base;
+  int unsigned tiles;
   longint unsigned depth_bytes;
   int unsigned blocks;
   fmt_e fmt;
@@ -70,8 +72,11 @@ class cz_scene_trace;
     codec = new(8, 32);
   endfunction
 
-  function void set_surface(cz_addr_t depth_base, int unsigned tiles, msaa_e msaa, fmt_e fmt);
+  function void set_surface(cz_addr_t depth_base, cz_addr_t meta_base, int unsigned tiles,
+                            msaa_e msaa, fmt_e fmt);
     this.depth_base = depth_base;
+    this.meta_base = meta_base;
+    this.tiles = tiles;
     blocks = msaa_samples(msaa);
     depth_bytes = longint'(tiles) * blocks * 256;
     this.fmt = fmt;
@@ -394,11 +399,36 @@ class cz_scene_trace;
     join_none
   endtask
 
-  // The frame's last write-backs are closed before its end is marked
+  // One line per tile with the block states of its metadata entry, C, Q, H
+  // or R per block. These come from the metadata stream, not from the depth
+  // writes, so perf_traffic.py checks the formats of the B lines against them.
+  function void write_states();
+    meta_entry_t meta;
+    string states;
+    for (int unsigned index = 0; index < tiles; index++) begin
+      meta   = env.mem.read_word64(meta_base + longint'(index) * MetaEntryBytes);
+      states = "";
+      for (int unsigned s = 0; s < blocks; s++)
+      case (meta.state[s])
+        BLK_QUARTER: states = {states, "Q"};
+        BLK_HALF: states = {states, "H"};
+        BLK_RAW: states = {states, "R"};
+        default: states = {states, "C"};
+      endcase
+      $fdisplay(file, "S %0d %0d %s", env.irq.cycles(), index, states);
+    end
+  endfunction
+
+  // The frame's last write-backs are closed, and the metadata written out,
+  // before its end is marked
   function void mark(string what);
     int unsigned index;
-    if (file != 0 && what == "flushed") while (open_backs.first(index)) close_write_back(index);
-    if (file != 0) $fdisplay(file, "M %0d %s", env.irq.cycles(), what);
+    if (file == 0) return;
+    if (what == "flushed") begin
+      while (open_backs.first(index)) close_write_back(index);
+      write_states();
+    end
+    $fdisplay(file, "M %0d %s", env.irq.cycles(), what);
   endfunction
 
   function void close();
@@ -713,7 +743,8 @@ task automatic scene_frame(cz_env env, cz_scene_run run);
   flow.wait_model();
   if ($value$plusargs("SCENE_TRACE=%s", trace_path)) begin
     trace = new(env, trace_path);
-    trace.set_surface(cz_model_flow::DepthBase, 2 * flow.model.layer_tiles(), MSAA_4X, FMT_D32F);
+    trace.set_surface(cz_model_flow::DepthBase, cz_model_flow::MetaBase,
+                      2 * flow.model.layer_tiles(), MSAA_4X, FMT_D32F);
     trace.run();
   end
   // Activity for the power figure covers the run up to the end of the frame,
