@@ -87,13 +87,12 @@ functional check fails the target, a missed figure does not.
 The full-size run peaks at 2.4 GB of host memory, most of it the reference
 model's buffer of one entry per written sample. The AXI memory model keeps
 64-byte lines, because one entry per byte would have needed several more
-gigabytes. The full-size run took 1,102 s of CPU time and 1,111 s of wall
-time, about 10 minutes up to the end of the frame and the rest in DECOMPRESS
-and the image check, and its largest resident set was 2,445,812 kB. Its
-trace split took 15 s more. Up to the end of the frame the 1,024 run took
-about 3 minutes of CPU time and ``scene_small`` 35 seconds. In ``make test``
-the whole ``scene_window`` run, image check included, took 80 to 89 s of CPU
-time.
+gigabytes. In ``make perf`` the full-size run took 741 s of CPU time and
+753 s of wall time, DECOMPRESS and the image check included, and its largest
+resident set was 2,445,560 kB. Its trace split took about 13 s more. The
+1,024 run took 194 s of CPU time and ``scene_small`` 34 s, both with
+DECOMPRESS and the image check. In ``make test`` the whole ``scene_window``
+run, image check included, took 80 to 89 s of CPU time.
 
 Results
 -------
@@ -107,7 +106,9 @@ strobed beats wrote for it (one for QUARTER, two for HALF, four for RAW). A
 write-back burst that spans several blocks of a row carries beats with no
 strobes for the blocks whose format holds fewer chunks than the row's index.
 Those beats write no chunk, and they have a row of their own, so the tile
-write figures add up to the tile stream writes.
+write figures add up to the tile stream writes. In every column the last
+written format of each block equals the state in its final metadata entry
+(see Floor of the traffic).
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +337,19 @@ left memory unchanged and of its beats with no strobes. The script checks
 that the chunks of the write-back lines and the beats with no strobes add up
 to the depth write bytes of the burst lines, and it stops otherwise.
 
+Two more checks hold the split by format against counts that do not come
+from the depth write strobes. At the end of the frame the trace has one line
+per tile with the block states of its metadata entry, as the metadata stream
+left it. The format of each block's last write-back must be that state, and
+a block with no write-back since the CLEAR must be CLEARED. The split must
+also equal the one that the test prints, which the testbench takes from the
+memory model's burst log and a monitor of the write strobes. The script stops
+on any difference. It also stops on a line it cannot parse, on a block whose
+strobed chunks form no format, on an unknown HiZ answer code and on a burst
+outside the surfaces that its stream may touch. The tile stream may touch the
+depth and stencil surfaces, the metadata and clear streams the metadata
+surface, and the query stream only addresses outside the three surfaces.
+
 With ``size`` 64 bytes for QUARTER, 128 for HALF, 256 for RAW and 0 for
 CLEARED, and ``N`` the fine-tested samples, the floor is
 
@@ -402,6 +416,12 @@ the ``full`` ones by ``make perf``, both on seed 1.
    * - Write beats with no strobes
      - 1,478 (47,296 bytes)
      - 17,706 (566,592 bytes)
+   * - Blocks of the final metadata, CLEARED, QUARTER, HALF, RAW
+     - 592, 22,294, 7,730, 2,152
+     - 11,764, 310,398, 105,479, 33,159
+   * - Blocks last written in a format other than their metadata state
+     - none of 32,768
+     - none of 460,800
 
 On both scenes every QUARTER block is best QUARTER, and no HALF or RAW block
 holds a block that the QUARTER rule accepts. The beats with no strobes (0.011
@@ -414,7 +434,8 @@ write-back. The target of at most 1.0 stays, and it stays a listed miss.
 
 On the other scenes ``make perf PERF_SCENE=1024`` gives a floor of 2.309
 against 2.357 measured, and ``make perf PERF_SCENE=small`` a floor of 10.859
-against 11.278.
+against 11.278. Both pass the checks against the metadata, with 131,072 and
+8,192 blocks.
 
 Power
 -----

@@ -147,10 +147,13 @@ collected in `build/metrics.txt`).
 The `scene_window` figure splits into 0.506 bytes of tile reads, 1.700 of
 tile writes (0.725 in QUARTER, 0.639 in HALF and 0.325 in RAW blocks, and
 0.011 in write beats with no strobes) and 0.107 of metadata, clear and query
-traffic per sample. Of the blocks written back,
-69.3 percent are QUARTER, 24.0 percent HALF and 6.7 percent RAW. The
-`scene_small` figure splits into 5.15 bytes of tile reads, 6.09 of tile writes
-and 0.04 of metadata and clear traffic, with 75.3 percent of its blocks RAW.
+traffic per sample (`make test`). Of the written blocks in the final
+metadata, 69.3 percent are QUARTER, 24.0 percent HALF and 6.7 percent RAW.
+`make perf PERF_SCENE=window` gives the same split from the scene trace and
+checks that the last written format of every block is the state in its
+metadata entry. The `scene_small` figure splits into 5.15 bytes of tile
+reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
+percent of the written blocks in its final metadata RAW (`make test`).
 
 The block synthesizes to 1,700,789 cells and 222,133 register bits
 (`make synth`). The tile cache is 1,083,120 of them, of which the write-back
@@ -180,12 +183,14 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 
 ## Known issues
 
-- Bytes per sample misses its target of 1.0: 2.314 on `scene_window`, 2.40
-  on the full-size scene (`make perf`) and 11.28 on `scene_small`. With the
-  scene's random order nearly every tile visit that is not rejected ends in
-  its own write-back. The floor that the three formats and the 64 KiB cache
-  allow on the window's visits, with a perfect encoder and no wasted read, is
-  2.266, and 2.346 on the full-size scene's (`doc/performance.rst`), so the
+- Bytes per sample misses its target of 1.0: 2.314 on `scene_window`
+  (`make test`), 2.40 on the full-size scene (`make perf`) and 11.28 on
+  `scene_small` (`make test`). With the scene's random order nearly every
+  tile visit that is not rejected ends in its own write-back. The floor that
+  the three formats and the 64 KiB cache allow on the window's visits, with a
+  perfect encoder and no wasted read, is 2.266
+  (`make perf PERF_SCENE=window`), and 2.346 on the full-size scene's
+  (`make perf`, Floor of the traffic in the performance notes), so the
   target is out of reach without reuse between tile visits or a denser format
   than QUARTER. At full size every HiZ answer and pass mask of the frame and,
   after DECOMPRESS, the whole image of both layers (59,097,600 values) were
