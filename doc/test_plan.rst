@@ -200,9 +200,10 @@ Tests
    * - ``qchannel_deny``
      - Requests with four words of a nine-word command in the FIFO, with an
        open draw that has no tile yet, with an open draw whose tiles run while
-       the deny is held (STATUS[3] clear), and with FLUSH and CLEAR queued
-       behind an open draw. Each must be denied, and the request after the
-       draws retire must be accepted
+       the deny is held (STATUS[3] clear), with an open draw whose tiles are
+       done and no command behind it, and with FLUSH and CLEAR queued behind
+       that draw. Each must be denied, and the request after the draws retire
+       must be accepted
      - Deny rule, normal work while denied
    * - ``qchannel_during_ops``
      - CLEAR (both planes and each alone), FLUSH and DECOMPRESS with 40 to
@@ -542,6 +543,26 @@ its end. ``cleared_partial_evict`` counts the eviction of a partly drawn
 cleared tile when the memory sees the tile's write-back before the tile is
 drawn again, and fails if that write never comes. Depth functions are counted per
 format with depth write off and on, and separately per MSAA mode.
+
+The Q-channel deny and request points are sampled from the power controller
+model's record of the work sent to the block (Top-level testbench, section
+"Power controller model"). A command stays in the record from its push until a FENCE
+read or a tile taken shows that it has completed, and a draw is open from the
+first beat of it taken until its end-of-draw beat is taken.
+
+- ``q_request_during_clear``, ``q_request_during_flush`` and
+  ``q_request_during_decompress`` count each fall of ``qreq_ni`` while a
+  CLEAR_DEPTH, FLUSH or DECOMPRESS is in the record.
+- ``q_deny_queued_command`` counts a rise of ``qdeny_o`` when, both at the
+  fall of ``qreq_ni`` and at the deny, a command is in the record and no
+  DRAW_BEGIN waits for its end-of-draw beat. An open draw cannot have caused
+  that deny.
+- ``q_deny_open_draw`` counts a rise of ``qdeny_o`` when, both at the fall of
+  ``qreq_ni`` and at the deny, a draw is open and no command is in the record,
+  so the open draw is the only cause left.
+
+A reset empties the record, and a request pending at reset release samples
+none of these points.
 
 Coverage
 --------

@@ -293,6 +293,26 @@ is taken as a change on that edge. These rules are checked in every cycle:
 - When ``qreq_ni`` is low at the release of ``rst_ni``, the request must be
   accepted, with no AXI address or write beat before the accept.
 
+The model also keeps a record of the work sent to the block
+(``cz_work_record``), built from the ports alone, for the Q-channel cover
+points. It frames the CMD_PUSH words taken without PSLVERR into commands by
+their opcode, an unknown opcode making a one-word command, and keeps every
+command until it is seen to complete:
+
+- a FENCE read that returns the value of a pending FLUSH completes that FLUSH
+  and every command pushed before it, unless the value is that of the last
+  FLUSH already known done, which FENCE may still hold;
+- a beat of a draw taken on the tile port shows that its DRAW_BEGIN has
+  executed, so it completes that DRAW_BEGIN and every command before it.
+  Commands execute in FIFO order, and a whole-surface command finishes
+  before the next one starts (Command front end microarchitecture, section
+  "Command path").
+
+A DRAW_BEGIN counts as begun from its push until the end-of-draw beat of its
+draw id is taken, and its draw as open from the first beat taken until then.
+A reset empties the record. The record errs toward work still pending, because
+it never sees a command finish inside the block.
+
 The controller is taken to be reset with the block, so the model raises
 ``qreq_ni`` as soon as it sees ``rst_ni`` low. A test that wants a request
 pending at the release sets ``keep_request_in_reset``.

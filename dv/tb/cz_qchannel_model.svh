@@ -25,6 +25,7 @@ class cz_qchannel_model;
   virtual cz_shader_if shader;
   cz_axi_mem mem;
   cz_quiesce_check accept_check;  // null for none
+  cz_work_record record;  // commands and draws not yet seen to complete
 
   // KNOBS
   int unsigned answer_limit = 4;  // cycles from a qreq_ni edge to deny, deny release or exit
@@ -59,6 +60,8 @@ class cz_qchannel_model;
   local bit fresh_request;
   local bit axi_since_release;
   local bit write_since_request;  // an AXI write address taken since qreq_ni fell
+  local bit request_queued;  // at the request, a command pending and no draw begun
+  local bit request_open;  // at the request, a draw open and no command pending
   local longint unsigned pushes_at_request;
   local longint unsigned push_sample;
   local bit accepted_q;
@@ -81,6 +84,7 @@ class cz_qchannel_model;
     this.packet = packet;
     this.shader = shader;
     this.mem = mem;
+    record = new();
     rng = new(seed, 32'h5143_4E4C);
     period = 2.222;
     qreq_level = 1'b1;
@@ -174,6 +178,12 @@ class cz_qchannel_model;
       accepted_q = accepted;
       denied_q   = denied;
       active_q   = active;
+
+      if (push) record.push(apb.pwdata);
+      if (apb.psel && apb.penable && apb.pready && !apb.pwrite && apb.paddr == RegFence
+          && !apb.pslverr)
+        record.fence_read(apb.prdata);
+      if (tile.tile_valid && tile.tile_ready) record.tile_taken(tile.tile);
     end
   endtask
 
@@ -195,6 +205,9 @@ class cz_qchannel_model;
       note_change();
     end
     reset_active = 1'b1;
+    record.reset();
+    request_queued = 1'b0;
+    request_open = 1'b0;
     accepted_q = 1'b0;
     denied_q = 1'b0;
     cycles_out_of_reset = 0;
@@ -222,6 +235,21 @@ class cz_qchannel_model;
     tile_after_decision = 1'b0;
     fresh_request = 1'b0;
     pushes_at_request = cmd_pushes;
+    sample_request();
+  endfunction
+
+  // Work the testbench knows to be in the block when qreq_ni falls
+  local function void sample_request();
+    request_queued = 1'b0;
+    request_open   = 1'b0;
+    if (reset_active || ctrl.rst_n !== 1'b1) return;
+    request_queued = record.queued() && !record.draw_begun();
+    request_open   = record.draw_open() && !record.queued();
+    if (record.command_pending(OP_CLEAR_DEPTH))
+      cz_cover_pkg::cz_cover::hit("q_request_during_clear");
+    if (record.command_pending(OP_FLUSH)) cz_cover_pkg::cz_cover::hit("q_request_during_flush");
+    if (record.command_pending(OP_DECOMPRESS))
+      cz_cover_pkg::cz_cover::hit("q_request_during_decompress");
   endfunction
 
   // A low qreq_ni at the release is a new request with nothing to drain
@@ -286,6 +314,10 @@ class cz_qchannel_model;
                   "qdeny_o rose %0d cycles after qreq_ni fell, limit %0d", cycles, answer_limit));
       if (fresh_request) violation("request pending at reset release was denied");
       cz_cover_pkg::cz_cover::hit("q_denied");
+      if (request_queued && record.queued() && !record.draw_begun())
+        cz_cover_pkg::cz_cover::hit("q_deny_queued_command");
+      if (request_open && record.draw_open() && !record.queued())
+        cz_cover_pkg::cz_cover::hit("q_deny_open_draw");
       answered = 1'b1;
       denies++;
     end

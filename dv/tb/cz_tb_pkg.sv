@@ -99,6 +99,7 @@ package cz_tb_pkg;
     int unsigned export_special_pct = 30;  // NaN, signed zeros, infinities, out of range
   endclass
 
+  `include "cz_work_record.svh"
   `include "cz_qchannel_model.svh"
   `include "cz_apb_driver.svh"
   `include "cz_axi_mem.svh"

@@ -48,13 +48,14 @@ task automatic test_qchannel_deny(cz_env env);
   env.qchannel.raise();
   env.qchannel.wait_run();
 
-  // Commands queued behind an open draw
+  // An open draw alone, then commands queued behind it
   flow.set_state(cz_ref_model::make_state(FMT_D24, CMP_LESS));
   flow.draw_begin(4);
   qchannel_random_draw(flow, 48, 32, 1, MSAA_2X, FMT_D24, 4, 3);
   flow.raster.tiles.pop_back();  // end-of-draw beat held back
   flow.send();
   flow.wait_model();
+  qchannel_expect(env, 0, "open draw with its tiles done and no command queued", 20);
   cz_ref_model::encode_flush(words, 32'hD0D0_0001);
   flow.command(words);
   flow.clear(0, 1, 0, 8'h33);
@@ -67,7 +68,7 @@ task automatic test_qchannel_deny(cz_env env);
   // Everything retired and the CLEAR done: now the request is accepted
   qchannel_expect(env, 1, "after the draws retired");
   flow.decompress_and_check(0, 1);
-  env.check(env.qchannel.denies >= 4, $sformatf("%0d denies", env.qchannel.denies));
+  env.check(env.qchannel.denies >= 5, $sformatf("%0d denies", env.qchannel.denies));
   qchannel_finish(env);
   flow.finish();
 endtask

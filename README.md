@@ -258,9 +258,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - Two rows of the mutant table are waived (M12 and M17, whose payload
   differs only while its valid is low). Every other row is killed by
   its test or proved equivalent (`make mutants` prints the counts).
-- Five test plan cover points are not sampled and are waived in
-  `dv/coverage_waivers.txt`: a Q-channel deny for a queued command and for an
-  open draw, and a request during CLEAR, FLUSH and DECOMPRESS.
 - `scene_small` and `scene_window` run on a build without coverage, because
   with coverage `scene_small` takes about 20 times longer. The protocol models run with
   `make model` outside CI.
