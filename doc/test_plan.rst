@@ -600,24 +600,21 @@ every source line. Continuous assignments without ``?:`` have no point.
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,758 of 1,798)
+     - 97.8 % (1,759 of 1,798)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
-     - 150 of 155 hit, 5 waived, none missed
+     - 155 of 155 hit, none waived, none missed
      - ``make coverage``
 
-The figures come from one run of ``.ci/run`` on a clean clone, in which all
-86 tests passed. ``scene_small`` and ``scene_window`` run on a build without
-coverage (they are marked ``nocoverage`` in the list), because with coverage
-the codec traffic of ``scene_small`` makes it about 20 times slower, so their
-lines are not in the figures. Their test plan cover points are still counted. Its cover point lines are still counted. No line
-or branch is excluded. The waived cover points are the Q-channel deny for a
-queued command and for an open draw, which the Q-channel model sees as one
-deny without its reason, and a request during CLEAR, FLUSH and DECOMPRESS,
-because the testbench cannot see when such a command runs inside the block.
-The design's own cover properties that no test hits are listed by ``make
-coverage`` (26 of 208 in that run) and do not fail it.
+The figures come from one run of ``make test`` with ``JOBS=2`` followed by
+``make coverage``, in which all 99 entries of the list passed.
+``scene_small`` and ``scene_window`` run on a build without coverage (they are
+marked ``nocoverage`` in the list), because with coverage the codec traffic of
+``scene_small`` makes it about 20 times slower, so their lines are not in the
+figures. Their test plan cover points are still counted. No line, branch or
+cover point is excluded. The design's own cover properties that no test hits
+are listed by ``make coverage`` (34 of 232 in that run) and do not fail it.
 
 Status
 ------

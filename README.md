@@ -133,7 +133,7 @@ collected in `build/metrics.txt`).
 | Layout of `clear_mul` (the clear engine's multiplier at its instance widths): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +1,202.1, +44.7, +2,023.1, +1.0 ps; BC +1,397.2, +49.2, +2,055.7, +12.2 ps | `make pnr RUN=clear_mul` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
-| Test plan cover points hit | every one, or waived with a reason | 150 of 155, 5 waived | `make coverage` |
+| Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +476 ps | `make synth UNIT=...` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth UNIT=...` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,083,120, 125,801, +142 ps | `make synth UNIT=tile` |
