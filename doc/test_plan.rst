@@ -200,9 +200,10 @@ Tests
    * - ``qchannel_deny``
      - Requests with four words of a nine-word command in the FIFO, with an
        open draw that has no tile yet, with an open draw whose tiles run while
-       the deny is held (STATUS[3] clear), and with FLUSH and CLEAR queued
-       behind an open draw. Each must be denied, and the request after the
-       draws retire must be accepted
+       the deny is held (STATUS[3] clear), with an open draw whose tiles are
+       done and no command behind it, and with FLUSH and CLEAR queued behind
+       that draw. Each must be denied, and the request after the draws retire
+       must be accepted
      - Deny rule, normal work while denied
    * - ``qchannel_during_ops``
      - CLEAR (both planes and each alone), FLUSH and DECOMPRESS with 40 to
@@ -543,6 +544,26 @@ cleared tile when the memory sees the tile's write-back before the tile is
 drawn again, and fails if that write never comes. Depth functions are counted per
 format with depth write off and on, and separately per MSAA mode.
 
+The Q-channel deny and request points are sampled from the power controller
+model's record of the work sent to the block (Top-level testbench, section
+"Power controller model"). A command stays in the record from its push until a FENCE
+read or a tile taken shows that it has completed, and a draw is open from the
+first beat of it taken until its end-of-draw beat is taken.
+
+- ``q_request_during_clear``, ``q_request_during_flush`` and
+  ``q_request_during_decompress`` count each fall of ``qreq_ni`` while a
+  CLEAR_DEPTH, FLUSH or DECOMPRESS is in the record.
+- ``q_deny_queued_command`` counts a rise of ``qdeny_o`` when, both at the
+  fall of ``qreq_ni`` and at the deny, a command is in the record and no
+  DRAW_BEGIN waits for its end-of-draw beat. An open draw cannot have caused
+  that deny.
+- ``q_deny_open_draw`` counts a rise of ``qdeny_o`` when, both at the fall of
+  ``qreq_ni`` and at the deny, a draw is open and no command is in the record,
+  so the open draw is the only cause left.
+
+A reset empties the record, and a request pending at reset release samples
+none of these points.
+
 Coverage
 --------
 
@@ -579,24 +600,21 @@ every source line. Continuous assignments without ``?:`` have no point.
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,758 of 1,798)
+     - 97.8 % (1,759 of 1,798)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
-     - 150 of 155 hit, 5 waived, none missed
+     - 155 of 155 hit, none waived, none missed
      - ``make coverage``
 
-The figures come from one run of ``.ci/run`` on a clean clone, in which all
-86 tests passed. ``scene_small`` and ``scene_window`` run on a build without
-coverage (they are marked ``nocoverage`` in the list), because with coverage
-the codec traffic of ``scene_small`` makes it about 20 times slower, so their
-lines are not in the figures. Their test plan cover points are still counted. Its cover point lines are still counted. No line
-or branch is excluded. The waived cover points are the Q-channel deny for a
-queued command and for an open draw, which the Q-channel model sees as one
-deny without its reason, and a request during CLEAR, FLUSH and DECOMPRESS,
-because the testbench cannot see when such a command runs inside the block.
-The design's own cover properties that no test hits are listed by ``make
-coverage`` (26 of 208 in that run) and do not fail it.
+The figures come from one run of ``make test`` with ``JOBS=2`` followed by
+``make coverage``, in which all 99 entries of the list passed.
+``scene_small`` and ``scene_window`` run on a build without coverage (they are
+marked ``nocoverage`` in the list), because with coverage the codec traffic of
+``scene_small`` makes it about 20 times slower, so their lines are not in the
+figures. Their test plan cover points are still counted. No line, branch or
+cover point is excluded. The design's own cover properties that no test hits
+are listed by ``make coverage`` (34 of 232 in that run) and do not fail it.
 
 Status
 ------
