@@ -1192,41 +1192,46 @@ Port clock
 
 A register of a neighbouring block that launches an input or captures an
 output sits on the chip's clock tree, as ours do. The port delays therefore
-count from ``clk_port``, a virtual clock of the same period as ``clk_i``,
-and keep the budgets of synthesis (30 percent of the cycle for the maximum
-and 5 percent for the minimum). In synthesis and in the layout flow up to
-CTS both clocks are ideal, so ``clk_port`` times the ports exactly as
-``clk_i`` did. Once CTS has built the tree and before its timing repair,
-``syn/pnr_platform.tcl`` measures the tree at every sink of ``clk_i`` and
-sets, per run:
+count from ``clk_port``, a clock of the same period as ``clk_i``, and keep
+the budgets of synthesis (30 percent of the cycle for the maximum and 5
+percent for the minimum). In synthesis and in the layout flow up to CTS,
+``clk_port`` is a virtual clock and both clocks are ideal, so it times the
+ports exactly as ``clk_i`` did. Once CTS has built the tree and before its
+timing repair, ``syn/pnr_platform.tcl`` measures the tree at every sink of
+``clk_i`` in both corners and then
 
-- the late latency of ``clk_port`` to the insertion delay at WC, and its
-  early latency to the insertion delay at BC, each taken as the mean of the
-  earliest and the latest sink,
-- the uncertainty between ``clk_port`` and ``clk_i``, both ways, to the
-  larger of the two corners' skews (latest less earliest sink).
+- redefines ``clk_port`` as a clock generated from ``clk_i`` at the sink
+  that the tree reaches first at BC, so that at each corner it arrives with
+  that corner's insertion delay,
+- sets the uncertainty between ``clk_port`` and ``clk_i``, both ways, to
+  the larger of the two corners' skews (latest less earliest sink).
 
-The flow writes these values into the SDC of the CTS step, so hold repair
-after CTS and after global routing and the final timing all read the same
-ones, and the corner report prints them beside the finished tree's sinks.
+A neighbour's register can sit anywhere between the earliest and the latest
+sink, and the uncertainty covers that range on either side of the first
+sink. The flow writes the clock into the SDC of the CTS step, so hold
+repair after CTS and after global routing and the final timing all read
+the same one, and the corner report prints it beside the finished tree's
+sinks. The reset input is timed from ``clk_port`` as well, because the
+chip's reset synchronizer sits on the same tree.
 
-An SDC serves both corners, and a clock latency has one early and one late
-value, not one per corner. Setup at WC and hold at BC, the checks that
-decide, see the tree of their own corner on the neighbour's side. Hold at WC
-and setup at BC see the other corner's value, which is pessimistic by the
-difference between the corners (84 ps on ``join``). The reset input is
-timed from ``clk_port`` as well, because the chip's reset synchronizer sits
-on the same tree.
+The issue that the port clock solves is one of corners. A virtual clock with
+a set latency has one early and one late value for both corners, and the
+tree at BC is about 40 percent faster than at WC (on ``join``, sinks 200.9
+to 233.5 ps at WC and 118.7 to 148.2 ps at BC). Setup at WC of an output
+and hold at BC of an output then see the other corner's latency, which is
+pessimistic by about 85 ps. A first try with such a virtual clock left
+``meta_tag`` 254 ps short of setup at an output after CTS. The sink whose
+clock pin defines ``clk_port`` is clocked by ``clk_port`` itself, so its own
+paths to and from ``clk_i`` registers carry the uncertainty too.
 
 The runs before this change took the port delays from the ideal edge of
 ``clk_i``, so every input that reaches a register through little logic
 missed hold by about the tree's latency less the 111.1 ps minimum delay.
 ``join``, ``export`` and ``axi`` then needed hold repair of up to 80 percent
 of their instances. On ``join`` after placement, CTS with the port clock
-(WC sinks 200.9 to 233.5 ps, BC sinks 118.7 to 148.2 ps, uncertainty
-32.5 ps) found 54 endpoints with hold violations and inserted 39 hold
-buffers at the flow's 20 percent limit and no margin. Its last run before
-the change, with a margin of 20 ps, had inserted 5,390.
+(uncertainty 32.5 ps) found 66 endpoints with hold violations and inserted
+111 hold buffers at the flow's 20 percent limit and no margin. Its last run
+before the change, with a margin of 20 ps, had inserted 5,390.
 
 Hold repair
 ~~~~~~~~~~~

@@ -20,7 +20,8 @@ ROLES = ("setup", "hold", "recovery", "removal")
 ASYNC_ROLES = ("recovery", "removal")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
-PORT_LATENCY = re.compile(r"^sdc set_clock_latency -(min|max) ([-0-9.]+) \[get_clocks \{clk_port\}\]$")
+PORT_GENERATED = re.compile(r"^sdc create_generated_clock -name clk_port .*-source \[get_ports \{clk_i\}\] "
+                            r"-divide_by 1 .*\[get_pins \{(.+)\}\]$")
 PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -from \[get_clocks \{(clk_i|clk_port)\}\] "
                               r"-to \[get_clocks \{(?:clk_i|clk_port)\}\] ([-0-9.]+)$")
 PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
@@ -89,11 +90,11 @@ def read_corners(path, check):
             elif line.strip():
                 check.fail(f"{path}: unparsed line '{line}'")
         elif section == "PORT CLOCK":
-            latency = PORT_LATENCY.match(line)
+            generated = PORT_GENERATED.match(line)
             uncertainty = PORT_UNCERTAINTY.match(line)
             tree = PORT_TREE.match(line)
-            if latency:
-                port_clock[latency.group(1)] = float(latency.group(2))
+            if generated:
+                port_clock["sink"] = generated.group(1)
             elif uncertainty:
                 port_clock[f"from {uncertainty.group(1)}"] = float(uncertainty.group(2))
             elif tree:
@@ -120,7 +121,7 @@ def read_corners(path, check):
     for key in ("routed", "unrouted"):
         if key not in routing:
             check.fail(f"{path} lacks the {key} net count")
-    for key in ("max", "min", "from clk_i", "from clk_port") + tuple(f"tree {corner}" for corner in CORNERS):
+    for key in ("sink", "from clk_i", "from clk_port") + tuple(f"tree {corner}" for corner in CORNERS):
         if key not in port_clock:
             check.fail(f"{path} lacks the port clock's {key} value")
     return routing, summary, recovery_enabled, port_clock
@@ -332,9 +333,8 @@ def main():
         ("Utilization", "missing" if util is None else f"{100 * util:.1f} %"),
         ("Macros", shown(macros, "d")),
         ("Asynchronous reset pins", shown(async_pins, ",")),
-        ("Port clock latency late / early, uncertainty ps",
-         f"{shown(port_clock.get('max'), '.1f')} / {shown(port_clock.get('min'), '.1f')}, "
-         f"{shown(port_clock.get('from clk_i'), '.1f')}"),
+        ("Port clock sink", port_clock.get("sink", "missing")),
+        ("Port clock uncertainty ps", shown(port_clock.get("from clk_i"), ".1f")),
     ]
     for corner in CORNERS:
         sinks = port_clock.get(f"tree {corner}")

@@ -18,30 +18,36 @@ if {[info procs cz_flow_repair_timing_helper] eq ""} {
 
 # PORT CLOCK
 # The port delays count from clk_port, which stands for the neighbouring
-# blocks' registers on the same clock tree. Once CTS has built the tree and
-# before its timing repair, the tree's insertion delay at the sinks of clk_i
-# (the mean of the earliest and latest sink) becomes the latency of clk_port,
-# late from WC and early from BC because one SDC serves both corners, and the
-# larger of the two corners' skews becomes the uncertainty between clk_port
-# and clk_i. The flow writes these values into the stage SDC after CTS, so
-# every later step and the final timing read the same ones.
-proc cz_tree_latency { scene } {
+# blocks' registers on the same clock tree. Up to CTS it is a virtual clock
+# with the ideal edge of clk_i. Once CTS has built the tree and before its
+# timing repair, clk_port becomes a clock generated from clk_i at the sink
+# that the tree reaches first at BC, so at each corner it arrives with that
+# corner's insertion delay. The larger of the two corners' skews (latest
+# less earliest sink) becomes the uncertainty between clk_port and clk_i.
+# The flow writes the clock into the stage SDC after CTS, so every later
+# step and the final timing read the same one.
+proc cz_tree_latency { clock scene } {
   sta::redirect_string_begin
-  set failed [catch { report_clock_latency -clocks [get_clocks clk_i] -scenes $scene } message]
+  set failed [catch { report_clock_latency -clocks [get_clocks $clock] -scenes $scene } message]
   set report [sta::redirect_string_end]
   if { $failed } {
-    error "clock latency of clk_i at $scene: $message"
+    error "clock latency of $clock at $scene: $message"
   }
-  set values {}
+  set early ""
+  set late ""
+  set first ""
   foreach line [split $report "\n"] {
+    if { $first eq "" && [regexp {^\s*([-0-9.]+)\s+network latency (\S+)\s*$} $line -> value pin] } {
+      set first $pin
+    }
     if { [regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> early late] } {
-      lappend values [list $early $late]
+      break
     }
   }
-  if { [llength $values] == 0 } {
-    error "no clock latency of clk_i at $scene"
+  if { $early eq "" || $first eq "" } {
+    error "no clock latency of $clock at $scene"
   }
-  return [lindex $values 0]
+  return [list $early $late $first]
 }
 
 proc cz_set_port_clock { } {
@@ -50,15 +56,15 @@ proc cz_set_port_clock { } {
   }
   set skew 0.0
   foreach scene [sta::scenes] {
-    lassign [cz_tree_latency $scene] early late
-    set insertion($scene) [expr { ($early + $late) / 2.0 }]
+    lassign [cz_tree_latency clk_i $scene] early late first
+    set sink($scene) $first
     set skew [expr { max($skew, $late - $early) }]
-    puts [format "port clock: %s tree sinks %.1f to %.1f ps" $scene $early $late]
+    puts [format "port clock: %s tree sinks %.1f to %.1f ps, first %s" $scene $early $late $first]
   }
-  set_clock_latency -max $insertion(WC) [get_clocks clk_port]
-  set_clock_latency -min $insertion(BC) [get_clocks clk_port]
+  create_generated_clock -name clk_port -source [get_ports clk_i] -divide_by 1 \
+    [get_pins $sink(BC)]
+  set_propagated_clock [get_clocks clk_port]
   set_clock_uncertainty $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
   set_clock_uncertainty $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
-  puts [format "port clock: latency %.1f ps late, %.1f ps early, uncertainty %.1f ps" \
-    $insertion(WC) $insertion(BC) $skew]
+  puts [format "port clock: generated at %s, uncertainty %.1f ps" $sink(BC) $skew]
 }

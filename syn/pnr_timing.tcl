@@ -51,18 +51,19 @@ emit "unrouted nets $unrouted"
 emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 
 # PORT CLOCK
-# The latency and uncertainty that CTS gave clk_port, as the stage SDC holds
-# them, beside the finished tree's sinks at each corner.
+# The port clock that CTS generated and its uncertainty, as the stage SDC
+# holds them, beside the finished tree's sinks at each corner. The sinks no
+# longer include the port clock's own.
 emit "== PORT CLOCK"
 set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc]
 foreach line [split [read $sdc_file] "\n"] {
-  if { [regexp {^set_clock_(latency|uncertainty) .*clk_port} $line] } {
+  if { [regexp {^(create_generated_clock|set_clock_uncertainty) .*clk_port} $line] } {
     emit "sdc $line"
   }
 }
 close $sdc_file
 foreach name [sta::scenes] {
-  lassign [cz_tree_latency $name] early late
+  lassign [cz_tree_latency clk_i $name] early late
   emit [format "tree %s sinks %.1f to %.1f" $name $early $late]
 }
 
