@@ -1289,13 +1289,19 @@ at ``hi``, end at ``lo``, equal the bounds or are a single order at either
 end, and each of these is also run one order off on both sides. The D32F
 cases add ends of -0.0 and +0.0 against bounds that end just below +0.0 or
 start at it. Every answer is checked against the testbench's model. With the
-fixed seed the phase sends 440 D24 and 672 D32F tiles, 144 of them with
+fixed seed these cases are 440 D24 and 672 D32F tiles, 144 of them with
 ``rmin`` equal to ``hi`` and 224 with ``rmax`` equal to ``lo``, after
-canonicalization. On a copy with the LEQUAL reject compare of
-``cz_hiz_test`` made non-strict, ``unit/hiz`` without the phase passed. With
-it, ``hiz_sva_reject_table`` of the simulation twin failed, and the model's
-answer check failed in the same clock on a D24 tile whose ``rmin`` equals
-``hi``.
+canonicalization (``make test-unit``). On a copy with the LEQUAL reject
+compare of ``cz_hiz_test`` made non-strict, ``unit/hiz`` without the phase
+passed. With it, ``hiz_sva_reject_table`` of the simulation twin failed, and
+the model's answer check failed in the same clock on a D24 tile whose ``rmin``
+equals ``hi``. The phase then runs a tie table with the answers of all eight
+functions written out from the answer table: ranges whose ``rmin`` or ``rmax``
+lies at ``lo`` or ``hi`` or one order beside it, points at either bound, a
+range equal to the bounds and a single value against a single-value entry.
+Each of these tiles must get the row's answer from both the RTL and the model,
+26 rows in D24 and 57 in D32F under every function (208 and 456 tiles,
+``make test-unit``).
 
 
 Mutants

@@ -107,6 +107,8 @@ module tb_cz_hiz;
     meta_entry_t snap;
     int snap_ord;
     hist_stamp_t stamp;
+    int tie;  // row of the tie table, or -1
+    hiz_ans_e tie_answer;
   } tile_rec_t;
 
   typedef struct {
@@ -439,6 +441,8 @@ module tb_cz_hiz;
   typedef struct {
     tile_ctx_t   tc;
     meta_entry_t entry;
+    int          tie;
+    hiz_ans_e    tie_answer;
   } bound_case_t;
 
   localparam int unsigned BoundIndexBase = 4096;
@@ -460,29 +464,39 @@ module tb_cz_hiz;
     return o[31] ? {1'b0, o[30:0]} : ~o;
   endfunction
 
+  // Tile of context f on an index of its own, with an entry of bmin..bmax
+  function automatic bound_case_t bound_tile(int f, logic fl, logic [23:0] bmin, logic [23:0] bmax,
+                                             logic [32:0] rmin, logic [32:0] rmax, logic neg_zero);
+    bound_case_t b;
+    b.tc = '0;
+    b.tc.ctx = ctx_t'(f);
+    b.tc.tile.draw_id = ctx[f].draw_id;
+    b.tc.tile.layer = 8'($urandom());
+    b.tc.tile.tile_x = 9'($urandom());
+    b.tc.tile.tile_y = 9'($urandom());
+    b.tc.tile.back_facing = 1'($urandom());
+    b.tc.tile.full_cover = 4'($urandom());
+    b.tc.tile.zmin = bound_value(rmin[31:0], fl, neg_zero);
+    b.tc.tile.zmax = bound_value(rmax[31:0], fl, neg_zero);
+    b.tc.tile_index = tile_index_t'(BoundIndexBase + bound_index);
+    bound_index++;
+    b.entry = '0;
+    b.entry.state = 8'($urandom());
+    b.entry.stencil_cleared = 1'($urandom());
+    b.entry.zmin = bmin;
+    b.entry.zmax = bmax;
+    b.tie = -1;
+    b.tie_answer = HIZ_FINE;
+    return b;
+  endfunction
+
   function automatic void add_bound_case(logic fl, logic [23:0] bmin, logic [23:0] bmax,
                                          logic [32:0] rmin, logic [32:0] rmax, logic neg_zero);
     bound_case_t b;
     logic [31:0] lo, hi, cmin, cmax;
     if (!order_in_range(rmin, fl) || !order_in_range(rmax, fl) || rmin > rmax) return;
     for (int f = 0; f < NumCtx; f++) begin
-      b.tc = '0;
-      b.tc.ctx = ctx_t'(f);
-      b.tc.tile.draw_id = ctx[f].draw_id;
-      b.tc.tile.layer = 8'($urandom());
-      b.tc.tile.tile_x = 9'($urandom());
-      b.tc.tile.tile_y = 9'($urandom());
-      b.tc.tile.back_facing = 1'($urandom());
-      b.tc.tile.full_cover = 4'($urandom());
-      b.tc.tile.zmin = bound_value(rmin[31:0], fl, neg_zero);
-      b.tc.tile.zmax = bound_value(rmax[31:0], fl, neg_zero);
-      b.tc.tile_index = tile_index_t'(BoundIndexBase + bound_index);
-      bound_index++;
-      b.entry = '0;
-      b.entry.state = 8'($urandom());
-      b.entry.stencil_cleared = 1'($urandom());
-      b.entry.zmin = bmin;
-      b.entry.zmax = bmax;
+      b = bound_tile(f, fl, bmin, bmax, rmin, rmax, neg_zero);
       bound_q.push_back(b);
 
       // Ties as the model sees them, after canonicalization
@@ -536,6 +550,142 @@ module tb_cz_hiz;
         add_bound_case(fl, 24'h800000, 24'h800010, zero, zero, 1'(neg));
         add_bound_case(fl, 24'h800000, 24'h800000, zero, zero, 1'(neg));
         add_bound_case(fl, 24'h7FFFFF, 24'h800000, zero, zero, 1'(neg));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // TIE CASES
+  // ===========================================================================
+  // Ranges with an end at a bound or one order beside it. Each row gives the
+  // answer of every function as the specification's answer table states it,
+  // written out apart from ref_expect so that the two are checked against each
+  // other, in the order NEVER, LESS, EQUAL, LEQUAL, GREATER, NOTEQUAL, GEQUAL,
+  // ALWAYS (R, A or F).
+  typedef enum int {
+    TIE_LO,
+    TIE_MID,
+    TIE_HI
+  } tie_anchor_e;
+
+  typedef struct {
+    logic single;  // for an entry of one D24 value, where lo equals hi
+    string name;
+    tie_anchor_e min_at;
+    int min_offset;
+    tie_anchor_e max_at;
+    int max_offset;
+    string answers;
+  } tie_row_t;
+
+  typedef struct {
+    logic fl;
+    logic single;
+    logic [23:0] bmin;
+    logic [23:0] bmax;
+  } tie_entry_t;
+
+  // Rows are queues walked from one call site. Verilator inlines every call
+  // and unrolls loops over fixed arrays, so a call per row or a fixed array
+  // multiplies the generated code by the phases run_phase is inlined into.
+  tie_row_t tie_table[$] = '{
+      '{1'b0, "rmin one below hi", TIE_HI, -1, TIE_HI, 3, "RFFFFFFA"},
+      '{1'b0, "rmin at hi", TIE_HI, 0, TIE_HI, 3, "RRFFFFAA"},
+      '{1'b0, "rmin one above hi", TIE_HI, 1, TIE_HI, 4, "RRRRAAAA"},
+      '{1'b0, "rmax one below lo", TIE_LO, -4, TIE_LO, -1, "RARARARA"},
+      '{1'b0, "rmax at lo", TIE_LO, -3, TIE_LO, 0, "RFFARFFA"},
+      '{1'b0, "rmax one above lo", TIE_LO, -2, TIE_LO, 1, "RFFFFFFA"},
+      '{1'b0, "rmin one below lo", TIE_LO, -1, TIE_MID, 0, "RFFFFFFA"},
+      '{1'b0, "rmin at lo", TIE_LO, 0, TIE_MID, 0, "RFFFFFFA"},
+      '{1'b0, "rmin one above lo", TIE_LO, 1, TIE_MID, 0, "RFFFFFFA"},
+      '{1'b0, "rmax one below hi", TIE_MID, 0, TIE_HI, -1, "RFFFFFFA"},
+      '{1'b0, "rmax at hi", TIE_MID, 0, TIE_HI, 0, "RFFFFFFA"},
+      '{1'b0, "rmax one above hi", TIE_MID, 0, TIE_HI, 1, "RFFFFFFA"},
+      '{1'b0, "range equal to the bounds", TIE_LO, 0, TIE_HI, 0, "RFFFFFFA"},
+      '{1'b0, "point one below lo", TIE_LO, -1, TIE_LO, -1, "RARARARA"},
+      '{1'b0, "point at lo", TIE_LO, 0, TIE_LO, 0, "RFFARFFA"},
+      '{1'b0, "point one above lo", TIE_LO, 1, TIE_LO, 1, "RFFFFFFA"},
+      '{1'b0, "point one below hi", TIE_HI, -1, TIE_HI, -1, "RFFFFFFA"},
+      '{1'b0, "point at hi", TIE_HI, 0, TIE_HI, 0, "RRFFFFAA"},
+      '{1'b0, "point one above hi", TIE_HI, 1, TIE_HI, 1, "RRRRAAAA"},
+      '{1'b1, "point one below the value", TIE_LO, -1, TIE_LO, -1, "RARARARA"},
+      '{1'b1, "point at the value", TIE_LO, 0, TIE_LO, 0, "RRFARFAA"},
+      '{1'b1, "point one above the value", TIE_LO, 1, TIE_LO, 1, "RRRRAAAA"},
+      '{1'b1, "rmin at the value", TIE_LO, 0, TIE_LO, 3, "RRFFFFAA"},
+      '{1'b1, "rmax at the value", TIE_LO, -3, TIE_LO, 0, "RFFARFFA"},
+      '{1'b1, "rmin one below the value", TIE_LO, -1, TIE_LO, 3, "RFFFFFFA"},
+      '{1'b1, "rmax one above the value", TIE_LO, -3, TIE_LO, 1, "RFFFFFFA"}
+  };
+
+  // Wide bounds at least eight orders apart. In D32F one block value already
+  // spans 256 orders, so its single-value entry takes the wide rows.
+  tie_entry_t tie_entries[$] = '{
+      '{1'b0, 1'b0, 24'h400000, 24'hC00000},
+      '{1'b0, 1'b1, 24'h123456, 24'h123456},
+      '{1'b1, 1'b0, 24'hBE8000, 24'hBF4000},  // 0.25 to 0.75
+      '{1'b1, 1'b0, 24'h3F0000, 24'h3F8000},  // about -8.0 to -4.0
+      '{1'b1, 1'b0, 24'hBF4000, 24'hBF4000}
+  };
+
+  string tie_names[$];
+  int tie_rows[2];  // rows per format
+  int tie_checked[2][NumCtx];  // format, then function
+
+  function automatic hiz_ans_e tie_letter(byte letter);
+    case (letter)
+      "R": return HIZ_REJECT;
+      "A": return HIZ_ACCEPT;
+      "F": return HIZ_FINE;
+      default: $fatal(1, "tie table: answer letter %c", letter);
+    endcase
+    return HIZ_FINE;
+  endfunction
+
+  function automatic logic [32:0] tie_order(tie_anchor_e at, int offset, logic [32:0] lo,
+                                            logic [32:0] hi);
+    logic [32:0] base;
+    case (at)
+      TIE_LO:  base = lo;
+      TIE_HI:  base = hi;
+      default: base = lo + (hi - lo) / 2;
+    endcase
+    return 33'(longint'(base) + offset);
+  endfunction
+
+  function automatic void make_tie_cases(logic fl);
+    foreach (tie_entries[n]) begin
+      tie_entry_t entry;
+      logic [32:0] lo, hi;
+      entry = tie_entries[n];
+      lo = {1'b0, ref_lo(entry.bmin, fl)};
+      hi = {1'b0, ref_hi(entry.bmax, fl)};
+      if (entry.fl == fl) begin
+        if (entry.single ? lo != hi : hi < lo + 8)
+          $fatal(1, "tie table: entry %h..%h does not fit its rows", entry.bmin, entry.bmax);
+        foreach (tie_table[r]) begin
+          tie_row_t row;
+          logic [32:0] rmin, rmax;
+          row = tie_table[r];
+          if (row.single == entry.single) begin
+            rmin = tie_order(row.min_at, row.min_offset, lo, hi);
+            rmax = tie_order(row.max_at, row.max_offset, lo, hi);
+            if (!order_in_range(rmin, fl) || !order_in_range(rmax, fl) || rmin > rmax)
+              $fatal(1, "tie table: %s has no valid range", row.name);
+            if (row.answers.len() != NumCtx)
+              $fatal(1, "tie table: %s needs %0d answers", row.name, NumCtx);
+            for (int f = 0; f < NumCtx; f++) begin
+              bound_case_t b;
+              b = bound_tile(f, fl, entry.bmin, entry.bmax, rmin, rmax, 1'b0);
+              b.tie = tie_names.size();
+              b.tie_answer = tie_letter(row.answers[f]);
+              bound_q.push_back(b);
+            end
+            tie_names.push_back(
+                $sformatf(
+                "%s %s (entry %h..%h)", fl ? "D32F" : "D24", row.name, entry.bmin, entry.bmax));
+            tie_rows[fl]++;
+          end
+        end
       end
     end
   endfunction
@@ -637,6 +787,20 @@ module tb_cz_hiz;
             fail($sformatf("eod fields: seq %0d", t.seq));
         end else begin
           e = ref_expect(t);
+          if (t.tie >= 0) begin
+            int format;
+            format = (surface.fmt == FMT_D32F) ? 1 : 0;
+            if (rsv.answer !== t.tie_answer || e.answer != t.tie_answer)
+              fail($sformatf(
+                   "tie %s under %s: got %s, model %s, table %s",
+                   tie_names[t.tie],
+                   ctx[t.tc.ctx].state.depth_func.name(),
+                   rsv.answer.name(),
+                   e.answer.name(),
+                   t.tie_answer.name()
+                   ));
+            tie_checked[format][ctx[t.tc.ctx].state.depth_func]++;
+          end
           if (rsv.answer !== e.answer)
             fail($sformatf(
                  "answer seq %0d idx %0d func %0d: got %0d exp %0d (range %h..%h entry %h..%h)",
@@ -783,9 +947,13 @@ module tb_cz_hiz;
           bound_case_t b;
           b = bound_q.pop_front();
           t.tc = b.tc;
+          t.tie = b.tie;
+          t.tie_answer = b.tie_answer;
           meta_ref[int'(t.tc.tile_index)] = b.entry;
         end else begin
           t.tc = random_tile();
+          t.tie = -1;
+          t.tie_answer = HIZ_FINE;
         end
         if (!meta_ref.exists(int'(t.tc.tile_index)))
           meta_ref[int'(t.tc.tile_index)] = random_entry(surface.fmt == FMT_D32F);
@@ -840,6 +1008,7 @@ module tb_cz_hiz;
     history.delete();
     if (mode == 4) begin
       make_bound_cases(fmt == FMT_D32F);
+      make_tie_cases(fmt == FMT_D32F);
       tiles = bound_q.size();
     end
     if (mode == 1 || mode == 3) begin
@@ -892,6 +1061,8 @@ module tb_cz_hiz;
     bound_index = 0;
     bound_ties = '{'{0, 0, 0}, '{0, 0, 0}};
     bound_zeros = 0;
+    tie_rows = '{0, 0};
+    tie_checked = '{default: 0};
     last_progress = 0;
     phase_reject_only = 0;
     phase_index_span = IndexPool;
@@ -927,6 +1098,16 @@ module tb_cz_hiz;
       for (int k = 0; k < 3; k++) if (bound_ties[f][k] == 0) fail("boundary tie not reached");
     end
     if (bound_zeros == 0) fail("boundary phase gave no -0.0");
+    for (int f = 0; f < 2; f++) begin
+      for (int k = 0; k < NumCtx; k++) begin
+        cmp_e func;
+        func = cmp_e'(k);
+        if (tie_rows[f] == 0 || tie_checked[f][k] != tie_rows[f])
+          fail($sformatf("tie cases under %s not all checked", func.name()));
+      end
+      $display("tie cases %0s: %0d rows, each checked under all %0d functions", f ? "D32F" : "D24",
+               tie_rows[f], NumCtx);
+    end
 
     $display("checked %0d answers, %0d widenings, %0d jobs, %0d events, %0d tightenings",
              checked_tiles, checked_widen, checked_jobs, checked_evts, tightened);
