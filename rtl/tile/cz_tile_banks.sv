@@ -1,4 +1,4 @@
-// Tile cache bank array with write buffers, read forwarding and port arbitration.
+// Tile cache bank array with the shared read and write stages around eight banks.
 module cz_tile_banks
   import cz_pkg::*;
   import cz_tile_pkg::*;
@@ -46,22 +46,6 @@ module cz_tile_banks
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned WbDepth = 2;
-
-  typedef struct packed {
-    logic valid;
-    row_t row;
-    logic sten_valid;
-    bank_word_t depth;
-    sten_word_t sten;
-  } wb_entry_t;
-
-  typedef enum logic [1:0] {
-    OWN_NONE   = 2'd0,
-    OWN_READ   = 2'd1,
-    OWN_GATHER = 2'd2
-  } owner_e;
-
   // ===========================================================================
   // LANE PERMUTATION
   // ===========================================================================
@@ -104,85 +88,76 @@ module cz_tile_banks
   end
 
   // ===========================================================================
-  // WRITE BUFFERS
+  // WRITE ROUTING
   // ===========================================================================
-  wb_entry_t [NumBanks-1:0][WbDepth-1:0] wb_d, wb_q;
-  logic [NumBanks-1:0][1:0] wb_count;
-  bank_mask_t drain;
   bank_mask_t wr_hit;
   bank_t wr_bank;
   row_t wr_row;
   bank_t rd_bank;
-  logic [1:0] occ_next;
+  bank_mask_t bank_space;
 
   assign wr_bank = word_bank(msaa_i, wr_addr_i);
   assign wr_row  = slot_row(msaa_i, wr_addr_i.slot);
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      wb_count[b] = 2'(wb_q[b][0].valid) + 2'(wb_q[b][1].valid);
-      drain[b] = wb_q[b][0].valid && !dp_read[b];
       wr_hit[b] = wr_valid_i && (wr_bank == bank_t'(b));
     end
   end
 
-  // Reads to a bank are held off while the bank could not absorb one more
-  // write without draining, because a read blocks the drain of its bank
   assign rd_bank = word_bank(msaa_i, rd_addr_i);
-  assign occ_next = wb_count[rd_bank] - 2'(drain[rd_bank]) + 2'(wr_hit[rd_bank]);
-  assign rd_space_o = (occ_next <= 2'd1);
+  assign rd_space_o = bank_space[rd_bank];
 
-  always_comb begin
-    wb_d = wb_q;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      // Pop
-      if (drain[b]) begin
-        wb_d[b][0] = wb_q[b][1];
-        wb_d[b][1].valid = 1'b0;
-      end
+  // ===========================================================================
+  // BANKS
+  // ===========================================================================
+  bank_mask_t bank_fw_hit, bank_fw_sten, bank_pending;
+  bank_word_t [NumBanks-1:0] bank_fw_depth, d_rdata;
+  sten_word_t [NumBanks-1:0] bank_fw_sten_data, s_rdata;
 
-      // Merge or append
-      if (wr_hit[b]) begin
-        if (wb_d[b][0].valid && wb_d[b][0].row == wr_row) begin
-          wb_d[b][0].depth = wr_phys;
-          if (wr_stencil_i) begin
-            wb_d[b][0].sten = wr_data_i.stencil;
-            wb_d[b][0].sten_valid = 1'b1;
-          end
-        end else if (wb_d[b][1].valid && wb_d[b][1].row == wr_row) begin
-          wb_d[b][1].depth = wr_phys;
-          if (wr_stencil_i) begin
-            wb_d[b][1].sten = wr_data_i.stencil;
-            wb_d[b][1].sten_valid = 1'b1;
-          end
-        end else if (!wb_d[b][0].valid) begin
-          wb_d[b][0].valid = 1'b1;
-          wb_d[b][0].row = wr_row;
-          wb_d[b][0].depth = wr_phys;
-          wb_d[b][0].sten = wr_data_i.stencil;
-          wb_d[b][0].sten_valid = wr_stencil_i;
-        end else begin
-          wb_d[b][1].valid = 1'b1;
-          wb_d[b][1].row = wr_row;
-          wb_d[b][1].depth = wr_phys;
-          wb_d[b][1].sten = wr_data_i.stencil;
-          wb_d[b][1].sten_valid = wr_stencil_i;
-        end
-      end
-    end
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    cz_tile_bank u_bank (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .rd_i            (dp_read[b]),
+        .rd_row_i        (rq_row_q),
+        .rd_space_o      (bank_space[b]),
+        .fw_hit_o        (bank_fw_hit[b]),
+        .fw_sten_o       (bank_fw_sten[b]),
+        .fw_depth_o      (bank_fw_depth[b]),
+        .fw_sten_data_o  (bank_fw_sten_data[b]),
+        .wr_i            (wr_hit[b]),
+        .wr_row_i        (wr_row),
+        .wr_depth_i      (wr_phys),
+        .wr_sten_i       (wr_data_i.stencil),
+        .wr_sten_we_i    (wr_stencil_i),
+        .gat_req_i       (gat_req_i[b]),
+        .gat_row_i       (gat_row_i),
+        .gat_grant_o     (gat_grant_o[b]),
+        .gat_rvalid_o    (gat_rvalid_o[b]),
+        .fdw_req_i       (fdw_req_i[b]),
+        .fdw_row_i       (fdw_row_i),
+        .fdw_slices_i    (fdw_slices_i),
+        .fdw_sten_we_i   (fdw_sten_we_i),
+        .fdw_depth_i     (fdw_depth_i[b]),
+        .fdw_sten_i      (fdw_sten_i[b]),
+        .fdw_grant_o     (fdw_grant_o[b]),
+        .cdw_req_i       (cdw_req_i[b]),
+        .cdw_row_i       (cdw_row_i),
+        .cdw_slices_i    (cdw_slices_i),
+        .cdw_sten_we_i   (cdw_sten_we_i),
+        .cdw_value_i     (cdw_value_i),
+        .cdw_sten_value_i(cdw_sten_value_i),
+        .cdw_grant_o     (cdw_grant_o[b]),
+        .depth_o         (d_rdata[b]),
+        .sten_o          (s_rdata[b]),
+        .ce_o            (bank_ce_o[b]),
+        .pending_o       (bank_pending[b])
+    );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        for (int unsigned e = 0; e < WbDepth; e++) begin
-          wb_q[b][e] <= '0;
-        end
-      end
-    end else begin
-      wb_q <= wb_d;
-    end
-  end
+  assign gat_depth_o = d_rdata;
+  assign gat_sten_o  = s_rdata;
 
   // ===========================================================================
   // FORWARDING
@@ -194,21 +169,11 @@ module cz_tile_banks
   bank_word_t fw_data_d, fw_data_q;
   sten_word_t fw_sten_data_d, fw_sten_data_q;
 
-  always_comb begin
-    fw_valid_d = rq_valid_q;
-    fw_depth_d = 1'b0;
-    fw_sten_d = 1'b0;
-    fw_data_d = wb_q[rq_bank_q][0].depth;
-    fw_sten_data_d = wb_q[rq_bank_q][0].sten;
-    for (int unsigned e = 0; e < WbDepth; e++) begin
-      if (wb_q[rq_bank_q][e].valid && wb_q[rq_bank_q][e].row == rq_row_q) begin
-        fw_depth_d = 1'b1;
-        fw_sten_d = wb_q[rq_bank_q][e].sten_valid;
-        fw_data_d = wb_q[rq_bank_q][e].depth;
-        fw_sten_data_d = wb_q[rq_bank_q][e].sten;
-      end
-    end
-  end
+  assign fw_valid_d = rq_valid_q;
+  assign fw_depth_d = bank_fw_hit[rq_bank_q];
+  assign fw_sten_d = bank_fw_sten[rq_bank_q];
+  assign fw_data_d = bank_fw_depth[rq_bank_q];
+  assign fw_sten_data_d = bank_fw_sten_data[rq_bank_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,131 +193,6 @@ module cz_tile_banks
     fw_data_q <= fw_data_d;
     fw_sten_data_q <= fw_sten_data_d;
   end
-
-  // ===========================================================================
-  // BANK ARBITRATION
-  // ===========================================================================
-  bank_mask_t bank_free;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_free[b] = !dp_read[b] && !wb_q[b][0].valid;
-    end
-  end
-
-  assign gat_grant_o = bank_free & gat_req_i;
-  assign fdw_grant_o = bank_free & fdw_req_i & ~gat_req_i;
-  assign cdw_grant_o = bank_free & cdw_req_i & ~gat_req_i & ~fdw_req_i;
-
-  // ===========================================================================
-  // BANKS
-  // ===========================================================================
-  logic [NumBanks-1:0] d_ce, d_we;
-  slice_mask_t [NumBanks-1:0] d_wslice;
-  row_t [NumBanks-1:0] d_addr, s_addr;
-  bank_word_t [NumBanks-1:0] d_wdata, d_rdata;
-  logic [NumBanks-1:0] s_ce, s_we;
-  sten_word_t [NumBanks-1:0] s_wdata, s_rdata;
-  owner_e [NumBanks-1:0] owner_d, owner_q;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      d_ce[b] = 1'b0;
-      d_we[b] = 1'b0;
-      d_wslice[b] = '0;
-      d_addr[b] = rq_row_q;
-      d_wdata[b] = wb_q[b][0].depth;
-      s_ce[b] = 1'b0;
-      s_we[b] = 1'b0;
-      s_addr[b] = rq_row_q;
-      s_wdata[b] = wb_q[b][0].sten;
-      owner_d[b] = OWN_NONE;
-
-      if (dp_read[b]) begin
-        d_ce[b] = 1'b1;
-        s_ce[b] = 1'b1;
-        owner_d[b] = OWN_READ;
-      end else if (drain[b]) begin
-        d_ce[b] = 1'b1;
-        d_we[b] = 1'b1;
-        d_wslice[b] = '1;
-        d_addr[b] = wb_q[b][0].row;
-        s_ce[b] = wb_q[b][0].sten_valid;
-        s_we[b] = 1'b1;
-        s_addr[b] = wb_q[b][0].row;
-      end else if (gat_grant_o[b]) begin
-        d_ce[b] = 1'b1;
-        d_addr[b] = gat_row_i;
-        s_ce[b] = 1'b1;
-        s_addr[b] = gat_row_i;
-        owner_d[b] = OWN_GATHER;
-      end else if (fdw_grant_o[b]) begin
-        d_ce[b] = (fdw_slices_i != '0);
-        d_we[b] = 1'b1;
-        d_wslice[b] = fdw_slices_i;
-        d_addr[b] = fdw_row_i;
-        d_wdata[b] = fdw_depth_i[b];
-        s_ce[b] = fdw_sten_we_i;
-        s_we[b] = 1'b1;
-        s_addr[b] = fdw_row_i;
-        s_wdata[b] = fdw_sten_i[b];
-      end else if (cdw_grant_o[b]) begin
-        d_ce[b] = (cdw_slices_i != '0);
-        d_we[b] = 1'b1;
-        d_wslice[b] = cdw_slices_i;
-        d_addr[b] = cdw_row_i;
-        d_wdata[b] = {PktSamples{cdw_value_i}};
-        s_ce[b] = cdw_sten_we_i;
-        s_we[b] = 1'b1;
-        s_addr[b] = cdw_row_i;
-        s_wdata[b] = {PktSamples{cdw_sten_value_i}};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= {NumBanks{OWN_NONE}};
-    end else begin
-      owner_q <= owner_d;
-    end
-  end
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    cz_ram_sp #(
-        .Depth     (BankRows),
-        .Width     (BankWidth),
-        .SliceWidth(SliceWidth)
-    ) u_depth (
-        .clk_i   (clk_i),
-        .ce_i    (d_ce[b]),
-        .we_i    (d_we[b]),
-        .wslice_i(d_wslice[b]),
-        .addr_i  (d_addr[b]),
-        .wdata_i (d_wdata[b]),
-        .rdata_o (d_rdata[b])
-    );
-
-    cz_ram_sp #(
-        .Depth     (BankRows),
-        .Width     (StencilBankWidth),
-        .SliceWidth(StencilBankWidth)
-    ) u_sten (
-        .clk_i   (clk_i),
-        .ce_i    (s_ce[b]),
-        .we_i    (s_we[b]),
-        .wslice_i(1'b1),
-        .addr_i  (s_addr[b]),
-        .wdata_i (s_wdata[b]),
-        .rdata_o (s_rdata[b])
-    );
-
-    assign bank_ce_o[b] = d_ce[b] || s_ce[b];
-    assign gat_rvalid_o[b] = (owner_q[b] == OWN_GATHER);
-  end
-
-  assign gat_depth_o = d_rdata;
-  assign gat_sten_o  = s_rdata;
 
   // ===========================================================================
   // READ DATA
@@ -382,29 +222,15 @@ module cz_tile_banks
   assign rd_data_valid_o = out_valid_q;
   assign rd_data_o = out_data_q;
 
-  always_comb begin
-    idle_o = !rq_valid_q && !fw_valid_q && !out_valid_q;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (wb_q[b][0].valid) idle_o = 1'b0;
-    end
-  end
+  assign idle_o = !rq_valid_q && !fw_valid_q && !out_valid_q && (bank_pending == '0);
 
   // ===========================================================================
   // CHECKS
   // ===========================================================================
-  for (genvar b = 0; b < NumBanks; b++) begin : g_check
-    `CZ_ASSERT(wb_no_overflow,
-               wr_hit[b] && wb_q[b][1].valid && !drain[b] |->
-               (wb_q[b][0].row == wr_row) || (wb_q[b][1].row == wr_row))
-    `CZ_ASSERT(wb_ordered, wb_q[b][1].valid |-> wb_q[b][0].valid)
-    `CZ_ASSERT(wb_rows_unique, wb_q[b][1].valid |-> wb_q[b][0].row != wb_q[b][1].row)
-    `CZ_ASSERT(bank_one_user, $onehot0({dp_read[b], drain[b], gat_grant_o[b], fdw_grant_o[b]}))
-  end
   `CZ_ASSERT(read_known, rd_accept_i |-> !$isunknown(rd_addr_i))
   `CZ_ASSERT(write_known, wr_valid_i |-> !$isunknown(wr_addr_i))
   `CZ_ASSERT_KNOWN(rd_data_valid_known, rd_data_valid_o)
   `CZ_ASSERT_KNOWN(bank_ce_known, bank_ce_o)
   `CZ_COVER(read_forwarded, fw_valid_q && fw_depth_q)
-  `CZ_COVER(write_merged, wr_hit[0] && wb_q[0][0].valid && wb_q[0][0].row == wr_row)
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/tile/cz_tile_pkg.sv
+rtl/tile/cz_tile_bank.sv
 rtl/tile/cz_tile_banks.sv
 rtl/tile/cz_tile_lru.sv
 rtl/tile/cz_tile_slot_group.sv
