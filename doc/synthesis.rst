@@ -339,10 +339,10 @@ Instances
    * - Instances
      - Shape
      - Build with macros
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_depth``
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_bank.u_depth``
      - 64 x 1,024 in four slices
      - 4 x ``fakeram7_64x256``
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_sten``
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_bank.u_sten``
      - 64 x 256
      - ``fakeram7_64x256``
    * - ``u_meta_cache.u_exec.g_way[0..3].g_pos[0..7].u_entry_ram``

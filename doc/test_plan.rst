@@ -1434,10 +1434,13 @@ job. The table listed none of them as a survivor or a waiver when it left.
   ``cz_ddpcm_prefix``, which the correction no longer uses.
 
 ``scripts/mutants.py run --only M10,M23,M36,M43`` killed all four (78 to
-99 s each). One further row was rewritten in place: M41 keeps its fault
+99 s each). Two further rows were rewritten in place. M41 keeps its fault
 (``||`` to ``&&`` between the enable and the APB select) on the gate enable
-of ``cz_pwr``, whose last term changed from the reset to ``run_q``. No row
-was redrawn. The scoreboard, codec and power controller rows (M31 to M42)
+of ``cz_pwr``, whose last term changed from the reset to ``run_q``. M25
+keeps its fault (the depth RAM's enable on a datapath read set to zero) on
+the line that does that job now, in the port selection of ``cz_tile_bank``,
+and ``scripts/mutants.py run --only M25`` killed it in 70 s. No row was
+redrawn. The scoreboard, codec and power controller rows (M31 to M42)
 were drawn in the landing where their own tests first passed.
 
 Row M34 (reset value of the returned flags in ``cz_sb_table``) is proved

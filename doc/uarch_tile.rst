@@ -13,7 +13,7 @@ one row of two banks, so there are 64, 128 or 256 slots. The stencil of a slot
 sits at the same row and banks of the stencil array, with lane i of the
 256-bit word holding packet sample i.
 
-The unit is split into eight modules.
+The unit is split into nine modules.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +35,9 @@ The unit is split into eight modules.
    * - ``cz_tile_hist``
      - state history (48 records), reservation overrides, lookup stamp and lookup limit
    * - ``cz_tile_banks``
-     - depth and stencil banks, write buffers, read pipeline with forwarding, bank arbitration
+     - lane permutation, read pipeline with the forwarding select, routing of datapath writes to the banks
+   * - ``cz_tile_bank``
+     - one depth bank and one stencil bank, with the bank's write buffer, forwarding match, port selection and chip enables (eight instances)
    * - ``cz_tile_pkg``
      - job types, slot placement, lane order and burst planning helpers
 
@@ -478,6 +480,14 @@ the buffered depth word, and the buffered stencil word when the entry has
 one. A write presented in the same cycle as a read of the same word is seen
 by that read. Because a read blocks the drain of its bank, a read is accepted
 only when its bank could still take one more write after this cycle.
+
+The per-bank part of this is kept in ``cz_tile_bank``: the two RAMs, the
+write buffer with its drain, the forwarding match of the buffer against the
+read row, the priority above and the owner register that marks gather data.
+``cz_tile_banks`` holds what the banks share. It registers the datapath read,
+sends each datapath write to the bank of its word, and selects the forwarding
+result and the RAM output of the bank being read. Every register of the
+read pipeline below is in ``cz_tile_banks``, apart from the RAM read itself.
 
 .. list-table::
    :header-rows: 1
