@@ -243,7 +243,8 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
-PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr
+PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr \
+  tile_bank
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 PNR_TOP_meta_maint := cz_meta_maint
@@ -262,6 +263,10 @@ PNR_TOP_axi_rd := cz_axi_rd
 PNR_TOP_axi_wr := cz_axi_wr
 PNR_UTIL_axi_rd := 35
 PNR_UTIL_axi_wr := 35
+# One of the tile cache's eight banks with its five fakeram7_64x256. Its 5,217
+# ports would take about 84 percent of the die edge at 45 percent.
+PNR_TOP_tile_bank := cz_tile_bank
+PNR_UTIL_tile_bank := 35
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to

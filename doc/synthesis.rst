@@ -1461,9 +1461,10 @@ Reduced and submodule runs
 
 The units above 40,000 cells are laid out at reduced parameters or as one of
 their submodules. Routing memory grows quickly with size (7.73 GB for the
-23,077 cells of ``hiz``), so we kept every run below 15,000 cells in
-synthesis, and every finished run peaked below 5 GB. The runs are rows of
-the same Makefile table (``PNR_RUNS_REDUCED``), with the same
+23,077 cells of ``hiz``), so we kept the first eight runs below 15,000 cells
+in synthesis, and every finished run peaked below 5 GB. ``tile_bank`` has
+16,348 cells and is the one run that places ``fakeram7_64x256``. The runs
+are rows of the same Makefile table (``PNR_RUNS_REDUCED``), with the same
 configuration, SDC and check as the whole units, and ``make pnr`` runs them
 after the whole units.
 
@@ -1525,6 +1526,12 @@ after the whole units.
      - none
      - 31,922
      - 35 percent
+   * - ``tile_bank``
+     - tile cache
+     - ``cz_tile_bank``
+     - none
+     - 16,348, with 5 ``fakeram7_64x256``
+     - 35 percent
 
 A submodule's ports get the chip's port budgets (30 percent of the cycle on
 each side for setup, 5 percent for hold). Inside the unit a port meets a
@@ -1578,6 +1585,18 @@ What each run leaves out, besides the rest of the chip:
   violations after the second pass. ``axi_wr`` had come through CTS (5,143
   hold buffers) and global routing without congestion and was in its first
   detailed routing pass.
+- ``tile_bank`` is one of the eight banks of the tile cache: a depth RAM
+  of four ``fakeram7_64x256`` slices, a stencil RAM of one, the two-entry
+  write buffer, the forwarding match and the port selection. The other seven
+  banks and the stages that ``cz_tile_banks`` shares between them (lane
+  permutation, read request and forwarding registers, read data register and
+  the selects over the banks) are left out, with the rest of the unit. Its
+  5,217 ports would take about 84 percent of the die edge at 45 percent
+  utilization, scaled from the pin positions of the export unit's first run,
+  so it runs at 35 percent. Its cells were counted in the flow's synthesis
+  step alone (``make pnr-sdc RUN=tile_bank``, then the flow's ``synth``
+  target with the settings of ``make pnr`` on one core), and it has not
+  been laid out.
 
 We checked the reduced parameters of ``sb_table`` by elaborating the table
 at 64 entries in Verilator and running its elaboration checks, which passed.

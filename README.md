@@ -236,12 +236,14 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   "Reduced and submodule runs"). Each leaves out the rest of its unit, and
   its ports get the chip's port budgets in place of its neighbours inside
   the unit. `make pnr RUN=clear_walk` was stopped after the first detailed
-  routing pass and has no result. The AXI manager (48,500 cells) is also
-  past the line, and the first runs of its read and write sides
+  routing pass and has no result. `tile_bank`, one tile cache bank with its
+  five `fakeram7_64x256` (16,348 cells in the synthesis step of
+  `make pnr RUN=tile_bank`), has not been laid out. The AXI manager (48,500
+  cells) is also past the line, and the first runs of its read and write sides
   (`axi_rd`, `axi_wr`) were stopped in detailed routing, after CTS and
-  global routing had passed. The codecs have no layout run, because
-  the smallest block the format accepts (4 x 4, 16 bits) gives 36,012 cells
-  in the encoder and 18,470 in the decoder, and their stage modules have no
+  global routing had passed. The codecs have no layout run, because the
+  smallest block the format accepts (4 x 4, 16 bits) gives 36,012 cells in
+  the encoder and 18,470 in the decoder, and their stage modules have no
   reset, which the layout check requires. The scoreboard's visit records, a
   tile slot group, the depth stage's forward stage and the rest of the
   metadata cache and the clear engine were not laid out.
