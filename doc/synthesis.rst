@@ -339,10 +339,10 @@ Instances
    * - Instances
      - Shape
      - Build with macros
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_depth``
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_bank.u_depth``
      - 64 x 1,024 in four slices
      - 4 x ``fakeram7_64x256``
-   * - ``u_tile_cache.u_banks.g_bank[0..7].u_sten``
+   * - ``u_tile_cache.u_banks.g_bank[0..7].u_bank.u_sten``
      - 64 x 256
      - ``fakeram7_64x256``
    * - ``u_meta_cache.u_exec.g_way[0..3].g_pos[0..7].u_entry_ram``
@@ -1510,7 +1510,8 @@ their submodules. Routing memory grows quickly with size (7.73 GB for the
 23,077 cells of ``hiz``), so the first eight runs were kept below 15,000
 cells in synthesis, and every finished run peaked below 5 GB. The later runs
 (from ``tile_group`` on) go up to 45,000 cells, so that the long pipelines of
-these units are laid out at the chip's widths where they fit. The runs are
+these units are laid out at the chip's widths where they fit. ``tile_bank``
+(16,348 cells) is the one run that places ``fakeram7_64x256``. The runs are
 rows of the same Makefile table (``PNR_RUNS_REDUCED``), with the same
 configuration, SDC and check as the whole units, and ``make pnr`` runs them
 after the whole units.
@@ -1627,6 +1628,12 @@ after the whole units.
      - none
      - 17,603
      - 45 percent
+   * - ``tile_bank``
+     - tile cache
+     - ``cz_tile_bank``
+     - none
+     - 16,348, with 5 ``fakeram7_64x256``
+     - 35 percent
 
 The cells of the rows from ``tile_group`` on are the design hierarchy total
 of ``synth_stat.txt``, macros included, from the flow's ``synth`` target run
@@ -1687,6 +1694,18 @@ What each run leaves out, besides the rest of the chip:
   violations after the second pass. ``axi_wr`` had come through CTS (5,143
   hold buffers) and global routing without congestion and was in its first
   detailed routing pass.
+- ``tile_bank`` is one of the eight banks of the tile cache: a depth RAM
+  of four ``fakeram7_64x256`` slices, a stencil RAM of one, the two-entry
+  write buffer, the forwarding match and the port selection. The other seven
+  banks and the stages that ``cz_tile_banks`` shares between them (lane
+  permutation, read request and forwarding registers, read data register and
+  the selects over the banks) are left out, with the rest of the unit. Its
+  5,217 ports would take about 84 percent of the die edge at 45 percent
+  utilization, scaled from the pin positions of the export unit's first run,
+  so it runs at 35 percent. Its cells were counted in the flow's synthesis
+  step alone (``make pnr-sdc RUN=tile_bank``, then the flow's ``synth``
+  target with the settings of ``make pnr`` on one core), and it has not
+  been laid out.
 
 - ``tile_group`` is one of the eight slot groups of the tile cache's slot
   table: the state of 32 slots, their tag match and the indexed reads. The other seven groups, the 256-way hit select

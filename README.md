@@ -241,8 +241,10 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   "Reduced and submodule runs"). Each leaves out the rest of its unit, and
   its ports get the chip's port budgets in place of its neighbours inside
   the unit. `make pnr RUN=clear_walk` was stopped after the first detailed
-  routing pass and has no result. The AXI manager (48,500 cells) is also
-  past the line, and the first runs of its read and write sides
+  routing pass and has no result. `tile_bank`, one tile cache bank with its
+  five `fakeram7_64x256` (16,348 cells in the synthesis step of
+  `make pnr RUN=tile_bank`), has not been laid out. The AXI manager (48,500
+  cells) is also past the line, and the first runs of its read and write sides
   (`axi_rd`, `axi_wr`) were stopped in detailed routing, after CTS and
   global routing had passed. The rows `tile_group`, `meta_tag`,
   `sb_lookup`, `sb_release`, `enc`, `dec`, `ds_fwd`, `ds_lane` and
