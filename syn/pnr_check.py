@@ -72,7 +72,7 @@ def read_corners(path, check):
             lines = handle.read().splitlines()
     except OSError as error:
         check.fail(f"cannot read {path}: {error}")
-        return routing, summary, False
+        return routing, summary, False, {}
     recovery_enabled = False
     port_clock = {}
     section = None

@@ -20,54 +20,69 @@ if {[info procs cz_flow_repair_timing_helper] eq ""} {
 # The port delays count from clk_port, which stands for the neighbouring
 # blocks' registers on the same clock tree. Up to CTS it is a virtual clock
 # with the ideal edge of clk_i. Once CTS has built the tree and before its
-# timing repair, clk_port becomes a clock generated from clk_i at the sink
-# that the tree reaches last at WC, so at each corner it arrives with that
-# corner's insertion delay. The larger of the two corners' skews (latest
-# less earliest sink) becomes the uncertainty between clk_port and clk_i, so
-# that a neighbour's register can sit at any sink. Taken from the last sink,
-# the uncertainty makes hold of an input and setup of an output exact for a
-# neighbour at the earliest sink, and the two other checks pessimistic.
+# timing repair, clk_port becomes a clock generated from clk_i at the
+# register that the tree reaches last at WC, so at each corner it arrives
+# with that corner's insertion delay. The larger of the two corners' skews
+# over the registers (latest less earliest) becomes the uncertainty between
+# clk_port and clk_i, so that a neighbour's register can sit at any of them.
+# Counted from the last register, the uncertainty makes hold of an input and
+# setup of an output exact for a neighbour at the earliest register, and
+# the two other checks pessimistic. Macro clock pins are left out, because
+# CTS reaches them earlier or later by the macro's own insertion delay.
 # The flow writes the clock into the stage SDC after CTS, so every later
 # step and the final timing read the same one.
-proc cz_tree_latency { clock scene } {
-  sta::redirect_string_begin
-  set failed [catch { report_clock_latency -clocks [get_clocks $clock] -scenes $scene } message]
-  set report [sta::redirect_string_end]
-  if { $failed } {
-    error "clock latency of $clock at $scene: $message"
-  }
-  set early ""
-  set late ""
-  set sinks {}
-  foreach line [split $report "\n"] {
-    if { [regexp {^\s*([-0-9.]+)\s+network latency (\S+)\s*$} $line -> value pin] } {
-      lappend sinks $pin
-    }
-    if { [regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> early late] } {
-      break
+proc cz_register_sinks { } {
+  sta::find_timing
+  set sources {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend sources [get_full_name $source]
     }
   }
-  if { $early eq "" || [llength $sinks] != 2 } {
-    error "no clock latency of $clock at $scene"
+  set count 0
+  foreach cell [get_cells -hierarchical -filter "ref_name =~ DFF*"] {
+    foreach pin [get_pins -of_objects $cell -filter "direction == input && is_clock"] {
+      if { [get_full_name $pin] in $sources } {
+        continue
+      }
+      set vertex [lindex [$pin vertices] 0]
+      set late [sta::vertex_worst_arrival_path_rf $vertex rise max]
+      set early [sta::vertex_worst_arrival_path_rf $vertex rise min]
+      if { $late eq "NULL" || $early eq "NULL" } {
+        continue
+      }
+      set late [expr { [$late arrival] * 1e12 }]
+      set early [expr { [$early arrival] * 1e12 }]
+      if { $count == 0 } {
+        set wc [list $late $late]
+        set bc [list $early $early]
+        set last [get_full_name $pin]
+      }
+      if { $late > [lindex $wc 1] } {
+        set last [get_full_name $pin]
+      }
+      set wc [list [expr { min([lindex $wc 0], $late) }] [expr { max([lindex $wc 1], $late) }]]
+      set bc [list [expr { min([lindex $bc 0], $early) }] [expr { max([lindex $bc 1], $early) }]]
+      incr count
+    }
   }
-  return [list $early $late {*}$sinks]
+  if { $count == 0 } {
+    error "no register clock pin with a clock arrival"
+  }
+  return [list $count $wc $bc $last]
 }
 
 proc cz_set_port_clock { } {
   if { [llength [get_clocks -quiet clk_port]] == 0 } {
     error "the layout SDC has no clk_port"
   }
-  set skew 0.0
-  foreach scene [sta::scenes] {
-    lassign [cz_tree_latency clk_i $scene] early late first last
-    set sink($scene) $last
-    set skew [expr { max($skew, $late - $early) }]
-    puts [format "port clock: %s tree sinks %.1f to %.1f ps, last %s" $scene $early $late $last]
-  }
-  create_generated_clock -name clk_port -source [get_ports clk_i] -divide_by 1 \
-    [get_pins $sink(WC)]
+  lassign [cz_register_sinks] count wc bc last
+  set skew [expr { max([lindex $wc 1] - [lindex $wc 0], [lindex $bc 1] - [lindex $bc 0]) }]
+  puts [format "port clock: %d registers, WC %.1f to %.1f ps, BC %.1f to %.1f ps, last %s" \
+    $count {*}$wc {*}$bc $last]
+  create_generated_clock -name clk_port -source [get_ports clk_i] -divide_by 1 [get_pins $last]
   set_propagated_clock [get_clocks clk_port]
   set_clock_uncertainty $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
   set_clock_uncertainty $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
-  puts [format "port clock: generated at %s, uncertainty %.1f ps" $sink(WC) $skew]
+  puts [format "port clock: generated at %s, uncertainty %.1f ps" $last $skew]
 }

@@ -52,8 +52,8 @@ emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 
 # PORT CLOCK
 # The port clock that CTS generated and its uncertainty, as the stage SDC
-# holds them, beside the finished tree's sinks at each corner. The sinks no
-# longer include the port clock's own.
+# holds them, beside the clock arrival at the registers of the finished tree
+# at each corner.
 emit "== PORT CLOCK"
 set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc]
 foreach line [split [read $sdc_file] "\n"] {
@@ -62,10 +62,9 @@ foreach line [split [read $sdc_file] "\n"] {
   }
 }
 close $sdc_file
-foreach name [sta::scenes] {
-  lassign [cz_tree_latency clk_i $name] early late
-  emit [format "tree %s sinks %.1f to %.1f" $name $early $late]
-}
+lassign [cz_register_sinks] sink_count sink_wc sink_bc
+emit [format "tree WC sinks %.1f to %.1f" {*}$sink_wc]
+emit [format "tree BC sinks %.1f to %.1f" {*}$sink_bc]
 
 # CHECKS PER CORNER
 # Every endpoint's worst path is sorted by its check (setup, hold, recovery,
