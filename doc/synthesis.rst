@@ -1197,46 +1197,49 @@ the budgets of synthesis (30 percent of the cycle for the maximum and 5
 percent for the minimum). In synthesis and in the layout flow up to CTS,
 ``clk_port`` is a virtual clock and both clocks are ideal, so it times the
 ports exactly as ``clk_i`` did. Once CTS has built the tree and before its
-timing repair, ``syn/pnr_platform.tcl`` measures the tree at every sink of
-``clk_i`` in both corners and then
+timing repair, ``syn/pnr_platform.tcl`` reads the clock arrival at every
+register of the run at both corners and then
 
-- redefines ``clk_port`` as a clock generated from ``clk_i`` at the sink
-  that the tree reaches last at WC, so that at each corner it arrives with
-  that corner's insertion delay,
+- redefines ``clk_port`` as a clock generated from ``clk_i`` at the clock
+  pin of the register that the tree reaches last at WC, so that at each
+  corner it arrives with that corner's insertion delay,
 - sets the uncertainty between ``clk_port`` and ``clk_i``, both ways, to
-  the larger of the two corners' skews (latest less earliest sink).
+  the larger of the two corners' skews over the registers (latest less
+  earliest arrival).
 
-A neighbour's register can sit at any sink between the earliest and the
-latest. Counted back from the last sink, the uncertainty puts the
-neighbour at the earliest sink for hold of an input and for setup of an
+A neighbour's register can sit anywhere between the earliest and the latest
+register. Counted back from the last one, the uncertainty puts the
+neighbour at the earliest register for hold of an input and for setup of an
 output, which are the worst cases of those checks, and one skew beyond the
-latest sink for setup of an input and hold of an output, which is
-pessimistic by one skew. The flow writes the clock into the SDC of the CTS
-step, so hold repair after CTS and after global routing and the final
-timing all read the same one, and the corner report prints it beside the
-finished tree's sinks. The reset input is timed from ``clk_port`` as well,
-because the chip's reset synchronizer sits on the same tree.
+latest for setup of an input and hold of an output, which is pessimistic by
+one skew. Macro clock pins are left out of both figures, because CTS
+balances them against the macro's own insertion delay (on ``tile_bank`` the
+register file and SRAM clock pins were reached between 414 and 715 ps at
+WC). The flow writes the clock into the SDC of the CTS step, so hold repair
+after CTS and after global routing and the final timing all read the same
+one, and the corner report prints it beside the registers' arrival range at
+each corner of the finished tree. The reset input is timed from
+``clk_port`` as well, because the chip's reset synchronizer sits on the
+same tree.
 
-A clock generated at a sink is used because of the corners. A virtual
+A clock generated at a register is used because of the corners. A virtual
 clock with a set latency has one early and one late value for both corners,
-and the tree at BC is about 40 percent faster than at WC (on ``join``, sinks
-200.9 to 233.5 ps at WC and 118.7 to 148.2 ps at BC). Setup at WC of an
-output and hold at BC of an output then see the other corner's latency,
-which is pessimistic by about 85 ps. CTS refuses a generated clock that
-overlaps the tree's own, so the clock is generated only after CTS. The sink
-whose clock pin defines ``clk_port`` is clocked by ``clk_port`` itself, so
-that register's own paths to and from the rest carry the uncertainty too.
-The last sink is taken rather than the first because the first is often a
-register file's clock pin, which CTS reaches early for the macro's own
-insertion delay.
+and the tree at BC is about 40 percent faster than at WC (on ``join``, the
+registers are reached between 214.9 and 233.5 ps at WC and between 123.2
+and 137.6 ps at BC). Setup at WC of an output and hold at BC of an output
+then see the other corner's latency, which is pessimistic by about 85 ps.
+CTS refuses a generated clock that overlaps the tree's own, so the clock is
+generated only after CTS. The register whose clock pin defines ``clk_port``
+is clocked by ``clk_port`` itself, so that register's own paths to and from
+the rest carry the uncertainty too.
 
 The runs before this change took the port delays from the ideal edge of
 ``clk_i``, so every input that reaches a register through little logic
 missed hold by about the tree's latency less the 111.1 ps minimum delay.
 ``join``, ``export`` and ``axi`` then needed hold repair of up to 80 percent
 of their instances. On ``join`` after placement, CTS with the port clock
-(uncertainty 32.5 ps) found 33 endpoints with hold violations and inserted
-18 hold buffers at the flow's 20 percent limit and no margin. Its last run
+(uncertainty 18.5 ps) found 18 endpoints with hold violations and inserted
+3 hold buffers at the flow's 20 percent limit and no margin. Its last run
 before the change, with a margin of 20 ps, had inserted 5,390.
 
 Hold repair
