@@ -39,6 +39,14 @@ identity_half_2
 identity_half_3
 identity_half_4
 identity_half_5
+quarter_fields
+quarter_bridge
+quarter_choice
+quarter_format_fields
+quarter_format
+decode_quarter_staged
+decode_quarter_rules
+identity_quarter
 
 [options]
 flow: mode prove
@@ -159,6 +167,39 @@ identity_half_4: mode bmc
 identity_half_4: depth 32
 identity_half_5: mode bmc
 identity_half_5: depth 32
+# QUARTER decode of encode by assume-guarantee (cz_ddpcm_quarter_formal) at
+# Width 32, the smallest width with 2-bit QUARTER residuals at Side 4. The
+# block is taken in cycle 2, its QUARTER registers are read in cycle 6 and
+# checked against a staged form and then the rules in cycles 7 to 24, one
+# sample per cycle and then all at once. quarter_choice cuts those registers
+# and proves the state and image in cycle 24. quarter_format_fields proves
+# the words of the rules' image against the block in every cycle, and
+# quarter_format cuts those words and proves the rules' decode of the image.
+# The decoder takes the image in cycle 7, decode_quarter_staged cuts the
+# encoder's output and proves the decoder's stage registers and output
+# against a staged decode, and decode_quarter_rules proves the rules' decode
+# from it in cycles 15 to 30, one sample per cycle. identity_quarter cuts
+# out_state, out_data, dec_block and expected, assumes choice_ok and
+# format_ok in cycle 24 and decoded_ok in cycles 15 to 30 as those tasks
+# assert them, and proves in cycle 31 that the decoded block is the block.
+# yices substitutes the cut words of quarter_format only when the checks
+# carry no condition, so those two tasks check in every cycle.
+quarter_fields: mode bmc
+quarter_fields: depth 25
+quarter_bridge: mode bmc
+quarter_bridge: depth 25
+quarter_choice: mode bmc
+quarter_choice: depth 25
+quarter_format_fields: mode bmc
+quarter_format_fields: depth 25
+quarter_format: mode bmc
+quarter_format: depth 25
+decode_quarter_staged: mode bmc
+decode_quarter_staged: depth 16
+decode_quarter_rules: mode bmc
+decode_quarter_rules: depth 31
+identity_quarter: mode bmc
+identity_quarter: depth 32
 vcd off
 
 [engines]
@@ -202,6 +243,14 @@ identity_half_2: smtbmc --nopresat bitwuzla -- --noincr
 identity_half_3: smtbmc --nopresat bitwuzla -- --noincr
 identity_half_4: smtbmc --nopresat bitwuzla -- --noincr
 identity_half_5: smtbmc --nopresat bitwuzla -- --noincr
+quarter_fields: smtbmc bitwuzla
+quarter_bridge: smtbmc yices -- --noincr
+quarter_choice: smtbmc bitwuzla
+quarter_format_fields: smtbmc bitwuzla
+quarter_format: smtbmc yices -- --noincr
+decode_quarter_staged: smtbmc bitwuzla
+decode_quarter_rules: smtbmc bitwuzla
+identity_quarter: smtbmc --nopresat bitwuzla -- --noincr
 
 [script]
 flow: read_slang -DSYNTHESIS -I . -G Latency=3 -f files.f --top cz_ddpcm_flow_formal
@@ -345,6 +394,45 @@ identity_half_5: select -assert-count 4 w:out_state w:out_data w:dec_block w:exp
 identity_half_5: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
 identity_half_5: prep -top cz_ddpcm_enc_half_formal
 
+quarter_fields: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=0 -f files.f --top cz_ddpcm_quarter_formal
+quarter_bridge: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=1 -f files.f --top cz_ddpcm_quarter_formal
+quarter_choice: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=2 -f files.f --top cz_ddpcm_quarter_formal
+quarter_format_fields: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=3 -f files.f --top cz_ddpcm_quarter_formal
+quarter_format: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=4 -f files.f --top cz_ddpcm_quarter_formal
+decode_quarter_staged: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=5 -f files.f --top cz_ddpcm_quarter_formal
+decode_quarter_rules: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=6 -f files.f --top cz_ddpcm_quarter_formal
+identity_quarter: read_slang -DSYNTHESIS -I . -G Side=4 -G Width=32 -G Lemma=7 -f files.f --top cz_ddpcm_quarter_formal
+quarter_fields: prep -flatten -top cz_ddpcm_quarter_formal
+quarter_bridge: prep -flatten -top cz_ddpcm_quarter_formal
+quarter_bridge: select -assert-count 5 w:u_enc.u_quarter.fit_q w:u_enc.u_quarter.field_q w:u_enc.u_quarter.anchor_q w:u_enc.u_quarter.step_x_q w:u_enc.u_quarter.step_y_q
+quarter_bridge: cutpoint -noscopeinfo w:u_enc.u_quarter.fit_q w:u_enc.u_quarter.field_q w:u_enc.u_quarter.anchor_q w:u_enc.u_quarter.step_x_q w:u_enc.u_quarter.step_y_q
+quarter_bridge: opt_clean
+quarter_choice: prep -flatten -top cz_ddpcm_quarter_formal
+quarter_choice: select -assert-count 5 w:u_enc.u_quarter.fit_q w:u_enc.u_quarter.field_q w:u_enc.u_quarter.anchor_q w:u_enc.u_quarter.step_x_q w:u_enc.u_quarter.step_y_q
+quarter_choice: cutpoint -noscopeinfo w:u_enc.u_quarter.fit_q w:u_enc.u_quarter.field_q w:u_enc.u_quarter.anchor_q w:u_enc.u_quarter.step_x_q w:u_enc.u_quarter.step_y_q
+quarter_choice: opt_clean
+quarter_format_fields: prep -flatten -top cz_ddpcm_quarter_formal
+quarter_format: hierarchy -top cz_ddpcm_quarter_formal
+quarter_format: proc
+quarter_format: flatten
+quarter_format: select -assert-count 19 w:format_anchor w:format_step_x w:format_step_y w:g_format*wide
+quarter_format: cutpoint -noscopeinfo w:format_anchor w:format_step_x w:format_step_y w:g_format*wide
+quarter_format: prep -top cz_ddpcm_quarter_formal
+decode_quarter_staged: prep -flatten -top cz_ddpcm_quarter_formal
+decode_quarter_staged: select -assert-count 2 w:out_state w:out_data
+decode_quarter_staged: cutpoint -noscopeinfo w:out_state w:out_data
+decode_quarter_staged: opt_clean
+decode_quarter_rules: prep -flatten -top cz_ddpcm_quarter_formal
+decode_quarter_rules: select -assert-count 3 w:out_state w:out_data w:dec_block
+decode_quarter_rules: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block
+decode_quarter_rules: opt_clean
+identity_quarter: hierarchy -top cz_ddpcm_quarter_formal
+identity_quarter: proc
+identity_quarter: flatten
+identity_quarter: select -assert-count 4 w:out_state w:out_data w:dec_block w:expected
+identity_quarter: cutpoint -noscopeinfo w:out_state w:out_data w:dec_block w:expected
+identity_quarter: prep -top cz_ddpcm_quarter_formal
+
 [files]
 files.f
 ../../../rtl/common/cz_assert.svh
@@ -369,3 +457,4 @@ cz_ddpcm_format_formal.sv
 cz_ddpcm_encode_formal.sv
 cz_ddpcm_decode_formal.sv
 cz_ddpcm_enc_half_formal.sv
+cz_ddpcm_quarter_formal.sv

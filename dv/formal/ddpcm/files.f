@@ -18,3 +18,4 @@ cz_ddpcm_format_formal.sv
 cz_ddpcm_encode_formal.sv
 cz_ddpcm_decode_formal.sv
 cz_ddpcm_enc_half_formal.sv
+cz_ddpcm_quarter_formal.sv
