@@ -919,6 +919,17 @@ combine into decode of encode.
      - ``N = 4``, ``W = 36``, one HALF block, join of the encoder, decoder
        and format guarantees
      - bounded, depth 32
+   * - ``quarter_fields``, ``quarter_bridge``, ``quarter_choice``,
+       ``quarter_format_fields``, ``quarter_format``
+     - ``N = 4``, ``W = 32``, one QUARTER block, assume-guarantee
+     - bounded, depth 25
+   * - ``decode_quarter_staged``, ``decode_quarter_rules``
+     - ``N = 4``, ``W = 32``, one QUARTER image, assume-guarantee
+     - bounded, depth 16 and 31
+   * - ``identity_quarter``
+     - ``N = 4``, ``W = 32``, one QUARTER block, join of the encoder, decoder
+       and format guarantees
+     - bounded, depth 32
 
 ``encode_half`` (one HALF block through the encoder at ``N = 4``,
 ``W = 36``, as one task) is in the sby file but not decided and not in
@@ -926,9 +937,10 @@ combine into decode of encode.
 the same property in stages, each assuming what another proves.
 ``identity_half_0`` to ``identity_half_5`` prove decode of encode for every
 HALF block by assuming the encoder, decoder and format guarantees in the
-cycles where their tasks assert them. For QUARTER blocks the join of
-``encode_quarter``, ``decode_quarter`` and ``format_quarter`` remains an
-argument in the codec note. ``identity`` (end to end at ``N = 4``, ``W = 16``)
+cycles where their tasks assert them. ``identity_quarter`` does the same for
+every QUARTER block at ``W = 32``, the smallest width with 2-bit QUARTER
+residuals at ``N = 4``, on its own chain of QUARTER tasks in one harness.
+``identity`` (end to end at ``N = 4``, ``W = 16``)
 is not decided either and stays outside ``make formal``. The simulation
 checker ``cz_ddpcm_check`` compares every encoder image and every decoded
 block of the encoder unit test with the same format rules at both sizes.

@@ -6,7 +6,8 @@ decoder ``cz_ddpcm_dec``. Each takes one ``N x N`` block of ``W``-bit orders
 per clock and implements the formats of the interface specification, section
 "Compressed block formats". Both are parameterized in ``Side`` (``N``),
 ``Width`` (``W``) and ``UserWidth``. The product size is ``N = 8``,
-``W = 32``, and the proofs run at ``N = 4`` with ``W = 16`` and ``W = 36``.
+``W = 32``, and the proofs run at ``N = 4`` with ``W = 16``, ``W = 32`` and
+``W = 36``.
 Every field width and position comes from functions of ``N`` and ``W`` in
 ``cz_ddpcm_pkg``, so all sizes are the same RTL.
 
@@ -235,10 +236,11 @@ is checked against the format rules, the decoder's samples are checked against
 the decode formulas, and the format rules are shown to decode every image they
 produce back to its block. The rules are written once, from the interface
 specification, in ``cz_ddpcm_spec.svh``, and every harness and the simulation
-checker use that file. For HALF blocks the encoder and decoder parts are also
-proved in stages inside one harness, each stage assuming what another task
-proves, and a last task in that harness joins the three parts into decode of
-encode for every HALF block (section "HALF by assume-guarantee").
+checker use that file. For HALF and for QUARTER blocks the three parts are
+also proved in stages inside one harness per format, each stage assuming what
+another task proves, and a last task in that harness joins them into decode
+of encode for every block of the format (sections "HALF by assume-guarantee"
+and "QUARTER by assume-guarantee").
 
 Proof size
 ~~~~~~~~~~
@@ -252,6 +254,13 @@ residual is its sign bit alone, and the older tasks at that size cannot tell a
 wrong bit order or sign bit from a correct one. ``N = 8``, ``W = 10`` would
 give ``kQ = 2`` and ``kH = 3`` as well, but has four times as many samples,
 and the decoder check did not finish there in 11 minutes.
+
+The QUARTER join runs at ``N = 4``, ``W = 32``, the smallest size at which
+every QUARTER residual field is 2 bits. ``N = 4`` is the smallest side the
+format allows (at ``N = 2`` the plane alone overfills the chunk), and
+``W = 32`` is the smallest width with ``kQ >= 2`` at that side. The QUARTER
+image then fills its chunk exactly (96 plane bits and 16 fields of 2 bits),
+``kH = 3``, and the unused bits of a QUARTER image are the other three chunks.
 
 Tasks
 ~~~~~
@@ -506,6 +515,120 @@ Earlier forms of the join, with the candidates, the encoder output and the
 decoded block cut but the rules' image and decode left in, stayed open for
 22 minutes (bitwuzla) and 17 minutes (yices) at the final check.
 
+QUARTER by assume-guarantee
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cz_ddpcm_quarter_formal`` is the same one-block bench as the HALF one, at
+``N = 4``, ``W = 32``: the block is taken in cycle 2, enters the encoder's skid
+buffer in cycle 6 and the decoder in cycle 7, and the decoded block is held
+from cycle 15. Each sample of the block is a register of its own without
+reset, so every sample is one solver variable. The chain has an encoder
+side, a format side and a decoder side, and a join.
+
+The encoder's QUARTER registers (fit bits, fields, anchor and steps) are read
+in cycle 6 and checked in cycles 7 to 24, one sample per cycle, then the
+plane, then all at once. The staged form forms each residual as the QUARTER
+module does, as a difference of first differences. The rules' form is
+``spec_quarter_residual`` and ``spec_quarter_plane``.
+
+The format side states the rules' QUARTER decode of ``spec_quarter_image`` as
+the closed form of the image's plane words and widened residual fields, each
+word a wire of its own. ``quarter_format_fields`` proves that for a block
+that fits, those words equal the block's plane and second differences, and
+``quarter_format`` cuts the words, assumes that, and proves that the closed
+form is the block. Both check in every cycle with no condition on the check,
+because yices substitutes the assumed words only when their equalities
+stand at the top level. With the check tied to cycle 24, yices did not
+decide ``quarter_format`` in 3 minutes, and the lemma in one task (the fit
+and the closed form together) was not decided by yices or bitwuzla in 5
+minutes.
+
+The decoder's staged form is its own order: row base plus column term, then
+the correction from prefix sums of the sign-extended fields at the decoder's
+narrow widths (``PrefixWidth``, ``CorrWidth``), with products as repeated
+sums. ``decode_quarter_staged`` checks the row bases, column terms and
+prefix sums (cycle 9), partial samples and correction (10), samples (11)
+and the held block (15) against it. ``decode_quarter_rules`` proves the
+rules' decode from it, one sample per cycle. An intermediate form with the
+same sums at full width did not help: bitwuzla took 173 s for the rules
+step from it, and yices did not decide that step in 5 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Proves
+     - Assumes, with cut
+     - Engine
+     - Depth
+     - Time
+   * - ``quarter_fields``
+     - the QUARTER registers in the staged form (cycles 7 to 24)
+     - nothing
+     - bitwuzla
+     - 25
+     - 4 s
+   * - ``quarter_bridge``
+     - the same registers in the rules' form (7 to 24)
+     - the staged form, QUARTER registers cut
+     - yices
+     - 25
+     - 4 s
+   * - ``quarter_choice``
+     - ``choice_ok``, state QUARTER and every image bit as
+       ``spec_quarter_image`` gives (cycle 24), for blocks that fit
+     - the rules' form of every register at once (24), same cut
+     - bitwuzla
+     - 25
+     - 8 s
+   * - ``quarter_format_fields``
+     - the plane words and widened fields of the rules' image equal the
+       block's plane and second differences (every cycle)
+     - the block fits
+     - bitwuzla
+     - 25
+     - 3 s
+   * - ``quarter_format``
+     - ``format_ok``, the closed form of those words is the block (every
+       cycle)
+     - ``quarter_format_fields``, the words cut
+     - yices
+     - 25
+     - 2 s
+   * - ``decode_quarter_staged``
+     - for any QUARTER image, the decoder's stage registers (cycles 9 to
+       11) and held block (15) in the staged form
+     - nothing, encoder output cut so the image is free
+     - bitwuzla
+     - 16
+     - 7 s
+   * - ``decode_quarter_rules``
+     - ``decoded_ok``, the held block as ``spec_decode`` gives, sample ``p``
+       in cycle ``15 + p``
+     - the staged form (15), encoder output and decoded block cut
+     - bitwuzla
+     - 31
+     - 155 s
+   * - ``identity_quarter``
+     - the decoded block equals the block (cycle 31), for every block that
+       fits
+     - ``choice_ok``, ``format_ok`` (24) and ``decoded_ok`` (15 to 30),
+       with ``out_state``, ``out_data``, ``dec_block`` and ``expected`` cut
+     - bitwuzla, not incremental
+     - 32
+     - 23 s
+
+The times are the process times that sby reported in one ``make formal`` run
+of these eight tasks, two at a time (2 minutes 49 seconds of wall clock).
+Every task of the chain reads the shared signals of one harness, and each
+assumption is the expression its task asserts, in the same cycles.
+``decoded_ok`` is assumed only while the taken state has been QUARTER in
+every cycle from 8, as ``decode_quarter_rules`` assumes it. The join cuts
+before ``prep``, as ``identity_half_<k>`` does, and runs bitwuzla without
+the assumption pre-check. A copy of the bench that compares the decoded
+block with the block plus one fails ``identity_quarter`` at cycle 31 (19 s),
+so its assumptions can be met through cycle 31.
+
 How the parts combine
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -523,9 +646,11 @@ any image, unused bits included. Together they give decode of encode for one
 block in each format. For HALF blocks ``identity_half_0`` to
 ``identity_half_5`` make this join a proof inside SymbiYosys, by assuming
 the encoder, decoder and format guarantees as the tasks above assert them.
-For QUARTER blocks the join is this argument, because the QUARTER encoder and
-decoder tasks run in separate harnesses with no shared cycle or signal to
-join on. Every block passes through the same registers, so the identity
+For QUARTER blocks ``identity_quarter`` does the same at ``W = 32``, on its
+own chain of encoder, format and decoder tasks, because ``encode_quarter``,
+``decode_quarter`` and ``format_quarter`` run in separate harnesses with no
+shared cycle or signal to join on. Every block passes through the same
+registers, so the identity
 for a stream of blocks with stalls rests on ``flow`` and ``order``, which
 show that blocks move through the pipelines intact and in order. That step is
 an argument, not a proof.
@@ -568,7 +693,11 @@ encoder's side mask inverted, ``half_pair_2`` when checked against the image
 of the next pair, ``decode_half_staged`` with the decoder's side bit
 inverted, ``decode_half_bridge`` with ``x`` and ``y`` swapped in the rules'
 plane value, and ``decode_half_rules`` with the two sides swapped in the
-rules' HALF decode.
+rules' HALF decode. The QUARTER chain fails on faults planted in a copy of
+the RTL: ``quarter_fields`` with the row residuals of the QUARTER encoder
+formed with the wrong sign (``step[p-1] - step[p]``, at cycle 9, the field
+of sample 2), and ``decode_quarter_staged`` with the decoder's row-1 prefix
+sums one term short (``k < i``, at cycle 9).
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~

@@ -165,7 +165,7 @@ notes give each property and what its harness leaves out.
 
 | Unit | Size | Properties | Kind |
 |---|---|---|---|
-| DDPCM codec | N = 4, W = 36 (W = 16 for RAW) | format rules decode their own QUARTER, HALF and RAW images; decoder against the rules for QUARTER and HALF; encoder against the rules for QUARTER, and for HALF in assume-guarantee stages; decode of encode for every HALF block, one task per corner pair; decode of encode for RAW blocks; one block per clock and stream order | bounded (depths 16 to 32, RAW 26), flow and bounds unbounded |
+| DDPCM codec | N = 4, W = 36 (W = 32 for the QUARTER join, W = 16 for RAW) | format rules decode their own QUARTER, HALF and RAW images; decoder against the rules for QUARTER and HALF; encoder against the rules for QUARTER, and for HALF in assume-guarantee stages; decode of encode for every HALF block, one task per corner pair; decode of encode for every QUARTER block in assume-guarantee stages; decode of encode for RAW blocks; one block per clock and stream order | bounded (depths 16 to 32, RAW 26), flow and bounds unbounded |
 | Scoreboard | 4 tags and 2 visit records (8 and 8 for progress), 4 quad positions | releases per position in primitive order, each tag released once and only after its return, no return-buffer overwrite, a returned head quad passed by a bounded number of releases | bounded (depths 16, 19, 19 and 26) |
 | Tile cache slot table | 2 groups of 2 and of 4 slots | one tile per slot, a valid tag leaves only by its eviction, no pinned or busy slot is a victim, pins and fill parts counted once | unbounded (k-induction) |
 | Tile cache fill engine | 2 jobs, 2 slots, decoder cut out | every bank write, error mark and part done belongs to the slot's current allocation, each part ends once | unbounded (k-induction) |
@@ -194,11 +194,12 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   HALF only tries the six pairs of corner planes (a plane with one outlying
   sample, a triangle vertex inside the block). The specification defines the
   smallest format over these candidates.
-- Decode of encode is proved end to end for HALF blocks (every corner pair)
-  and RAW blocks. For QUARTER blocks the encoder and decoder are each proved
-  against the format rules, but the join of those parts into one identity is
-  an argument in the codec notes, not a proof. The single-task HALF encoder
-  proof (`encode_half`) is not decided, and the staged tasks prove the same
+- Decode of encode is proved for one block at a time: for QUARTER blocks at
+  W = 32 and for HALF blocks (every corner pair) at W = 36 in
+  assume-guarantee stages, and for RAW blocks at W = 16 in one task. The
+  identity for a stream of blocks with stalls rests on `flow` and `order`,
+  an argument in the codec notes. The single-task HALF encoder proof
+  (`encode_half`) is not decided, and the staged tasks prove the same
   property. Every codec proof is bounded.
 - The scoreboard and AXI proofs are bounded. abc pdr found no invariant for
   either in about 5 minutes. The AXI guard reaches a read held behind an
