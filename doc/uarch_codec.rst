@@ -696,8 +696,9 @@ plane value, and ``decode_half_rules`` with the two sides swapped in the
 rules' HALF decode. The QUARTER chain fails on faults planted in a copy of
 the RTL: ``quarter_fields`` with the row residuals of the QUARTER encoder
 formed with the wrong sign (``step[p-1] - step[p]``, at cycle 9, the field
-of sample 2), and ``decode_quarter_staged`` with the decoder's row-1 prefix
-sums one term short (``k < i``, at cycle 9).
+of sample 2), ``quarter_choice`` with the anchor and the row step swapped in
+the encoder's QUARTER image (at cycle 24), and ``decode_quarter_staged`` with
+the decoder's row-1 prefix sums one term short (``k < i``, at cycle 9).
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
