@@ -67,6 +67,12 @@ export VERILOG_TOP_PARAMS = $(CZ_PNR_PARAMS)
 # Hold repair may add this percentage of the design's instances as buffers
 # (the flow's default is 20).
 export CZ_PNR_HOLD_BUFFER_PERCENT = $(or $(CZ_PNR_HOLD_BUFFERS),20)
+# CTS balances the macros' clock pins with the registers' as plain sinks.
+# With the flow's insertion delay handling the tile bank's SRAM clock pins
+# were reached about 220 ps after its registers, and the data inputs of the
+# SRAMs missed hold by up to 259 ps. The macros' liberty arcs count from the
+# clock pin itself.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # Hold repair after CTS and after global routing fixes to this slack in ps.
 # It sees estimated wires, and the extracted ones after detailed routing can
 # take a few ps more from a hold path (up to 15 ps in the packet join).
