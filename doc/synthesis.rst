@@ -1242,6 +1242,21 @@ of their instances. On ``join`` after placement, CTS with the port clock
 3 hold buffers at the flow's 20 percent limit and no margin. Its last run
 before the change, with a margin of 20 ps, had inserted 5,390.
 
+Macro clock pins
+~~~~~~~~~~~~~~~~
+
+CTS builds one tree for the macros' clock pins and one for the registers
+and balances the two. With the flow's handling of macro insertion delay,
+the first run of ``tile_bank`` reached its five SRAM clock pins at up to
+715 ps at WC, about 220 ps after its registers (435.6 to 495.1 ps), and
+hold repair stopped at its buffer limit with the SRAMs' data inputs up to
+259 ps short. The macros' liberty arcs count from the clock pin itself, so
+``syn/config.mk`` passes ``-no_insertion_delay`` to CTS
+(``CTS_ARGS``, otherwise the flow's own arguments), which balances the
+macro pins as plain sinks. In a CTS run of the same placement with the
+option, the SRAM clock pins were reached at up to 460 ps and the registers
+at 393.9 to 453.6 ps.
+
 Hold repair
 ~~~~~~~~~~~
 
