@@ -283,9 +283,10 @@ PNR_UTIL_ds_fwd := 35
 PNR_TOP_ds_lane := cz_ds_lane
 PNR_TOP_clear_wr := cz_clear_wr
 # One of the tile cache's eight banks with its five fakeram7_64x256. Its 5,217
-# ports would take about 84 percent of the die edge at 45 percent.
+# ports would take about 84 percent of the die edge at 45 percent, and at 35
+# percent detailed placement found no site for a hold buffer on rst_ni.
 PNR_TOP_tile_bank := cz_tile_bank
-PNR_UTIL_tile_bank := 35
+PNR_UTIL_tile_bank := 30
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
