@@ -596,34 +596,34 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.3 % (2,054 of 2,089)
+     - 98.3 % (2,042 of 2,077)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,759 of 1,798)
+     - 97.8 % (1,757 of 1,796)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
      - 155 of 155 hit, none waived, none missed
      - ``make coverage``
 
-The figures come from one run of ``make test`` with ``JOBS=2`` followed by
-``make coverage``, in which all 99 entries of the list passed.
+The figures come from one ``.ci/run`` on a clean checkout, in which all 99
+entries of the list passed.
 ``scene_small`` and ``scene_window`` run on a build without coverage (they are
 marked ``nocoverage`` in the list), because with coverage the codec traffic of
 ``scene_small`` makes it about 20 times slower, so their lines are not in the
 figures. Their test plan cover points are still counted. No line, branch or
 cover point is excluded. The design's own cover properties that no test hits
-are listed by ``make coverage`` (34 of 232 in that run) and do not fail it.
+are listed by ``make coverage`` (33 of 232 in that run) and do not fail it.
 
 Status
 ------
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed except ``scene_small``, which reached its time
-limit for the reason given under Coverage. After the fix ``scene_small``
-passed alone with the runner of ``make test``, with the same figures.
+``dv/regress.list`` passed (99 of 99, 933 s for ``make test``), every proof
+of ``make formal`` passed, and ``make mutants`` printed 37 killed, 4 proved
+equivalent and 2 waived of 43 rows. The whole run took 1,323 s.
 
 .. list-table::
    :header-rows: 1
