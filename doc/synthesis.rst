@@ -1952,7 +1952,8 @@ The budget was 15,000 cells for the first eight rows of the table and is
 45,000 cells for the later ones.
 
 - Scoreboard, whole. At 16 entries and 16 visit records ``cz_sb`` still has
-  127,180 cells. Its four FIFOs (early packets, output, shader requests,
+  127,180 cells, and at 32 and 32 it has 80,958 (the flow's ``synth``
+  target alone). Its four FIFOs (early packets, output, shader requests,
   release queue) do not scale with the entry count and hold 44,600 cells,
   and below 16 words the release return RAM no longer maps to register
   files and becomes 45,973 cells of flops. The key lookup and the release
@@ -1967,9 +1968,10 @@ The budget was 15,000 cells for the first eight rows of the table and is
   unit run) would fit and is not a row.
 - Tile cache. The banks (``cz_tile_banks``, 183,688 cells with their RAM
   wrappers in the chip netlist) have no parameter, because the bank count
-  and widths are constants of the tile cache's package. The fill engine
+  and widths are constants of the tile cache's package. One bank is its own
+  module (``cz_tile_bank``) and the ``tile_bank`` row. The fill engine
   (``cz_tile_fill``) holds the tile cache's decoder, whose codec decoder
-  alone has 170,882 cells at 8 by 8 samples (codec unit run), so neither was
+  alone has 170,882 cells at 8 by 8 samples (codec unit run), so it was not
   run. A slot group is the ``tile_group`` row.
 - Codec. The smallest block the format functions accept is 4 by 4 samples
   of 16 bits (8 bits leave no bits for a QUARTER residual), as in the
