@@ -1343,13 +1343,23 @@ pieces, described under "Reduced and submodule runs" below.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures are those printed by ``syn/pnr_check.py`` for each run that
-reached a routed layout. Slacks are the worst slack and the total negative
-slack over all endpoints of the check at the corner, from the final layout
-with extracted parasitics. Run time is the sum of the flow's steps, and peak
-memory is the largest step. The machine was shared with other jobs (a load
-of 10 to 45 on 8 cores), so the run times are long for the size of the
-units.
+@@RESULTS@@
+
+Results before the port clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs of this section and of "Reduced and submodule results before the
+port clock" took the port delays from the ideal edge of ``clk_i``, with the
+flow's handling of macro insertion delay and, for ``join``, ``export`` and
+``axi``, a hold repair limit of 80 percent and a margin of 20 ps. They are
+kept as a record of those runs and do not stand for the current
+constraints. The figures are those printed by ``syn/pnr_check.py`` for each
+run that reached a routed layout. Slacks are the worst slack and the total
+negative slack over all endpoints of the check at the corner, from the
+final layout with extracted parasitics. Run time is the sum of the flow's
+steps, and peak memory is the largest step. The machine was shared with
+other jobs (a load of 10 to 45 on 8 cores), so the run times are long for
+the size of the units.
 
 .. list-table::
    :header-rows: 1
@@ -1510,8 +1520,8 @@ The worst setup path of ``pwr`` is a gated clock. The SDC gives the
 ``clk_i`` through the unit's clock gates is timed as data to those ports, and
 it meets the budget by 309 ps at WC. In the chip these clocks stay inside.
 
-Runs that did not finish
-~~~~~~~~~~~~~~~~~~~~~~~~
+Runs before the port clock that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``axi`` (``make pnr RUN=axi``) has not passed. The first run stopped in
   CTS at the 20 percent buffer limit (10,405 hold buffers, worst hold slack
@@ -1805,7 +1815,7 @@ The RAM macros of the chip are placed in these runs:
    * - Macro
      - Runs (macros in synthesis)
    * - ``fakeram7_64x256``
-     - none
+     - ``tile_bank`` (5)
    * - ``fakeregfile_32x46``
      - ``sb_table`` (8), ``clear_walk`` (6)
    * - ``fakeregfile_64x64``
@@ -1813,17 +1823,18 @@ The RAM macros of the chip are placed in these runs:
    * - ``fakeregfile_128x64``
      - ``sb_release`` (20), ``meta_tag`` (2), ``axi`` and ``axi_rd`` (2)
 
-The tile cache's banks hold every ``fakeram7_64x256`` of the chip, and the
-bank module has 183,688 cells with its RAM wrappers and no size parameter,
-so no run places that macro (see below).
+The tile cache's banks hold every ``fakeram7_64x256`` of the chip. The
+bank array has 183,688 cells with its RAM wrappers and no size parameter,
+and one bank is the ``tile_bank`` row.
 
-Reduced and submodule results
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reduced and submodule results before the port clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures are those printed by ``syn/pnr_check.py`` for each run, on two
-cores each. ``meta_maint`` ran alongside ``ds_count`` and then
-``clear_mul``, and every run shared the machine with other jobs, so the run
-times are only a rough guide.
+cores each, with the constraints of "Results before the port clock".
+``meta_maint`` ran alongside ``ds_count`` and then ``clear_mul``, and every
+run shared the machine with other jobs, so the run times are only a rough
+guide.
 
 .. list-table::
    :header-rows: 1
