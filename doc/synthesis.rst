@@ -1201,37 +1201,44 @@ timing repair, ``syn/pnr_platform.tcl`` reads the clock arrival at every
 register of the run at both corners and then
 
 - redefines ``clk_port`` as a clock generated from ``clk_i`` at the clock
-  pin of the register that the tree reaches last at WC, so that at each
-  corner it arrives with that corner's insertion delay,
+  pin of the register that the tree reaches last at WC, so that it arrives
+  with the tree's insertion delay,
 - sets the uncertainty between ``clk_port`` and ``clk_i``, both ways, to
   the larger of the two corners' skews over the registers (latest less
   earliest arrival).
 
 A neighbour's register can sit anywhere between the earliest and the latest
-register. Counted back from the last one, the uncertainty puts the
-neighbour at the earliest register for hold of an input and for setup of an
-output, which are the worst cases of those checks, and one skew beyond the
-latest for setup of an input and hold of an output, which is pessimistic by
-one skew. Macro clock pins are left out of both figures, because CTS
-balances them against the macro's own insertion delay (on ``tile_bank`` the
-register file and SRAM clock pins were reached between 414 and 715 ps at
-WC). The flow writes the clock into the SDC of the CTS step, so hold repair
-after CTS and after global routing and the final timing all read the same
-one, and the corner report prints it beside the registers' arrival range at
-each corner of the finished tree. The reset input is timed from
-``clk_port`` as well, because the chip's reset synchronizer sits on the
-same tree.
+register, and the uncertainty covers that range on either side of the last
+one. Macro clock pins are left out of both figures, because CTS balances
+them against the macro's own insertion delay (on ``tile_bank`` the SRAM
+clock pins were reached between 414 and 715 ps at WC with the flow's
+insertion delay handling). The flow writes the clock into the SDC of the
+CTS step, so hold repair after CTS and after global routing and the final
+timing all read the same one, and the corner report prints it beside the
+registers' arrival range at each corner of the finished tree. The reset
+input is timed from ``clk_port`` as well, because the chip's reset
+synchronizer sits on the same tree. CTS refuses a generated clock that
+overlaps the tree's own, so the clock is generated only after CTS. The
+register whose clock pin defines ``clk_port`` is clocked by ``clk_port``
+itself, so that register's own paths to and from the rest carry the
+uncertainty too.
 
-A clock generated at a register is used because of the corners. A virtual
-clock with a set latency has one early and one late value for both corners,
-and the tree at BC is about 40 percent faster than at WC (on ``join``, the
-registers are reached between 214.9 and 233.5 ps at WC and between 123.2
-and 137.6 ps at BC). Setup at WC of an output and hold at BC of an output
-then see the other corner's latency, which is pessimistic by about 85 ps.
-CTS refuses a generated clock that overlaps the tree's own, so the clock is
-generated only after CTS. The register whose clock pin defines ``clk_port``
-is clocked by ``clk_port`` itself, so that register's own paths to and from
-the rest carry the uncertainty too.
+The clock was generated at a register so that each corner would see its own
+insertion delay, which a virtual clock with a set latency cannot give: one
+SDC serves both corners, and the tree at BC is about 40 percent faster than
+at WC. The corner reports of the finished runs show that OpenSTA does not
+do this either. It takes the generated clock's early latency from BC and its
+late latency from WC in both corners (on ``join`` the port clock's network
+delay is 109.4 ps in a hold path at WC and 206.3 ps in a setup path at BC,
+the latest register's arrival at BC and at WC). The port clock therefore
+acts as a virtual clock whose early and late latencies are the last
+register's arrival at BC and at WC. That is safe in every check and
+pessimistic by the difference between the corners (about 100 ps on
+``join``) in four of them: hold of an input and setup of an output at WC,
+and setup of an input and hold of an output at BC. The uncertainty adds one
+skew of pessimism to setup of an input and hold of an output. Exact figures
+need the port clock's latency per corner, which in OpenSTA needs one mode
+per corner, and the flow defines its corners in one mode.
 
 The runs before this change took the port delays from the ideal edge of
 ``clk_i``, so every input that reaches a register through little logic

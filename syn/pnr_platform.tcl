@@ -21,16 +21,14 @@ if {[info procs cz_flow_repair_timing_helper] eq ""} {
 # blocks' registers on the same clock tree. Up to CTS it is a virtual clock
 # with the ideal edge of clk_i. Once CTS has built the tree and before its
 # timing repair, clk_port becomes a clock generated from clk_i at the
-# register that the tree reaches last at WC, so at each corner it arrives
-# with that corner's insertion delay. The larger of the two corners' skews
+# register that the tree reaches last at WC, so that it arrives with the
+# tree's insertion delay. OpenSTA takes its early latency from BC and its
+# late latency from WC in every corner. The larger of the two corners' skews
 # over the registers (latest less earliest) becomes the uncertainty between
 # clk_port and clk_i, so that a neighbour's register can sit at any of them.
-# Counted from the last register, the uncertainty makes hold of an input and
-# setup of an output exact for a neighbour at the earliest register, and
-# the two other checks pessimistic. Macro clock pins are left out, because
-# CTS reaches them earlier or later by the macro's own insertion delay.
-# The flow writes the clock into the stage SDC after CTS, so every later
-# step and the final timing read the same one.
+# Macro clock pins are left out, because CTS balances them against the
+# macro's own insertion delay. The flow writes the clock into the stage SDC
+# after CTS, so every later step and the final timing read the same one.
 proc cz_register_sinks { } {
   sta::find_timing
   set sources {}
