@@ -304,8 +304,9 @@ PNR_HOLD_MARGIN_DEFAULT := 0
 # The job FIFO's register file pins of the packet join lose up to 15 ps of
 # hold slack from the estimated wires of repair to the extracted ones.
 PNR_HOLD_MARGIN_join := 20
-# The depth stage's counters missed hold at BC by 2.4 ps on one register
-# after extraction with no margin.
+# With no margin the depth stage's counters missed hold at BC by 2.4 ps at
+# the register that defines the port clock, whose paths from the other
+# registers carry the port clock's uncertainty.
 PNR_HOLD_MARGIN_ds_count := 10
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
