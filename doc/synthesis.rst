@@ -1674,14 +1674,14 @@ after the whole units.
      - ``cz_tile_bank``
      - none
      - 16,348, with 5 ``fakeram7_64x256``
-     - 35 percent
+     - 30 percent
 
 The cells of the rows from ``tile_group`` on are the design hierarchy total
 of ``synth_stat.txt``, macros included, from the flow's ``synth`` target run
 alone with the variables that ``make pnr RUN=<run>`` passes. The macros and
 the asynchronous reset pins given below for these rows are counted in the
-netlist of the same step (``1_2_yosys.v``). None of these runs has a layout
-result yet.
+netlist of the same step (``1_2_yosys.v``). Their layout results are under
+"Layout results" above.
 
 A submodule's ports get the chip's port budgets (30 percent of the cycle on
 each side for setup, 5 percent for hold). Inside the unit a port meets a
@@ -1743,10 +1743,11 @@ What each run leaves out, besides the rest of the chip:
   the selects over the banks) are left out, with the rest of the unit. Its
   5,217 ports would take about 84 percent of the die edge at 45 percent
   utilization, scaled from the pin positions of the export unit's first run,
-  so it runs at 35 percent. Its cells were counted in the flow's synthesis
+  so it ran at 35 percent, and at 30 percent after detailed placement found
+  no site for a hold buffer at 35. Its cells were counted in the flow's synthesis
   step alone (``make pnr-sdc RUN=tile_bank``, then the flow's ``synth``
-  target with the settings of ``make pnr`` on one core), and it has not
-  been laid out.
+  target with the settings of ``make pnr`` on one core). Its runs are under
+  "Layout results" above.
 
 - ``tile_group`` is one of the eight slot groups of the tile cache's slot
   table: the state of 32 slots, their tag match and the indexed reads. The other seven groups, the 256-way hit select
