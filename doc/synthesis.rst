@@ -1350,7 +1350,281 @@ pieces, described under "Reduced and submodule runs" below.
 Layout results
 ~~~~~~~~~~~~~~
 
-@@RESULTS@@
+The runs of this section are on the constraints and flow settings above:
+the port clock that CTS generates at the tree's last register, macro clock
+pins balanced as plain sinks, and hold repair at the flow's 20 percent
+buffer limit, with a margin for ``join`` (20 ps) and ``ds_count`` (10 ps)
+only. The figures are those printed by ``syn/pnr_check.py`` for each run
+that reached a routed layout and passed its check. Slacks are the worst
+slack and the total negative slack over all endpoints of the check at the
+corner, from the final layout with extracted parasitics. The registers'
+arrival range is that of the finished tree. Run time is the sum of the
+flow's steps and peak memory the largest step. Up to seven runs shared the
+machine's 8 cores, and some were stopped for memory for a while, so the run
+times are only a rough guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``join``
+     - ``pwr``
+     - ``dec``
+     - ``ds_lane``
+     - ``ds_count``
+     - ``clear_mul``
+     - ``clear_wr``
+     - ``tile_group``
+     - ``meta_maint``
+   * - Standard cells after layout
+     - 14,139
+     - 344
+     - 40,634
+     - 1,197
+     - 3,341
+     - 704
+     - 18,446
+     - 14,809
+     - 4,032
+   * - Cell area (um2)
+     - 2,140
+     - 35
+     - 5,544
+     - 126
+     - 385
+     - 77
+     - 2,578
+     - 1,859
+     - 313
+   * - Utilization
+     - 49.9 percent
+     - 56.7 percent
+     - 45.2 percent
+     - 52.6 percent
+     - 53.6 percent
+     - 51.4 percent
+     - 46.9 percent
+     - 46.8 percent
+     - 11.0 percent
+   * - Macros
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Asynchronous reset pins
+     - 76
+     - 64
+     - 22
+     - 0
+     - 670
+     - 130
+     - 48
+     - 1,484
+     - 46
+   * - Port clock uncertainty (ps)
+     - 45.3
+     - 4.4
+     - 38.8
+     - 1.4
+     - 5.4
+     - 1.4
+     - 20.9
+     - 17.9
+     - 0.8
+   * - Registers reached at WC (ps)
+     - 160.9 to 206.3
+     - 93.2 to 99.1
+     - 216.9 to 235.8
+     - 83.3 to 85.3
+     - 129.8 to 134.7
+     - 89.5 to 90.9
+     - 174.6 to 188.1
+     - 167.9 to 182.5
+     - 52.1 to 53.1
+   * - Registers reached at BC (ps)
+     - 83.7 to 109.4
+     - 38.4 to 39.4
+     - 121.2 to 133.1
+     - 39.7 to 40.8
+     - 60.3 to 63.8
+     - 41.2 to 42.2
+     - 90.4 to 99.4
+     - 87.3 to 97.1
+     - 27.4 to 27.9
+   * - WC setup WNS and TNS (ps)
+     - +528.0, 0.0
+     - +322.0, 0.0
+     - +488.9, 0.0
+     - +460.0, 0.0
+     - +737.4, 0.0
+     - +1,166.4, 0.0
+     - +444.0, 0.0
+     - +140.0, 0.0
+     - +253.4, 0.0
+   * - WC hold WNS and TNS (ps)
+     - +22.3, 0.0
+     - +55.3, 0.0
+     - +24.2, 0.0
+     - +104.9, 0.0
+     - +57.2, 0.0
+     - +85.5, 0.0
+     - +37.6, 0.0
+     - +75.9, 0.0
+     - +111.5, 0.0
+   * - WC recovery WNS and TNS (ps)
+     - +1,820.2, 0.0
+     - +1,892.1, 0.0
+     - +1,803.0, 0.0
+     - none, asynchronous reset pins 0
+     - +1,572.9, 0.0
+     - +1,872.8, 0.0
+     - +1,852.2, 0.0
+     - +1,620.5, 0.0
+     - +2,006.9, 0.0
+   * - WC removal WNS and TNS (ps)
+     - +14.3, 0.0
+     - +13.9, 0.0
+     - +6.1, 0.0
+     - none, asynchronous reset pins 0
+     - +28.9, 0.0
+     - +13.0, 0.0
+     - +20.9, 0.0
+     - +4.6, 0.0
+     - +31.8, 0.0
+   * - BC setup WNS and TNS (ps)
+     - +960.8, 0.0
+     - +406.7, 0.0
+     - +1,055.5, 0.0
+     - +1,013.4, 0.0
+     - +1,107.8, 0.0
+     - +1,320.9, 0.0
+     - +922.6, 0.0
+     - +457.9, 0.0
+     - +583.1, 0.0
+   * - BC hold WNS and TNS (ps)
+     - +19.5, 0.0
+     - +1.9, 0.0
+     - +18.0, 0.0
+     - +51.8, 0.0
+     - +9.1, 0.0
+     - +17.5, 0.0
+     - +41.5, 0.0
+     - +38.8, 0.0
+     - +50.7, 0.0
+   * - BC recovery WNS and TNS (ps)
+     - +1,837.6, 0.0
+     - +1,935.7, 0.0
+     - +1,827.9, 0.0
+     - none, asynchronous reset pins 0
+     - +1,763.9, 0.0
+     - +1,942.3, 0.0
+     - +1,875.4, 0.0
+     - +1,751.9, 0.0
+     - +2,021.8, 0.0
+   * - BC removal WNS and TNS (ps)
+     - +43.4, 0.0
+     - +43.4, 0.0
+     - +38.5, 0.0
+     - none, asynchronous reset pins 0
+     - +60.5, 0.0
+     - +36.4, 0.0
+     - +47.3, 0.0
+     - +42.2, 0.0
+     - +35.3, 0.0
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Routed and unrouted nets
+     - 14,455 and 0
+     - 308 and 0
+     - 39,275 and 0
+     - 1,264 and 0
+     - 3,163 and 0
+     - 647 and 0
+     - 18,059 and 0
+     - 14,163 and 0
+     - 5,086 and 0
+   * - Run time (steps)
+     - 36 min (19)
+     - 2 min (19)
+     - 73 min (19)
+     - 3 min (19)
+     - 6 min (19)
+     - 3 min (19)
+     - 52 min (19)
+     - 44 min (19)
+     - 8 min (19)
+   * - Peak memory
+     - 4.38 GB
+     - 0.99 GB
+     - 11.86 GB
+     - 1.20 GB
+     - 1.65 GB
+     - 1.12 GB
+     - 5.60 GB
+     - 4.52 GB
+     - 2.78 GB
+   * - Check
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+
+
+- ``dec``, ``join``, ``tile_bank`` and ``meta_tag`` were started before the
+  last changes to the port clock and to CTS, which act from the CTS step on.
+  Their synthesis, floorplan and placement are from that start, and every
+  step from CTS on was run again after the changes.
+- ``ds_count`` passed at its second run. The first, with no hold margin,
+  missed hold at BC by 2.4 ps at the register that defines the port clock,
+  whose paths from the other registers carry the port clock's uncertainty.
+- ``ds_lane`` has no asynchronous reset pin, so the check prints that count
+  in place of the recovery and removal figures.
+- ``tile_bank`` (one tile cache bank with its five ``fakeram7_64x256``) has
+  not passed. Its first run, with the flow's macro insertion delay, stopped
+  in CTS at the 20 percent buffer limit with the SRAMs' data inputs up to
+  259 ps short of hold. On the current settings, at 35 percent utilization
+  hold repair in CTS fixed every hold violation with 3,223 buffers and
+  detailed placement then found no site for one of them, a buffer on
+  ``rst_ni``. At 30 percent the registers were reached between 360.9 and
+  467.3 ps at WC, the uncertainty rose to 106.4 ps, and hold repair stopped
+  at the 20 percent limit with 5,565 buffers (worst hold slack -154.4 ps,
+  at the output ``gat_rvalid_o``). These are its two runs on the current
+  settings, and the miss is listed in the README. The SRAM macro was placed
+  and timed through CTS in both, but has no passing layout.
+- ``sb_release`` (the scoreboard's release datapath with 20
+  ``fakeregfile_128x64``) stopped in CTS at the 20 percent buffer limit
+  (4,532 hold buffers, worst hold slack -364.7 ps at a register file's write
+  data pin). In a CTS run of the same placement alone, the clock at BC
+  reached that register file's write clock pin 402 ps after the last clock
+  buffer, at 586 ps in all, while the flow's run reached the registers
+  between 203.1 and 278.3 ps at BC. This is its first run.
+- ``meta_tag`` (the metadata cache's tag pipeline) ended CTS 84.8 ps short
+  of setup at WC at the output ``alloc_o``, after timing repair. The tag
+  pipeline's outputs leave a register through about 1.6 ns of logic, which
+  the 70 percent of the cycle that a port leaves for our own logic does not
+  cover once the tree's latency and the port clock's pessimism across the
+  corners are counted.
+- ``hiz`` was ended by the kernel for lack of memory in detailed routing, and
+  ``enc`` was stopped in its detailed routing at the end of the time
+  available. Neither has a result.
 
 Results before the port clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

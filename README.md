@@ -121,16 +121,15 @@ collected in `build/metrics.txt`).
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist (1,700,673 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.24 GB) | `make gate-smoke` |
 | Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes (Verilator 2.28 GB) | `make gate-smoke GATE_RTL_UNITS=tile` |
-| Layout of `hiz` at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +517.2, +48.1, +1,779.4, +101.0 ps; BC +708.9, +44.7, +1,945.2, +47.7 ps | `make pnr RUN=hiz` |
-| Layout of `pwr` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +309.2, +35.3, +1,968.9, +20.3 ps; BC +381.9, +28.0, +2,025.3, +26.0 ps | `make pnr RUN=pwr` |
-| Layout of the packet join (`join`) at 2,222 ps, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +509.5, +31.2, +1,829.3, +105.7 ps; BC +997.2, +9.6, +1,976.6, +49.1 ps | `make pnr RUN=join` |
-| Layout of `cmd` at 2,222 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +181.6, +25.0, +1,167.8, +189.0 ps; BC +539.1, +0.6, +1,653.5, +71.7 ps | `make pnr RUN=cmd` |
-| Layout of `export` at 2,222 ps, 25 % utilization, hold repair limit 80 % and margin 20 ps: the same figures | 0, 0, every slack 0 or more | 0, 0; WC +455.4, +98.5, +1,860.0, +201.0 ps; BC +684.7, +45.6, +1,990.5, +85.1 ps | `make pnr RUN=export` |
-| Layout of `sb_table` (the scoreboard's entry table at 64 of its 256 entries): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +540.2, +33.7, +1,682.9, +67.1 ps; BC +730.2, +6.4, +1,886.0, +30.0 ps | `make pnr RUN=sb_table` |
-| Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +278.5, +93.8, +2,060.9, +6.8 ps; BC +606.6, +51.8, +2,076.2, +9.4 ps | `make pnr RUN=meta_maint` |
-| Layout of `ds_count` (the depth stage's counters): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +877.1, +18.8, +1,732.9, +8.6 ps; BC +1,247.5, +44.3, +1,911.4, +16.1 ps | `make pnr RUN=ds_count` |
-| Layout of `tile_hist` (the tile cache's state history): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +80.9, +24.8, +1,780.4, +47.8 ps; BC +495.9, +35.2, +1,956.4, +21.5 ps | `make pnr RUN=tile_hist` |
-| Layout of `clear_mul` (the clear engine's multiplier at its instance widths): the same figures | 0, 0, every slack 0 or more | 0, 0; WC +1,202.1, +44.7, +2,023.1, +1.0 ps; BC +1,397.2, +49.2, +2,055.7, +12.2 ps | `make pnr RUN=clear_mul` |
+| Layout of `join` (the packet join, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +528.0, +22.3, +1,820.2, +14.3 ps; BC +960.8, +19.5, +1,837.6, +43.4 ps | `make pnr RUN=join` |
+| Layout of `pwr` (the power controller) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +322.0, +55.3, +1,892.1, +13.9 ps; BC +406.7, +1.9, +1,935.7, +43.4 ps | `make pnr RUN=pwr` |
+| Layout of `dec` (the DDPCM decoder at a 4 x 4 block) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.9, +24.2, +1,803.0, +6.1 ps; BC +1,055.5, +18.0, +1,827.9, +38.5 ps | `make pnr RUN=dec` |
+| Layout of `ds_lane` (one depth stage sample lane) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +460.0, +104.9, none (no reset pins), none (no reset pins) ps; BC +1,013.4, +51.8, none (no reset pins), none (no reset pins) ps | `make pnr RUN=ds_lane` |
+| Layout of `ds_count` (the depth stage's counters, hold repair margin 10 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +737.4, +57.2, +1,572.9, +28.9 ps; BC +1,107.8, +9.1, +1,763.9, +60.5 ps | `make pnr RUN=ds_count` |
+| Layout of `clear_mul` (the clear engine's multiplier at its instance widths) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +1,166.4, +85.5, +1,872.8, +13.0 ps; BC +1,320.9, +17.5, +1,942.3, +36.4 ps | `make pnr RUN=clear_mul` |
+| Layout of `clear_wr` (the clear engine's write path) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +444.0, +37.6, +1,852.2, +20.9 ps; BC +922.6, +41.5, +1,875.4, +47.3 ps | `make pnr RUN=clear_wr` |
+| Layout of `tile_group` (one tile cache slot group at its chip size) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +140.0, +75.9, +1,620.5, +4.6 ps; BC +457.9, +38.8, +1,751.9, +42.2 ps | `make pnr RUN=tile_group` |
+| Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +253.4, +111.5, +2,006.9, +31.8 ps; BC +583.1, +50.7, +2,021.8, +35.3 ps | `make pnr RUN=meta_maint` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
@@ -228,34 +227,49 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   simulation, not by a proof.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
-- Layout (`make pnr`) has passed whole for `hiz`, `pwr`, `join`, `cmd` and
-  `export`. `join` and `export` need a hold repair limit of 80 % of their
-  instances and a 20 ps repair margin, because their inputs feed registers
-  through little logic (see the synthesis notes), and `export` runs at 25 %
-  utilization for its 4,224 pins. `axi` has no layout after two
-  runs: the first stopped in CTS at the 20 % hold buffer limit (worst hold
-  slack -25.1 ps at the read channel FIFO), and the second, with the hold
-  settings of `join`, fixed hold with 12,724 buffers and stopped in global
-  routing with 1,180 overflowing edges at 45 % utilization.
-- The units above 40,000 cells are laid out only in pieces (`sb_table`,
-  `meta_maint`, `ds_count`, `tile_hist`, `clear_mul`; synthesis notes,
-  "Reduced and submodule runs"). Each leaves out the rest of its unit, and
-  its ports get the chip's port budgets in place of its neighbours inside
-  the unit. `make pnr RUN=clear_walk` was stopped after the first detailed
-  routing pass and has no result. `tile_bank`, one tile cache bank with its
-  five `fakeram7_64x256` (16,348 cells in the synthesis step of
-  `make pnr RUN=tile_bank`), has not been laid out. The AXI manager (48,500
-  cells) is also past the line, and the first runs of its read and write sides
-  (`axi_rd`, `axi_wr`) were stopped in detailed routing, after CTS and
-  global routing had passed. The rows `tile_group`, `meta_tag`,
-  `sb_lookup`, `sb_release`, `enc`, `dec`, `ds_fwd`, `ds_lane` and
-  `clear_wr` (up to 45,000 cells in synthesis) have no layout result yet.
-  The codecs run at a 4 x 4 block, and the encoder at 16-bit samples. The
-  tile cache's banks and fill engine, the metadata cache's execute pipeline,
-  the clear engine's tile engine and a group of depth stage lanes with the
-  forward stage are above 45,000 cells or have no module of their own, so
-  no run places a `fakeram7_64x256`. The scoreboard's visit records and the
-  metadata cache's miss queue were not laid out.
+- Layout (`make pnr`) on the current constraints has passed for `join`,
+  `pwr`, `dec`, `ds_lane`, `ds_count`, `clear_mul`, `clear_wr`, `tile_group`
+  and `meta_maint`. The port delays count from a port clock that CTS
+  generates at the tree's last register, with the registers' skew as
+  uncertainty, and CTS balances macro clock pins as plain sinks (synthesis
+  notes, "Port clock" and "Macro clock pins"). OpenSTA takes that clock's
+  early latency from BC and its late latency from WC in both corners, which
+  is safe and pessimistic by the difference between the corners in four of
+  the eight checks. Release 1.0 is not declared, because the runs below have
+  not passed.
+- `tile_bank`, one tile cache bank with its five `fakeram7_64x256`, misses
+  after two runs on the current constraints: at 35 % utilization hold repair
+  in CTS fixed every violation with 3,223 buffers and detailed placement
+  found no site for one of them, and at 30 % the registers' skew rose to
+  106.4 ps and hold repair stopped at its 20 % buffer limit (worst hold
+  slack -154.4 ps at the output `gat_rvalid_o`). So no `fakeram7_64x256` has
+  a passing layout.
+- `sb_release`, the scoreboard's release datapath with 20
+  `fakeregfile_128x64`, stopped in CTS at the 20 % hold buffer limit in its
+  first run (worst hold slack -364.7 ps at a register file's write data
+  pin). In a CTS run of the same placement alone, that register file's write
+  clock was reached about 300 ps after the registers at BC.
+- `meta_tag`, the metadata cache's tag pipeline, was 84.8 ps short of setup
+  at WC after CTS in its first run, at the output `alloc_o`, which leaves a
+  register through about 1.6 ns of logic against the port's budget.
+- Not laid out on the current constraints: `hiz`, `export`, `cmd`, `axi`,
+  `sb_table`, `tile_hist`, `clear_walk`, `axi_rd`, `axi_wr`, `sb_lookup`,
+  `enc` and `ds_fwd`. The runs of these on the earlier constraints, passed
+  or not, are recorded in the synthesis notes ("Results before the port
+  clock") and do not stand for the current ones. `hiz` was ended by the
+  kernel for lack of memory in detailed routing and `enc` was stopped in
+  detailed routing at the end of the time available.
+- Some pieces have no run below 45,000 cells: the tile cache's fill engine
+  (it holds the 170,882-cell tile decoder), the metadata cache's execute
+  pipeline (61,256 cells), the clear engine's tile engine (59,634 cells),
+  the scoreboard whole (80,958 cells at 32 entries and 32 visit records) and
+  a group of depth stage lanes with the forward stage (the design has no
+  such module; `ds_fwd` and `ds_lane` are separate rows). The codecs run at
+  a 4 x 4 block, and the encoder at 16-bit samples.
+- `make synth`, `make gate`, `make power` and their figures above were run
+  on the RTL before the scoreboard table's link write was qualified with the
+  write and before one tile cache bank became its own module
+  (`cz_tile_bank`), and were not run again.
 - The power figure (`make power`) has no clock tree, wires or macro power,
   which the synthesized netlists and the macros' liberty views do not have.
   OpenSTA ignores the clock's toggle count, so clock gating enters as each
