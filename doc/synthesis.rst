@@ -1143,12 +1143,15 @@ Running make pnr
 - ``syn/pnr_timing.tcl`` loads the final layout with its extracted
   parasitics and writes ``6_final_corners.rpt``. It counts signal nets with
   two or more pins and no wire, and sorts the worst path of every endpoint
-  by its check (setup, hold, recovery, removal) and corner. The worst paths
-  of each check follow.
+  by its check (setup, hold, recovery, removal) and corner. It also prints
+  the port clock from the final SDC and the registers' clock arrival range
+  at each corner. The worst paths of each check follow.
 - ``syn/pnr_check.py`` prints the run's table and fails on an unrouted net, a
   router DRC violation (the route metrics and ``5_route_drc.rpt``), a
   negative slack of any check at WC or BC, a corner without recovery and
-  removal checks, and any report, metric or line it cannot read.
+  removal checks where the netlist has reset pins, a report without the
+  port clock and the registers' arrival ranges, and any report, metric or
+  line it cannot read.
 
 Per-run settings sit in the Makefile (``PNR_TOP_<run>``, ``PNR_UTIL_<run>``,
 ``PNR_DENSITY_<run>``, ``PNR_PARAMS_<run>`` for top parameters, and
@@ -1158,7 +1161,8 @@ and the configuration maps them to the flow's ``CORE_UTILIZATION``,
 ``repair_timing`` and ``HOLD_SLACK_MARGIN``. Everything else is the flow's
 default for the platform (routing layers M2 to M7, timing repair to 100
 percent of TNS, hold repair after CTS and after global routing, OpenRCX
-extraction for the final timing).
+extraction for the final timing), except for the port clock and the CTS
+option below.
 
 Reset timing
 ~~~~~~~~~~~~
