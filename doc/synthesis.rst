@@ -1380,6 +1380,7 @@ times are only a rough guide.
      - ``clear_wr``
      - ``tile_group``
      - ``meta_maint``
+     - ``tile_hist``
    * - Standard cells after layout
      - 14,139
      - 344
@@ -1390,6 +1391,7 @@ times are only a rough guide.
      - 18,446
      - 14,809
      - 4,032
+     - 12,049
    * - Cell area (um2)
      - 2,140
      - 35
@@ -1400,6 +1402,7 @@ times are only a rough guide.
      - 2,578
      - 1,859
      - 313
+     - 1,830
    * - Utilization
      - 49.9 percent
      - 56.7 percent
@@ -1410,8 +1413,10 @@ times are only a rough guide.
      - 46.9 percent
      - 46.8 percent
      - 11.0 percent
+     - 46.5 percent
    * - Macros
      - 1
+     - 0
      - 0
      - 0
      - 0
@@ -1430,6 +1435,7 @@ times are only a rough guide.
      - 48
      - 1,484
      - 46
+     - 176
    * - Port clock uncertainty (ps)
      - 45.3
      - 4.4
@@ -1440,6 +1446,7 @@ times are only a rough guide.
      - 20.9
      - 17.9
      - 0.8
+     - 16.6
    * - Registers reached at WC (ps)
      - 160.9 to 206.3
      - 93.2 to 99.1
@@ -1450,6 +1457,7 @@ times are only a rough guide.
      - 174.6 to 188.1
      - 167.9 to 182.5
      - 52.1 to 53.1
+     - 170.7 to 187.7
    * - Registers reached at BC (ps)
      - 83.7 to 109.4
      - 38.4 to 39.4
@@ -1460,6 +1468,7 @@ times are only a rough guide.
      - 90.4 to 99.4
      - 87.3 to 97.1
      - 27.4 to 27.9
+     - 88.5 to 98.2
    * - WC setup WNS and TNS (ps)
      - +528.0, 0.0
      - +322.0, 0.0
@@ -1470,6 +1479,7 @@ times are only a rough guide.
      - +444.0, 0.0
      - +140.0, 0.0
      - +253.4, 0.0
+     - +19.7, 0.0
    * - WC hold WNS and TNS (ps)
      - +22.3, 0.0
      - +55.3, 0.0
@@ -1480,6 +1490,7 @@ times are only a rough guide.
      - +37.6, 0.0
      - +75.9, 0.0
      - +111.5, 0.0
+     - +34.5, 0.0
    * - WC recovery WNS and TNS (ps)
      - +1,820.2, 0.0
      - +1,892.1, 0.0
@@ -1490,6 +1501,7 @@ times are only a rough guide.
      - +1,852.2, 0.0
      - +1,620.5, 0.0
      - +2,006.9, 0.0
+     - +1,778.0, 0.0
    * - WC removal WNS and TNS (ps)
      - +14.3, 0.0
      - +13.9, 0.0
@@ -1500,6 +1512,7 @@ times are only a rough guide.
      - +20.9, 0.0
      - +4.6, 0.0
      - +31.8, 0.0
+     - +18.8, 0.0
    * - BC setup WNS and TNS (ps)
      - +960.8, 0.0
      - +406.7, 0.0
@@ -1510,6 +1523,7 @@ times are only a rough guide.
      - +922.6, 0.0
      - +457.9, 0.0
      - +583.1, 0.0
+     - +419.6, 0.0
    * - BC hold WNS and TNS (ps)
      - +19.5, 0.0
      - +1.9, 0.0
@@ -1520,6 +1534,7 @@ times are only a rough guide.
      - +41.5, 0.0
      - +38.8, 0.0
      - +50.7, 0.0
+     - +26.4, 0.0
    * - BC recovery WNS and TNS (ps)
      - +1,837.6, 0.0
      - +1,935.7, 0.0
@@ -1530,6 +1545,7 @@ times are only a rough guide.
      - +1,875.4, 0.0
      - +1,751.9, 0.0
      - +2,021.8, 0.0
+     - +1,844.9, 0.0
    * - BC removal WNS and TNS (ps)
      - +43.4, 0.0
      - +43.4, 0.0
@@ -1540,7 +1556,9 @@ times are only a rough guide.
      - +47.3, 0.0
      - +42.2, 0.0
      - +35.3, 0.0
+     - +47.1, 0.0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1560,6 +1578,7 @@ times are only a rough guide.
      - 18,059 and 0
      - 14,163 and 0
      - 5,086 and 0
+     - 11,341 and 0
    * - Run time (steps)
      - 36 min (19)
      - 2 min (19)
@@ -1570,6 +1589,7 @@ times are only a rough guide.
      - 52 min (19)
      - 44 min (19)
      - 8 min (19)
+     - 27 min (19)
    * - Peak memory
      - 4.38 GB
      - 0.99 GB
@@ -1580,7 +1600,9 @@ times are only a rough guide.
      - 5.60 GB
      - 4.52 GB
      - 2.78 GB
+     - 4.31 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1625,10 +1647,12 @@ times are only a rough guide.
   pipeline's outputs leave a register through about 1.6 ns of logic, which
   the 70 percent of the cycle that a port leaves for our own logic does not
   cover once the tree's latency and the port clock's pessimism across the
-  corners are counted.
+  corners are counted. After global routing and its timing repair it was 90.6 ps short at 26
+  endpoints, and its detailed routing had not finished at the end of the
+  time available. This is its first run.
 - ``hiz`` was ended by the kernel for lack of memory in detailed routing, and
-  ``enc`` was stopped in its detailed routing at the end of the time
-  available. Neither has a result.
+  ``enc`` and ``sb_table`` were stopped in detailed routing at the end of the
+  time available. None of the three has a result.
 
 Results before the port clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

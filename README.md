@@ -124,12 +124,13 @@ collected in `build/metrics.txt`).
 | Layout of `join` (the packet join, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +528.0, +22.3, +1,820.2, +14.3 ps; BC +960.8, +19.5, +1,837.6, +43.4 ps | `make pnr RUN=join` |
 | Layout of `pwr` (the power controller) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +322.0, +55.3, +1,892.1, +13.9 ps; BC +406.7, +1.9, +1,935.7, +43.4 ps | `make pnr RUN=pwr` |
 | Layout of `dec` (the DDPCM decoder at a 4 x 4 block) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.9, +24.2, +1,803.0, +6.1 ps; BC +1,055.5, +18.0, +1,827.9, +38.5 ps | `make pnr RUN=dec` |
-| Layout of `ds_lane` (one depth stage sample lane) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +460.0, +104.9, none (no reset pins), none (no reset pins) ps; BC +1,013.4, +51.8, none (no reset pins), none (no reset pins) ps | `make pnr RUN=ds_lane` |
+| Layout of `ds_lane` (one depth stage sample lane) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +460.0, +104.9 ps; BC +1,013.4, +51.8 ps; no recovery or removal check, no reset pins | `make pnr RUN=ds_lane` |
 | Layout of `ds_count` (the depth stage's counters, hold repair margin 10 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +737.4, +57.2, +1,572.9, +28.9 ps; BC +1,107.8, +9.1, +1,763.9, +60.5 ps | `make pnr RUN=ds_count` |
 | Layout of `clear_mul` (the clear engine's multiplier at its instance widths) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +1,166.4, +85.5, +1,872.8, +13.0 ps; BC +1,320.9, +17.5, +1,942.3, +36.4 ps | `make pnr RUN=clear_mul` |
 | Layout of `clear_wr` (the clear engine's write path) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +444.0, +37.6, +1,852.2, +20.9 ps; BC +922.6, +41.5, +1,875.4, +47.3 ps | `make pnr RUN=clear_wr` |
 | Layout of `tile_group` (one tile cache slot group at its chip size) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +140.0, +75.9, +1,620.5, +4.6 ps; BC +457.9, +38.8, +1,751.9, +42.2 ps | `make pnr RUN=tile_group` |
 | Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +253.4, +111.5, +2,006.9, +31.8 ps; BC +583.1, +50.7, +2,021.8, +35.3 ps | `make pnr RUN=meta_maint` |
+| Layout of `tile_hist` (the tile cache's state history) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +19.7, +34.5, +1,778.0, +18.8 ps; BC +419.6, +26.4, +1,844.9, +47.1 ps | `make pnr RUN=tile_hist` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
@@ -228,15 +229,15 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - Layout (`make pnr`) on the current constraints has passed for `join`,
-  `pwr`, `dec`, `ds_lane`, `ds_count`, `clear_mul`, `clear_wr`, `tile_group`
-  and `meta_maint`. The port delays count from a port clock that CTS
-  generates at the tree's last register, with the registers' skew as
-  uncertainty, and CTS balances macro clock pins as plain sinks (synthesis
-  notes, "Port clock" and "Macro clock pins"). OpenSTA takes that clock's
-  early latency from BC and its late latency from WC in both corners, which
-  is safe and pessimistic by the difference between the corners in four of
-  the eight checks. Release 1.0 is not declared, because the runs below have
-  not passed.
+  `pwr`, `dec`, `ds_lane`, `ds_count`, `clear_mul`, `clear_wr`,
+  `tile_group`, `meta_maint` and `tile_hist`. The port delays count from a
+  port clock that CTS generates at the tree's last register, with the
+  registers' skew as uncertainty, and CTS balances macro clock pins as plain
+  sinks (synthesis notes, "Port clock" and "Macro clock pins"). OpenSTA
+  takes that clock's early latency from BC and its late latency from WC in
+  both corners, which is safe and pessimistic by the difference between the
+  corners in four of the eight checks. Release 1.0 is not declared, because
+  the runs below have not passed.
 - `tile_bank`, one tile cache bank with its five `fakeram7_64x256`, misses
   after two runs on the current constraints: at 35 % utilization hold repair
   in CTS fixed every violation with 3,223 buffers and detailed placement
@@ -250,14 +251,16 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   pin). In a CTS run of the same placement alone, that register file's write
   clock was reached about 300 ps after the registers at BC.
 - `meta_tag`, the metadata cache's tag pipeline, was 84.8 ps short of setup
-  at WC after CTS in its first run, at the output `alloc_o`, which leaves a
-  register through about 1.6 ns of logic against the port's budget.
+  at WC after CTS in its first run and 90.6 ps after global routing, at the
+  output `alloc_o`, which leaves a register through about 1.6 ns of logic
+  against the port's budget. Its detailed routing did not finish in the time
+  available.
 - Not laid out on the current constraints: `hiz`, `export`, `cmd`, `axi`,
-  `sb_table`, `tile_hist`, `clear_walk`, `axi_rd`, `axi_wr`, `sb_lookup`,
-  `enc` and `ds_fwd`. The runs of these on the earlier constraints, passed
-  or not, are recorded in the synthesis notes ("Results before the port
-  clock") and do not stand for the current ones. `hiz` was ended by the
-  kernel for lack of memory in detailed routing and `enc` was stopped in
+  `sb_table`, `clear_walk`, `axi_rd`, `axi_wr`, `sb_lookup`, `enc` and
+  `ds_fwd`. Those of them that ran on the earlier constraints are recorded
+  in the synthesis notes ("Results before the port clock"), and those
+  results do not stand for the current ones. `hiz` was ended by the kernel for lack of
+  memory in detailed routing, and `enc` and `sb_table` were stopped in
   detailed routing at the end of the time available.
 - Some pieces have no run below 45,000 cells: the tile cache's fill engine
   (it holds the 170,882-cell tile decoder), the metadata cache's execute
