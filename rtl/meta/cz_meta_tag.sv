@@ -215,9 +215,21 @@ module cz_meta_tag
   logic [NumOps-1:0] op_alloc;
   miss_id_t [NumOps-1:0] op_id;
 
+  // Rows and victim of each operation
+  logic [NumOps-1:0][MetaWays-1:0] set_valid;
+  logic [NumOps-1:0][MetaWays-1:0] set_pending;
+  logic [NumOps-1:0][2:0] set_plru;
+  logic [NumOps-1:0][MetaWays-1:0] op_victim_ok;
+  logic [NumOps-1:0] op_victim_found;
+  way_t [NumOps-1:0] op_victim_way;
+  logic [NumOps-1:0] op_victim_valid;
+  tag_t [NumOps-1:0] op_victim_tag;
+  logic [NumOps-1:0] op_miss;
+  logic [NumOps-1:0] op_claim;  // allocates this cycle if it finds a victim
+  logic [NumOps-1:0] op_fire;
+
   logic alloc_op;  // operation allocating this cycle
   logic alloc_want;
-  logic [MetaWays-1:0] victim_ok;
   logic victim_found;
   way_t victim_way;
   logic ck_move;
@@ -230,72 +242,85 @@ module cz_meta_tag
     op_tag[OpLk] = tag_of(ck_q.lk.tile_index);
     op_tag[OpUpd] = tag_of(ck_q.upd.tile_index);
 
+    // Each operation picks a victim from its own set's rows, and the
+    // allocating one is chosen last. The set selects then run beside the tag
+    // compare instead of after it, which keeps alloc_o within its port budget.
+    for (int o = 0; o < NumOps; o++) begin
+      set_valid[o]   = valid_q[op_set_v[o]];
+      set_pending[o] = pending_q[op_set_v[o]];
+      set_plru[o]    = plru_q[op_set_v[o]];
+    end
+
     for (int o = 0; o < NumOps; o++) begin
       op_hit_way[o] = '0;
       for (int w = 0; w < MetaWays; w++) begin
-        op_hit[o][w] = valid_q[op_set_v[o]][w] && (ck_tags_q[o][w] == op_tag[o]);
+        op_hit[o][w] = set_valid[o][w] && (ck_tags_q[o][w] == op_tag[o]);
         if (op_hit[o][w]) op_hit_way[o] = way_t'(w);
       end
       op_hit_any[o] = |op_hit[o];
       op_need[o] = ck_valid_q && op_valid[o] && !ck_done_q[o];
-    end
-
-    // One allocation per cycle, lookup first
-    alloc_want = 1'b0;
-    alloc_op   = 1'b0;
-    if (op_need[OpLk] && !op_hit_any[OpLk]) begin
-      alloc_want = 1'b1;
-      alloc_op   = 1'b0;
-    end else if (op_need[OpUpd] && !op_hit_any[OpUpd]) begin
-      alloc_want = 1'b1;
-      alloc_op   = 1'b1;
+      op_miss[o] = op_need[o] && !op_hit_any[o];
     end
 
     // Victim: not pending and not the line the other operation uses
-    for (int w = 0; w < MetaWays; w++) begin
-      victim_ok[w] = !pending_q[op_set_v[alloc_op]][w];
-    end
-    if (op_valid[!alloc_op] && op_set_v[!alloc_op] == op_set_v[alloc_op]) begin
-      if (ck_done_q[!alloc_op]) victim_ok[ck_way_q[!alloc_op]] = 1'b0;
-      else if (op_hit_any[!alloc_op]) victim_ok[op_hit_way[!alloc_op]] = 1'b0;
-    end
-    victim_found = |victim_ok;
-    victim_way   = '0;
-    begin
+    for (int o = 0; o < NumOps; o++) begin
+      int unsigned other;
       logic [2:0] tree;
       way_t plru_way;
       logic picked;
-      tree = plru_q[op_set_v[alloc_op]];
+      other = (o == OpLk) ? OpUpd : OpLk;
+      op_victim_ok[o] = ~set_pending[o];
+      if (op_valid[other] && op_set_v[other] == op_set_v[o]) begin
+        if (ck_done_q[other]) op_victim_ok[o][ck_way_q[other]] = 1'b0;
+        else if (op_hit_any[other]) op_victim_ok[o][op_hit_way[other]] = 1'b0;
+      end
+      op_victim_found[o] = |op_victim_ok[o];
+
+      op_victim_way[o] = '0;
+      tree = set_plru[o];
       plru_way = tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
       picked = 1'b0;
       for (int w = 0; w < MetaWays; w++) begin
-        if (!picked && victim_ok[w] && !valid_q[op_set_v[alloc_op]][w]) begin
-          victim_way = way_t'(w);
+        if (!picked && op_victim_ok[o][w] && !set_valid[o][w]) begin
+          op_victim_way[o] = way_t'(w);
           picked = 1'b1;
         end
       end
-      if (!picked && victim_ok[plru_way]) begin
-        victim_way = plru_way;
+      if (!picked && op_victim_ok[o][plru_way]) begin
+        op_victim_way[o] = plru_way;
         picked = 1'b1;
       end
       for (int w = 0; w < MetaWays; w++) begin
-        if (!picked && victim_ok[w]) begin
-          victim_way = way_t'(w);
+        if (!picked && op_victim_ok[o][w]) begin
+          op_victim_way[o] = way_t'(w);
           picked = 1'b1;
         end
       end
+      op_victim_valid[o] = set_valid[o][op_victim_way[o]];
+      op_victim_tag[o]   = ck_tags_q[o][op_victim_way[o]];
     end
 
-    alloc_valid_o = alloc_want && victim_found;
-    alloc_fire = alloc_valid_o && alloc_ready_i;
+    // One allocation per cycle, lookup first
+    op_claim[OpLk] = op_miss[OpLk];
+    op_claim[OpUpd] = op_miss[OpUpd] && !op_miss[OpLk];
+    alloc_want = |op_claim;
+    alloc_op = op_claim[OpUpd];
+    victim_found = op_victim_found[alloc_op];
+    victim_way = op_victim_way[alloc_op];
+    for (int o = 0; o < NumOps; o++) begin
+      op_fire[o] = op_claim[o] && op_victim_found[o] && alloc_ready_i;
+    end
+
+    alloc_valid_o = |(op_claim & op_victim_found);
+    alloc_fire = |op_fire;
     alloc_set = op_set_v[alloc_op];
     alloc_way = victim_way;
     alloc_tag = op_tag[alloc_op];
     alloc_o.line = alloc_op ? line_of(ck_q.upd.tile_index) : line_of(ck_q.lk.tile_index);
     alloc_o.set = alloc_set;
     alloc_o.way = victim_way;
-    alloc_o.victim_valid = valid_q[alloc_set][victim_way];
-    alloc_o.victim_line = {ck_tags_q[alloc_op][victim_way], alloc_set};
+    alloc_o.victim_valid = op_victim_valid[alloc_op];
+    alloc_o.victim_line = {op_victim_tag[alloc_op], alloc_set};
 
     // Resolution of both operations
     for (int o = 0; o < NumOps; o++) begin
@@ -303,8 +328,8 @@ module cz_meta_tag
       op_alloc[o] = ck_done_q[o];
       op_id[o] = ck_id_q[o];
       op_resolved[o] = !op_need[o] || op_hit_any[o];
-      if (alloc_fire && alloc_op == o[0]) begin
-        op_way[o] = victim_way;
+      if (op_fire[o]) begin
+        op_way[o] = op_victim_way[o];
         op_alloc[o] = 1'b1;
         op_id[o] = alloc_id_i;
         op_resolved[o] = 1'b1;
@@ -352,9 +377,9 @@ module cz_meta_tag
       ck_done_d = '0;
     end else begin
       for (int o = 0; o < NumOps; o++) begin
-        if (alloc_fire && alloc_op == o[0]) begin
+        if (op_fire[o]) begin
           ck_done_d[o] = 1'b1;
-          ck_way_d[o]  = victim_way;
+          ck_way_d[o]  = op_victim_way[o];
           ck_id_d[o]   = alloc_id_i;
         end
       end
