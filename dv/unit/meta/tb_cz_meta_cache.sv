@@ -234,6 +234,7 @@ module tb_cz_meta_cache;
   int lk_pct, upd_pct, out_ready_pct;
   int lookups_done, updates_done, maint_count[3];
   int rate_lookups, rate_updates;
+  int unsigned seed = 4711;
   longint rate_start;
   logic maint_pending;
   int rate_tiles[$];
@@ -561,7 +562,8 @@ module tb_cz_meta_cache;
     rate_lookups = 0;
     rate_updates = 0;
     rate_start = 0;
-    void'($urandom(32'd4711));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
 
     // Lines in few sets, so that they conflict and evict
     for (int s = 0; s < NumSets; s++) begin
