@@ -649,6 +649,21 @@ equivalent and 2 waived of 43 rows. The whole run took 1,323 s.
    * - unit ``meta_zero`` (``tb_cz_meta_cache``)
      - 1
      - Pass
+   * - unit ``meta_seed11`` (``tb_cz_meta_cache``)
+     - 11 (``+SEED``)
+     - Pass
+   * - unit ``meta_seed12`` (``tb_cz_meta_cache``)
+     - 12 (``+SEED``)
+     - Pass
+   * - unit ``meta_seed13`` (``tb_cz_meta_cache``)
+     - 13 (``+SEED``)
+     - Pass
+   * - unit ``meta_seed14`` (``tb_cz_meta_cache``)
+     - 14 (``+SEED``)
+     - Pass
+   * - unit ``meta_seed15`` (``tb_cz_meta_cache``)
+     - 15 (``+SEED``)
+     - Pass
    * - unit ``hiz`` (``tb_cz_hiz``)
      - 1
      - Pass
