@@ -393,10 +393,9 @@ Regression and CI
 ``make test`` runs ``scripts/regress.py`` on ``dv/regress.list``. Every unit
 bench has its own Verilator build, and all top-level tests share one build of
 ``tb_top``, so a full run makes one build per unit bench and one top build.
-The unit benches draw their stimulus from a seed of their own, and only the
-metadata cache bench reads it from ``+SEED`` (4711 by default), so its
-``meta_seed`` rows run other stimulus with the same build. The other unit
-benches always run the same stimulus. ``JOBS`` counts processors. A unit build takes two, the top build up to four
+Every unit bench runs with ``+verilator+seed+1``. The metadata cache bench
+seeds its own stimulus from ``+SEED`` (4711 by default), so its ``meta_seed``
+rows run other stimulus with the same build. ``JOBS`` counts processors. A unit build takes two, the top build up to four
 and a test run one, and a build that waits goes ahead of runs. Builds start longest first and each test
 starts as soon as its own build is done, longest first among the tests that
 are ready, from the processor times in ``dv/regress.times``. That file is
