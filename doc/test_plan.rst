@@ -1498,6 +1498,15 @@ and ``scripts/mutants.py run --only M25`` killed it in 70 s. No row was
 redrawn. The scoreboard, codec and power controller rows (M31 to M42)
 were drawn in the landing where their own tests first passed.
 
+Rows M14 and M17 were rewritten in place when the tag pipeline's victim choice
+moved to one candidate per operation. M14 keeps its fault (``&&`` to ``||`` in
+the hit check) on the hit line, which now reads the set's valid row. M17 keeps
+its fault (the update copy as the allocating operation when neither copy
+misses) on the line that now chooses the operation, and its waiver stands,
+because the allocation payload still differs only while its valid is low.
+``scripts/mutants.py run --only M14,M15,M17`` killed M14 and M15 and reported
+M17 as waived.
+
 Row M34 (reset value of the returned flags in ``cz_sb_table``) is proved
 equivalent by ``dv/formal/mutants/M34.sby``. The config first checks that
 ``cz_sb`` reads no returned flag of the table. The miter
