@@ -308,6 +308,9 @@ PNR_HOLD_MARGIN_join := 20
 # the register that defines the port clock, whose paths from the other
 # registers carry the port clock's uncertainty.
 PNR_HOLD_MARGIN_ds_count := 10
+# The layer walk's outputs missed hold at BC by up to 4.9 ps after extraction
+# with no margin.
+PNR_HOLD_MARGIN_clear_walk := 20
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
