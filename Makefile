@@ -294,6 +294,7 @@ PNR_RUNS += $(PNR_RUNS_REDUCED)
 # PNR_HOLD_BUFFERS_<run> raises the hold repair buffer limit, in percent of
 # the instances, above the flow's 20. PNR_HOLD_MARGIN_<run> makes hold repair
 # aim at a positive slack in ps, while the check stays at zero.
+# PNR_MACRO_TREE_<run> gives the macros' clock pins a clock tree of their own.
 PNR_UTIL_DEFAULT := 45
 PNR_DENSITY_DEFAULT := 0.20
 # At 45 percent the export unit's die edge has 3,556 pin positions for its
@@ -311,6 +312,12 @@ PNR_HOLD_MARGIN_ds_count := 10
 # The layer walk's outputs missed hold at BC by up to 4.9 ps after extraction
 # with no margin.
 PNR_HOLD_MARGIN_clear_walk := 20
+# The release datapath's 20 register files sit along the die edge, and as
+# plain sinks their clock pins were reached up to 320 ps after the latest
+# register at BC, so they get a tree of their own. Its second run then lost
+# 21.4 ps of hold at register file inputs from CTS to global routing.
+PNR_MACRO_TREE_sb_release := 1
+PNR_HOLD_MARGIN_sb_release := 30
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
@@ -321,7 +328,8 @@ PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	CZ_PNR_DENSITY=$(or $(PNR_DENSITY_$(RUN)),$(PNR_DENSITY_DEFAULT)) \
 	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))" \
 	CZ_PNR_HOLD_BUFFERS=$(or $(PNR_HOLD_BUFFERS_$(RUN)),$(PNR_HOLD_BUFFERS_DEFAULT)) \
-	CZ_PNR_HOLD_MARGIN=$(or $(PNR_HOLD_MARGIN_$(RUN)),$(PNR_HOLD_MARGIN_DEFAULT))
+	CZ_PNR_HOLD_MARGIN=$(or $(PNR_HOLD_MARGIN_$(RUN)),$(PNR_HOLD_MARGIN_DEFAULT)) \
+	CZ_PNR_MACRO_TREE=$(PNR_MACRO_TREE_$(RUN))
 
 .PHONY: pnr pnr-one pnr-sdc pnr-check
 

@@ -72,7 +72,14 @@ export CZ_PNR_HOLD_BUFFER_PERCENT = $(or $(CZ_PNR_HOLD_BUFFERS),20)
 # were reached about 220 ps after its registers, and the data inputs of the
 # SRAMs missed hold by up to 259 ps. The macros' liberty arcs count from the
 # clock pin itself.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# A run with CZ_PNR_MACRO_TREE set gives the macros' clock pins a tree of
+# their own, balanced with the registers' tree, in clusters of at most two
+# pins within 10 um. As plain sinks the register files' clock pins (25 fF
+# each) are left out of the leaf clusters and hang on the tree's last level,
+# which put eight of them about 100 um from their buffer on sb_release.
+CZ_CTS_MACRO_ARGS = $(if $(CZ_PNR_MACRO_TREE),-macro_clustering_size 2 \
+  -macro_clustering_max_diameter 10,-no_insertion_delay)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets $(CZ_CTS_MACRO_ARGS)
 # Hold repair after CTS and after global routing fixes to this slack in ps.
 # It sees estimated wires, and the extracted ones after detailed routing can
 # take a few ps more from a hold path (up to 15 ps in the packet join).
