@@ -1268,6 +1268,32 @@ macro pins as plain sinks. In a CTS run of the same placement with the
 option, the SRAM clock pins were reached at up to 460 ps and the registers
 at 393.9 to 453.6 ps.
 
+As plain sinks, the register files' clock pins (25 fF each in their
+liberty, against under 1 fF for a flop) are left out of the tree's leaf
+clusters and hang on its last level. In ``sb_release``, whose 20
+``fakeregfile_128x64`` sit along the die edge, one last-level buffer drove
+the clock pins of four register files 67 to 104 um away with no other
+load, and at BC they were reached at 509.8 to 598.1 ps while the registers
+were reached at 203.1 to 278.3 ps. A run with ``PNR_MACRO_TREE_<run>`` set
+passes ``-macro_clustering_size 2 -macro_clustering_max_diameter 10`` to
+CTS in place of ``-no_insertion_delay``, so the macros get a tree of their
+own in clusters of at most two pins, balanced with the registers' tree. In
+a CTS run of the same placement this put a leaf buffer beside 19 of the 20
+register files, and at BC their clock pins were reached at 195.9 to
+300.8 ps and the registers at 231.3 to 274.8 ps. Only ``sb_release`` sets
+it so far.
+
+We ran CTS alone with the option on the placements of other rows, without a
+layout. It moved the register file pins of ``join`` into its registers'
+range and cut its port clock uncertainty from 45.3 to 19.2 ps. ``pwr``
+changed little, because its eight clock gates join the macro tree, and
+``clear_mul``, which has neither macros nor clock gates, got the same tree.
+In ``tile_bank`` the SRAM pins were reached at 367.4 to 409.4 ps at WC,
+within the registers' 398.6 to 507.1 ps. We propose the option for every
+run. The rows with macros or clock gates (``join``, ``pwr``,
+``clear_walk``, ``meta_tag``, ``axi``, ``sb_table``, ``cmd`` and
+``tile_bank``) would then be laid out again.
+
 Hold repair
 ~~~~~~~~~~~
 
@@ -1284,11 +1310,22 @@ Two settings give hold repair more room:
   layout can take some of that slack back. The check still fails any slack
   below zero.
 
-Every run takes the 20 percent limit. Only ``join`` keeps a margin, of
-20 ps. Its job FIFO's register file pins lost up to 14.6 ps of hold slack at
-BC from the global routing database to the final layout in an earlier run,
-which left the register file's address and write data pins short by up to
-5.7 ps.
+Every run takes the 20 percent limit. Four rows have a margin, each after a
+run that missed without one:
+
+- ``join``, 20 ps. Its job FIFO's register file pins lost up to 14.6 ps of
+  hold slack at BC from the global routing database to the final layout in
+  an earlier run, which left the register file's address and write data
+  pins short by up to 5.7 ps.
+- ``ds_count``, 10 ps. It missed hold at BC by 2.4 ps at the register that
+  defines the port clock, whose paths from the other registers carry the
+  port clock's uncertainty.
+- ``clear_walk``, 20 ps. Its outputs missed hold at BC by up to 4.9 ps
+  (13 endpoints). The check at an output counts the port clock's late
+  latency from WC and its uncertainty, and the extracted wires took the
+  rest.
+- ``sb_release``, 30 ps. Its second run lost 21.4 ps of hold at WC at
+  register file inputs from CTS to global routing.
 
 Runs
 ~~~~
