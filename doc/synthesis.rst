@@ -1320,10 +1320,9 @@ run that missed without one:
 - ``ds_count``, 10 ps. It missed hold at BC by 2.4 ps at the register that
   defines the port clock, whose paths from the other registers carry the
   port clock's uncertainty.
-- ``clear_walk``, 20 ps. Its outputs missed hold at BC by up to 4.9 ps
-  (13 endpoints). The check at an output counts the port clock's late
-  latency from WC and its uncertainty, and the extracted wires took the
-  rest.
+- ``clear_walk``, 20 ps. In its first run the outputs missed hold at BC by
+  up to 4.9 ps (13 endpoints) in the final layout. The check at an output
+  counts the port clock's late latency from WC and its uncertainty.
 - ``sb_release``, 30 ps. Its second run lost 21.4 ps of hold at WC at
   register file inputs from CTS to global routing.
 
