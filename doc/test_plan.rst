@@ -596,18 +596,18 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.3 % (2,042 of 2,077)
+     - 98.3 % (2,053 of 2,088)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,757 of 1,796)
+     - 97.8 % (1,756 of 1,795)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
      - 155 of 155 hit, none waived, none missed
      - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 99
+The figures come from one ``.ci/run`` on a clean checkout, in which all 104
 entries of the list passed.
 ``scene_small`` and ``scene_window`` run on a build without coverage (they are
 marked ``nocoverage`` in the list), because with coverage the codec traffic of
@@ -621,9 +621,10 @@ Status
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (99 of 99, 933 s for ``make test``), every proof
+``dv/regress.list`` passed (104 of 104, 1,115 s for ``make test``), every proof
 of ``make formal`` passed, and ``make mutants`` printed 37 killed, 4 proved
-equivalent and 2 waived of 43 rows. The whole run took 1,323 s.
+equivalent and 2 waived of 43 rows. The whole run took 1,554 s, beside
+layout runs on the same machine.
 
 .. list-table::
    :header-rows: 1
