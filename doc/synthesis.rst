@@ -657,7 +657,10 @@ Runs
 ~~~~
 
 The last runs gave these results. The current chip netlist is that of
-``make synth`` on this RTL (1,700,789 cells). The previous one (1,714,215
+``make synth`` (1,700,789 cells) on the RTL before three later changes: the
+scoreboard table's link write, the tile cache bank as its own module and
+the tag pipeline's victim choice. These checks were not run again after
+them. The previous netlist (1,714,215
 cells) was built from the RTL before its last two changes, and a
 gate-level build reads it only with that RTL, because the current RTL has
 ports that its top level does not connect. The 393,000-cell build used the
@@ -1243,6 +1246,16 @@ and setup of an input and hold of an output at BC. The uncertainty adds one
 skew of pessimism to setup of an input and hold of an output. Exact figures
 need the port clock's latency per corner, which in OpenSTA needs one mode
 per corner, and the flow defines its corners in one mode.
+
+The pessimism grows with the die. On ``sb_lookup`` (10 percent utilization)
+the registers were reached over 211.2 ps, and an output driven straight by
+a register missed hold at BC by 382.0 ps after CTS, because its required
+time counted the port clock's WC latency and the whole skew as
+uncertainty. We propose two changes, which would have every run laid out
+again: an uncertainty of its own per direction (setup 0 and hold the skew at
+an input, setup the skew and hold 0 at an output), and a latency per corner,
+either from one OpenSTA mode per corner or from a virtual clock per corner
+with that corner's measured latency.
 
 The runs before this change took the port delays from the ideal edge of
 ``clk_i``, so every input that reaches a register through little logic
@@ -1963,7 +1976,7 @@ after the whole units.
      - metadata cache
      - ``cz_meta_tag``
      - none
-     - 24,132, with 2 ``fakeregfile_128x64``
+     - 24,056, with 2 ``fakeregfile_128x64``
      - 45 percent
    * - ``sb_lookup``
      - scoreboard
@@ -2059,8 +2072,7 @@ What each run leaves out, besides the rest of the chip:
   with its buffer register files, the tile engine and the write path are
   left out, which is nearly all of the unit.
 - ``clear_walk`` is the clear engine's layer walk with its buffer. The tile
-  engine, the write path with its FIFOs and the multiplier are left out. It
-  has no result yet (see below).
+  engine, the write path with its FIFOs and the multiplier are left out.
 - ``axi_rd`` and ``axi_wr`` are the AXI manager's read and write sides,
   which together hold the whole unit but the error port's select and the
   idle output in ``cz_axi_mst``. Each leaves out the other, so the paths between them (the
@@ -2318,7 +2330,8 @@ The budget was 15,000 cells for the first eight rows of the table and is
   (``cz_sb_visit``, 15,636 cells at their shipped 256) were not run for
   lack of time.
 - Metadata cache. It has no set-count parameter. The tag pipeline is the
-  ``meta_tag`` row (24,132 cells in its own run, 24,750 in the unit run).
+  ``meta_tag`` row (24,056 cells in its own run, 24,750 in the unit run
+  before its victim choice was restructured).
   The execute pipeline (``cz_meta_exec``, 61,256 cells in the unit run) is
   above the budget and has no size parameter. The miss queue
   (``cz_meta_miss``, 26,861 cells plus 11,857 in its write-back FIFO in the
@@ -2342,11 +2355,7 @@ The budget was 15,000 cells for the first eight rows of the table and is
   sample lane the ``ds_lane`` row. A group of lanes with the forward stage
   would need a module that the design does not have.
 - Clear engine. The layer walk (``cz_clear_walk``, 12,253 cells with 6
-  ``fakeregfile_32x46``) is the ``clear_walk`` row of the table. Its first
-  run was stopped at the end of the time available, after the first pass
-  of detailed routing (3,802 violations left for the router's repair
-  passes, 4.68 GB peak), so it has no result. No earlier step failed, and
-  after global routing the flow's repair found no setup or hold violation
-  (1,833 hold violations after CTS were repaired with 1,611 buffers). The
+  ``fakeregfile_32x46``) is the ``clear_walk`` row of the table, under
+  "Layout results". The
   tile engine (``cz_clear_tile``) has 59,634 cells in its own run, above the
   budget, and no parameter. The write path is the ``clear_wr`` row.
