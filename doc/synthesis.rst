@@ -1405,15 +1405,16 @@ Layout results
 
 The runs of this section are on the constraints and flow settings above:
 the port clock that CTS generates at the tree's last register, macro clock
-pins balanced as plain sinks, and hold repair at the flow's 20 percent
-buffer limit, with a margin for ``join`` (20 ps) and ``ds_count`` (10 ps)
-only. The figures are those printed by ``syn/pnr_check.py`` for each run
-that reached a routed layout and passed its check. Slacks are the worst
+pins balanced as plain sinks except in ``sb_release``, whose macros get a
+tree of their own (``PNR_MACRO_TREE_sb_release``), and hold repair at the
+flow's 20 percent buffer limit, with the margins listed under "Hold
+repair". The figures are those printed by ``syn/pnr_check.py`` for each
+run that reached a routed layout and passed its check. Slacks are the worst
 slack and the total negative slack over all endpoints of the check at the
 corner, from the final layout with extracted parasitics. The registers'
 arrival range is that of the finished tree. Run time is the sum of the
-flow's steps and peak memory the largest step. Up to seven runs shared the
-machine's 8 cores, and some were stopped for memory for a while, so the run
+flow's steps and peak memory the largest step. Up to eight runs shared the
+machine's 8 cores, and runs were stopped for memory for a while, so the run
 times are only a rough guide.
 
 .. list-table::
@@ -1423,51 +1424,36 @@ times are only a rough guide.
      - ``join``
      - ``pwr``
      - ``dec``
+     - ``enc``
      - ``ds_lane``
+     - ``ds_fwd``
      - ``ds_count``
-     - ``clear_mul``
-     - ``clear_wr``
-     - ``tile_group``
-     - ``meta_maint``
-     - ``tile_hist``
    * - Standard cells after layout
      - 14,139
      - 344
      - 40,634
+     - 36,478
      - 1,197
+     - 37,836
      - 3,341
-     - 704
-     - 18,446
-     - 14,809
-     - 4,032
-     - 12,049
    * - Cell area (um2)
      - 2,140
      - 35
      - 5,544
+     - 4,565
      - 126
+     - 5,766
      - 385
-     - 77
-     - 2,578
-     - 1,859
-     - 313
-     - 1,830
    * - Utilization
      - 49.9 percent
      - 56.7 percent
      - 45.2 percent
+     - 45.9 percent
      - 52.6 percent
+     - 38.1 percent
      - 53.6 percent
-     - 51.4 percent
-     - 46.9 percent
-     - 46.8 percent
-     - 11.0 percent
-     - 46.5 percent
    * - Macros
      - 1
-     - 0
-     - 0
-     - 0
      - 0
      - 0
      - 0
@@ -1478,138 +1464,99 @@ times are only a rough guide.
      - 76
      - 64
      - 22
+     - 18
      - 0
+     - 36
      - 670
-     - 130
-     - 48
-     - 1,484
-     - 46
-     - 176
    * - Port clock uncertainty (ps)
      - 45.3
      - 4.4
      - 38.8
+     - 36.8
      - 1.4
+     - 33.6
      - 5.4
-     - 1.4
-     - 20.9
-     - 17.9
-     - 0.8
-     - 16.6
    * - Registers reached at WC (ps)
      - 160.9 to 206.3
      - 93.2 to 99.1
      - 216.9 to 235.8
+     - 195.2 to 213.5
      - 83.3 to 85.3
+     - 234.3 to 261.9
      - 129.8 to 134.7
-     - 89.5 to 90.9
-     - 174.6 to 188.1
-     - 167.9 to 182.5
-     - 52.1 to 53.1
-     - 170.7 to 187.7
    * - Registers reached at BC (ps)
      - 83.7 to 109.4
      - 38.4 to 39.4
      - 121.2 to 133.1
+     - 110.9 to 125.0
      - 39.7 to 40.8
+     - 130.5 to 149.9
      - 60.3 to 63.8
-     - 41.2 to 42.2
-     - 90.4 to 99.4
-     - 87.3 to 97.1
-     - 27.4 to 27.9
-     - 88.5 to 98.2
    * - WC setup WNS and TNS (ps)
      - +528.0, 0.0
      - +322.0, 0.0
      - +488.9, 0.0
+     - +759.0, 0.0
      - +460.0, 0.0
+     - +166.4, 0.0
      - +737.4, 0.0
-     - +1,166.4, 0.0
-     - +444.0, 0.0
-     - +140.0, 0.0
-     - +253.4, 0.0
-     - +19.7, 0.0
    * - WC hold WNS and TNS (ps)
      - +22.3, 0.0
      - +55.3, 0.0
      - +24.2, 0.0
+     - +22.9, 0.0
      - +104.9, 0.0
+     - +16.0, 0.0
      - +57.2, 0.0
-     - +85.5, 0.0
-     - +37.6, 0.0
-     - +75.9, 0.0
-     - +111.5, 0.0
-     - +34.5, 0.0
    * - WC recovery WNS and TNS (ps)
      - +1,820.2, 0.0
      - +1,892.1, 0.0
      - +1,803.0, 0.0
+     - +1,895.6, 0.0
      - none, asynchronous reset pins 0
+     - +1,850.8, 0.0
      - +1,572.9, 0.0
-     - +1,872.8, 0.0
-     - +1,852.2, 0.0
-     - +1,620.5, 0.0
-     - +2,006.9, 0.0
-     - +1,778.0, 0.0
    * - WC removal WNS and TNS (ps)
      - +14.3, 0.0
      - +13.9, 0.0
      - +6.1, 0.0
+     - +4.8, 0.0
      - none, asynchronous reset pins 0
+     - +12.2, 0.0
      - +28.9, 0.0
-     - +13.0, 0.0
-     - +20.9, 0.0
-     - +4.6, 0.0
-     - +31.8, 0.0
-     - +18.8, 0.0
    * - BC setup WNS and TNS (ps)
      - +960.8, 0.0
      - +406.7, 0.0
      - +1,055.5, 0.0
+     - +1,194.7, 0.0
      - +1,013.4, 0.0
+     - +465.5, 0.0
      - +1,107.8, 0.0
-     - +1,320.9, 0.0
-     - +922.6, 0.0
-     - +457.9, 0.0
-     - +583.1, 0.0
-     - +419.6, 0.0
    * - BC hold WNS and TNS (ps)
      - +19.5, 0.0
      - +1.9, 0.0
      - +18.0, 0.0
+     - +25.6, 0.0
      - +51.8, 0.0
-     - +9.1, 0.0
      - +17.5, 0.0
-     - +41.5, 0.0
-     - +38.8, 0.0
-     - +50.7, 0.0
-     - +26.4, 0.0
+     - +9.1, 0.0
    * - BC recovery WNS and TNS (ps)
      - +1,837.6, 0.0
      - +1,935.7, 0.0
      - +1,827.9, 0.0
+     - +1,882.9, 0.0
      - none, asynchronous reset pins 0
+     - +1,845.3, 0.0
      - +1,763.9, 0.0
-     - +1,942.3, 0.0
-     - +1,875.4, 0.0
-     - +1,751.9, 0.0
-     - +2,021.8, 0.0
-     - +1,844.9, 0.0
    * - BC removal WNS and TNS (ps)
      - +43.4, 0.0
      - +43.4, 0.0
      - +38.5, 0.0
+     - +34.6, 0.0
      - none, asynchronous reset pins 0
+     - +46.4, 0.0
      - +60.5, 0.0
-     - +36.4, 0.0
-     - +47.3, 0.0
-     - +42.2, 0.0
-     - +35.3, 0.0
-     - +47.1, 0.0
    * - Router DRC violations
-     - 0
-     - 0
-     - 0
      - 0
      - 0
      - 0
@@ -1621,32 +1568,182 @@ times are only a rough guide.
      - 14,455 and 0
      - 308 and 0
      - 39,275 and 0
+     - 35,294 and 0
      - 1,264 and 0
+     - 38,251 and 0
      - 3,163 and 0
-     - 647 and 0
-     - 18,059 and 0
-     - 14,163 and 0
-     - 5,086 and 0
-     - 11,341 and 0
    * - Run time (steps)
      - 36 min (19)
      - 2 min (19)
      - 73 min (19)
+     - 63 min (19)
      - 3 min (19)
+     - 122 min (19)
      - 6 min (19)
-     - 3 min (19)
-     - 52 min (19)
-     - 44 min (19)
-     - 8 min (19)
-     - 27 min (19)
    * - Peak memory
      - 4.38 GB
      - 0.99 GB
      - 11.86 GB
+     - 10.39 GB
      - 1.20 GB
+     - 12.64 GB
      - 1.65 GB
+   * - Check
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``clear_mul``
+     - ``clear_wr``
+     - ``clear_walk``
+     - ``tile_group``
+     - ``meta_maint``
+     - ``tile_hist``
+   * - Standard cells after layout
+     - 704
+     - 18,446
+     - 14,647
+     - 14,809
+     - 4,032
+     - 12,049
+   * - Cell area (um2)
+     - 77
+     - 2,578
+     - 2,506
+     - 1,859
+     - 313
+     - 1,830
+   * - Utilization
+     - 51.4 percent
+     - 46.9 percent
+     - 48.5 percent
+     - 46.8 percent
+     - 11.0 percent
+     - 46.5 percent
+   * - Macros
+     - 0
+     - 0
+     - 6
+     - 0
+     - 0
+     - 0
+   * - Asynchronous reset pins
+     - 130
+     - 48
+     - 654
+     - 1,484
+     - 46
+     - 176
+   * - Port clock uncertainty (ps)
+     - 1.4
+     - 20.9
+     - 63.3
+     - 17.9
+     - 0.8
+     - 16.6
+   * - Registers reached at WC (ps)
+     - 89.5 to 90.9
+     - 174.6 to 188.1
+     - 144.6 to 209.1
+     - 167.9 to 182.5
+     - 52.1 to 53.1
+     - 170.7 to 187.7
+   * - Registers reached at BC (ps)
+     - 41.2 to 42.2
+     - 90.4 to 99.4
+     - 77.6 to 110.7
+     - 87.3 to 97.1
+     - 27.4 to 27.9
+     - 88.5 to 98.2
+   * - WC setup WNS and TNS (ps)
+     - +1,166.4, 0.0
+     - +444.0, 0.0
+     - +276.6, 0.0
+     - +140.0, 0.0
+     - +253.4, 0.0
+     - +19.7, 0.0
+   * - WC hold WNS and TNS (ps)
+     - +85.5, 0.0
+     - +37.6, 0.0
+     - +19.5, 0.0
+     - +75.9, 0.0
+     - +111.5, 0.0
+     - +34.5, 0.0
+   * - WC recovery WNS and TNS (ps)
+     - +1,872.8, 0.0
+     - +1,852.2, 0.0
+     - +1,424.1, 0.0
+     - +1,620.5, 0.0
+     - +2,006.9, 0.0
+     - +1,778.0, 0.0
+   * - WC removal WNS and TNS (ps)
+     - +13.0, 0.0
+     - +20.9, 0.0
+     - +27.2, 0.0
+     - +4.6, 0.0
+     - +31.8, 0.0
+     - +18.8, 0.0
+   * - BC setup WNS and TNS (ps)
+     - +1,320.9, 0.0
+     - +922.6, 0.0
+     - +579.1, 0.0
+     - +457.9, 0.0
+     - +583.1, 0.0
+     - +419.6, 0.0
+   * - BC hold WNS and TNS (ps)
+     - +17.5, 0.0
+     - +41.5, 0.0
+     - +16.0, 0.0
+     - +38.8, 0.0
+     - +50.7, 0.0
+     - +26.4, 0.0
+   * - BC recovery WNS and TNS (ps)
+     - +1,942.3, 0.0
+     - +1,875.4, 0.0
+     - +1,629.2, 0.0
+     - +1,751.9, 0.0
+     - +2,021.8, 0.0
+     - +1,844.9, 0.0
+   * - BC removal WNS and TNS (ps)
+     - +36.4, 0.0
+     - +47.3, 0.0
+     - +36.4, 0.0
+     - +42.2, 0.0
+     - +35.3, 0.0
+     - +47.1, 0.0
+   * - Router DRC violations
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Routed and unrouted nets
+     - 647 and 0
+     - 18,059 and 0
+     - 14,579 and 0
+     - 14,163 and 0
+     - 5,086 and 0
+     - 11,341 and 0
+   * - Run time (steps)
+     - 3 min (19)
+     - 52 min (19)
+     - 81 min (19)
+     - 44 min (19)
+     - 8 min (19)
+     - 27 min (19)
+   * - Peak memory
      - 1.12 GB
      - 5.60 GB
+     - 4.65 GB
      - 4.52 GB
      - 2.78 GB
      - 4.31 GB
@@ -1657,21 +1754,43 @@ times are only a rough guide.
      - pass
      - pass
      - pass
-     - pass
-     - pass
-     - pass
-     - pass
 
-
-- ``dec``, ``join``, ``tile_bank`` and ``meta_tag`` were started before the
-  last changes to the port clock and to CTS, which act from the CTS step on.
-  Their synthesis, floorplan and placement are from that start, and every
-  step from CTS on was run again after the changes.
+- ``join``, ``tile_bank`` and the first run of ``meta_tag`` were started
+  before the last changes to the port clock and to CTS, which act from the
+  CTS step on. Their synthesis, floorplan and placement are from that start,
+  and every step from CTS on was run again after the changes.
+- ``dec`` ran its CTS step before the last two of those changes. The port
+  clock then took the tree's sinks from OpenSTA's clock latency report
+  instead of the registers' clock arrivals, and CTS had no
+  ``-no_insertion_delay``. ``dec`` has no macro or clock gate, so the report
+  lists the same register clock pins and the option has nothing to act on,
+  but its CTS step was not run again.
+- ``enc`` passed. Its detailed routing was stopped once for time and started
+  again from the global routing result, with the same flow and settings.
+- ``ds_fwd`` passed at 37,836 cells and 12.64 GB, the largest routing of the
+  table so far.
 - ``ds_count`` passed at its second run. The first, with no hold margin,
   missed hold at BC by 2.4 ps at the register that defines the port clock,
   whose paths from the other registers carry the port clock's uncertainty.
+- ``clear_walk`` (the layer walk with its six ``fakeregfile_32x46``) passed
+  at its second run. The first, with no hold margin, met setup at both
+  corners (+278.0 ps at WC) and missed hold at BC by up to 4.9 ps at 13
+  outputs (``mem_rd_req_o`` among them). The second ran from CTS on with a
+  margin of 20 ps, from the synthesis, floorplan and placement of the first.
 - ``ds_lane`` has no asynchronous reset pin, so the check prints that count
   in place of the recovery and removal figures.
+- ``hiz`` missed removal at WC by 3.3 ps at two asynchronous reset pins
+  (TNS -5.3 ps) and passed every other check (WC setup +411.6 ps, WC hold
+  +30.3 ps, BC hold +20.6 ps, 24,921 cells, 8.24 GB). The removal check of
+  ``rst_ni`` counts the port clock's BC latency at WC and its uncertainty
+  (44.1 ps), and hold repair had put three buffers on that path. Its first
+  run on the current settings was ended by the kernel for lack of memory in
+  detailed routing. For this second run CTS and every later step were run
+  again, because the first run's CTS step was older than the last port clock
+  change, and its detailed routing was ended once and started again from
+  global routing on six cores. These are its two runs, and the
+  miss is listed in the README. A hold repair margin, as ``join`` has, would
+  be the next step.
 - ``tile_bank`` (one tile cache bank with its five ``fakeram7_64x256``) has
   not passed. Its first run, with the flow's macro insertion delay, stopped
   in CTS at the 20 percent buffer limit with the SRAMs' data inputs up to
@@ -1685,23 +1804,63 @@ times are only a rough guide.
   settings, and the miss is listed in the README. The SRAM macro was placed
   and timed through CTS in both, but has no passing layout.
 - ``sb_release`` (the scoreboard's release datapath with 20
-  ``fakeregfile_128x64``) stopped in CTS at the 20 percent buffer limit
-  (4,532 hold buffers, worst hold slack -364.7 ps at a register file's write
-  data pin). In a CTS run of the same placement alone, the clock at BC
-  reached that register file's write clock pin 402 ps after the last clock
-  buffer, at 586 ps in all, while the flow's run reached the registers
-  between 203.1 and 278.3 ps at BC. This is its first run.
-- ``meta_tag`` (the metadata cache's tag pipeline) ended CTS 84.8 ps short
-  of setup at WC at the output ``alloc_o``, after timing repair. The tag
-  pipeline's outputs leave a register through about 1.6 ns of logic, which
-  the 70 percent of the cycle that a port leaves for our own logic does not
-  cover once the tree's latency and the port clock's pessimism across the
-  corners are counted. After global routing and its timing repair it was 90.6 ps short at 26
-  endpoints, and its detailed routing had not finished at the end of the
-  time available. This is its first run.
-- ``hiz`` was ended by the kernel for lack of memory in detailed routing, and
-  ``enc`` and ``sb_table`` were stopped in detailed routing at the end of the
-  time available. None of the three has a result.
+  ``fakeregfile_128x64``) has no routed layout after three runs. The first
+  stopped in CTS at the 20 percent buffer limit (4,532 hold buffers, worst
+  hold slack -364.7 ps at a register file's write data pin), because the
+  register files' clock pins were reached up to 320 ps after the latest
+  register at BC (see "Macro clock pins"). The second, with the macro tree
+  and no margin, had 143 hold endpoints after CTS (302 buffers) and came
+  out of global routing at +16.4 ps of setup and -21.4 ps of hold at WC, at
+  register file inputs. Its detailed routing was stopped in the first pass
+  at 6.89 GB, to keep the machine's memory for the other runs. The third ran
+  from CTS on with the macro tree and a margin of 30 ps, on the same
+  placement. After global routing it had no setup or hold violation (worst
+  setup slack +17.4 ps at WC, worst hold slack +14.5 ps at BC, at a
+  register file's data input), with 1,509 hold buffers from CTS and 753
+  from global routing. Its detailed routing left 5,915 violations after
+  the first pass and was stopped in the second at 9.2 GB, at the end of the
+  time available.
+- ``meta_tag`` (the metadata cache's tag pipeline) missed setup in its first
+  run at the output ``alloc_o``: 84.8 ps short at WC after CTS and 90.6 ps
+  after global routing, at 26 endpoints. The victim choice then ran after
+  the choice of the allocating operation, so a 128-way select of the set's
+  line state came after the tag compare. The tag pipeline now picks one
+  victim per operation from the set's rows, beside the tag compare, and
+  selects between the two at the end, with the same registers and the same
+  value at every port in every cycle (proved with Yosys ``equiv_simple``
+  against the earlier module, 25,085 of 25,085 points). Synthesis of the
+  module alone (``make synth-one SYN_TOP=cz_meta_tag``) moved the slack at
+  ``alloc_o`` from -7.2 to +420.7 ps. The second run, on that RTL, had no
+  setup violation after CTS (2,053 hold buffers) and came out of global
+  routing at +1.5 ps of setup at WC at ``alloc_o`` and -0.3 ps of hold at
+  BC at the output ``valid_o``. Its detailed routing left 12,394
+  violations after the first pass and was stopped in the second at 9.2 GB,
+  at the end of the time available.
+- ``sb_lookup`` (the scoreboard's key lookup, 41,431 cells in synthesis, at
+  10 percent utilization for its 8,853 port bits) missed hold in CTS in its
+  first run. On the wide die the tree reached the registers over 211.2 ps,
+  which became the port clock's uncertainty, and at BC the port clock took
+  its late latency from WC (698 ps). Hold repair stopped with 361 buffers
+  and -382.0 ps at BC at the output ``early_o``, which a register drives
+  straight, and -26.1 ps between two registers. The run was stopped in
+  global routing. A neighbour's register on the same tree would see the BC
+  latency, so most of the miss is the port clock's pessimism (see "Port
+  clock").
+- ``axi`` (the whole AXI manager, 48,500 cells in synthesis) came through
+  CTS in its third run with 778 hold buffers, where its first run (on the
+  earlier constraints) had stopped at the buffer limit with 10,405. Global
+  routing had no overflow (28 percent of the routing resource used), where
+  the second run had stopped with congestion, and after it 137 more hold
+  buffers left no setup or hold violation (worst setup slack +210.9 ps at
+  WC). Its detailed routing was stopped in the first pass to keep memory for
+  other runs, so it has no result, and ``axi_rd`` and ``axi_wr`` were not
+  run.
+- ``export`` (24,036 cells in synthesis) came through CTS (2,047 hold
+  buffers) and global routing (106 more) with no setup or hold violation
+  (worst hold slack +0.2 ps at WC). It was stopped before detailed routing
+  for memory and has no result.
+- ``sb_table``'s detailed routing was stopped twice for time and memory and
+  has no result. ``cmd`` was not run on the current settings.
 
 Results before the port clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -124,10 +124,13 @@ collected in `build/metrics.txt`).
 | Layout of `join` (the packet join, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +528.0, +22.3, +1,820.2, +14.3 ps; BC +960.8, +19.5, +1,837.6, +43.4 ps | `make pnr RUN=join` |
 | Layout of `pwr` (the power controller) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +322.0, +55.3, +1,892.1, +13.9 ps; BC +406.7, +1.9, +1,935.7, +43.4 ps | `make pnr RUN=pwr` |
 | Layout of `dec` (the DDPCM decoder at a 4 x 4 block) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.9, +24.2, +1,803.0, +6.1 ps; BC +1,055.5, +18.0, +1,827.9, +38.5 ps | `make pnr RUN=dec` |
+| Layout of `enc` (the DDPCM encoder at a 4 x 4 block of 16-bit samples) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +759.0, +22.9, +1,895.6, +4.8 ps; BC +1,194.7, +25.6, +1,882.9, +34.6 ps | `make pnr RUN=enc` |
 | Layout of `ds_lane` (one depth stage sample lane) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +460.0, +104.9 ps; BC +1,013.4, +51.8 ps; no recovery or removal check, no reset pins | `make pnr RUN=ds_lane` |
+| Layout of `ds_fwd` (the depth stage's forward stage, 35 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +166.4, +16.0, +1,850.8, +12.2 ps; BC +465.5, +17.5, +1,845.3, +46.4 ps | `make pnr RUN=ds_fwd` |
 | Layout of `ds_count` (the depth stage's counters, hold repair margin 10 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +737.4, +57.2, +1,572.9, +28.9 ps; BC +1,107.8, +9.1, +1,763.9, +60.5 ps | `make pnr RUN=ds_count` |
 | Layout of `clear_mul` (the clear engine's multiplier at its instance widths) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +1,166.4, +85.5, +1,872.8, +13.0 ps; BC +1,320.9, +17.5, +1,942.3, +36.4 ps | `make pnr RUN=clear_mul` |
 | Layout of `clear_wr` (the clear engine's write path) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +444.0, +37.6, +1,852.2, +20.9 ps; BC +922.6, +41.5, +1,875.4, +47.3 ps | `make pnr RUN=clear_wr` |
+| Layout of `clear_walk` (the clear engine's layer walk with its six register files, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +276.6, +19.5, +1,424.1, +27.2 ps; BC +579.1, +16.0, +1,629.2, +36.4 ps | `make pnr RUN=clear_walk` |
 | Layout of `tile_group` (one tile cache slot group at its chip size) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +140.0, +75.9, +1,620.5, +4.6 ps; BC +457.9, +38.8, +1,751.9, +42.2 ps | `make pnr RUN=tile_group` |
 | Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +253.4, +111.5, +2,006.9, +31.8 ps; BC +583.1, +50.7, +2,021.8, +35.3 ps | `make pnr RUN=meta_maint` |
 | Layout of `tile_hist` (the tile cache's state history) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +19.7, +34.5, +1,778.0, +18.8 ps; BC +419.6, +26.4, +1,844.9, +47.1 ps | `make pnr RUN=tile_hist` |
@@ -229,15 +232,15 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - Layout (`make pnr`) on the current constraints has passed for `join`,
-  `pwr`, `dec`, `ds_lane`, `ds_count`, `clear_mul`, `clear_wr`,
-  `tile_group`, `meta_maint` and `tile_hist`. The port delays count from a
-  port clock that CTS generates at the tree's last register, with the
-  registers' skew as uncertainty, and CTS balances macro clock pins as plain
-  sinks (synthesis notes, "Port clock" and "Macro clock pins"). OpenSTA
-  takes that clock's early latency from BC and its late latency from WC in
-  both corners, which is safe and pessimistic by the difference between the
-  corners in four of the eight checks. Release 1.0 is not declared, because
-  the runs below have not passed.
+  `pwr`, `dec`, `enc`, `ds_lane`, `ds_fwd`, `ds_count`, `clear_mul`,
+  `clear_wr`, `clear_walk`, `tile_group`, `meta_maint` and `tile_hist`. The
+  port delays count from a port clock that CTS generates at the tree's last
+  register, with the registers' skew as uncertainty (synthesis notes, "Port
+  clock"). OpenSTA takes that clock's early latency from BC and its late
+  latency from WC in both corners, which is safe and pessimistic by the
+  difference between the corners in four of the eight checks, and more on a
+  wide die. Release 1.0 is not declared, because the runs below have not
+  passed.
 - `tile_bank`, one tile cache bank with its five `fakeram7_64x256`, misses
   after two runs on the current constraints: at 35 % utilization hold repair
   in CTS fixed every violation with 3,223 buffers and detailed placement
@@ -245,23 +248,43 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   106.4 ps and hold repair stopped at its 20 % buffer limit (worst hold
   slack -154.4 ps at the output `gat_rvalid_o`). So no `fakeram7_64x256` has
   a passing layout.
+- `hiz` misses after two runs on the current constraints. The second met
+  every check but removal at WC, 3.3 ps short at two asynchronous reset pins
+  on `rst_ni`, and the first was ended by the kernel for lack of memory in
+  detailed routing.
+- `sb_lookup`, the scoreboard's key lookup at 10 % utilization, missed hold
+  in CTS in its first run: -382.0 ps at BC at the output `early_o`, where
+  the port clock counted its WC latency and a skew of 211.2 ps across the
+  wide die as uncertainty. The synthesis notes propose an uncertainty per
+  direction and a port clock latency per corner, which would have every run
+  laid out again.
 - `sb_release`, the scoreboard's release datapath with 20
-  `fakeregfile_128x64`, stopped in CTS at the 20 % hold buffer limit in its
-  first run (worst hold slack -364.7 ps at a register file's write data
-  pin). In a CTS run of the same placement alone, that register file's write
-  clock was reached about 300 ps after the registers at BC.
-- `meta_tag`, the metadata cache's tag pipeline, was 84.8 ps short of setup
-  at WC after CTS in its first run and 90.6 ps after global routing, at the
-  output `alloc_o`, which leaves a register through about 1.6 ns of logic
-  against the port's budget. Its detailed routing did not finish in the time
-  available.
-- Not laid out on the current constraints: `hiz`, `export`, `cmd`, `axi`,
-  `sb_table`, `clear_walk`, `axi_rd`, `axi_wr`, `sb_lookup`, `enc` and
-  `ds_fwd`. Those of them that ran on the earlier constraints are recorded
-  in the synthesis notes ("Results before the port clock"), and those
-  results do not stand for the current ones. `hiz` was ended by the kernel for lack of
-  memory in detailed routing, and `enc` and `sb_table` were stopped in
-  detailed routing at the end of the time available.
+  `fakeregfile_128x64`, has no routed layout after three runs. Its register
+  files' clock pins hung unbuffered on the tree's last level and were
+  reached up to 320 ps after the registers, and the row now gives its macros
+  a clock tree of their own (synthesis notes, "Macro clock pins"). The third
+  run met setup and hold after global routing (+17.4 ps setup at WC, +14.5
+  ps hold at BC), and its detailed routing was stopped for time with 5,915
+  violations after the first pass.
+- `meta_tag`, the metadata cache's tag pipeline, missed setup at `alloc_o`
+  in its first run (90.6 ps short at WC after global routing). Its victim
+  choice now runs beside the tag compare, proved equivalent to the earlier
+  logic, and the second run came out of global routing at +1.5 ps setup at
+  WC and -0.3 ps hold at BC at an output. Its detailed routing was stopped
+  for time with 12,394 violations after the first pass.
+- `axi` and `export` came through CTS and global routing with no setup or
+  hold violation and were stopped in or before detailed routing to keep
+  memory for other runs. `axi`'s third run had no routing overflow (28 % of
+  the resource used) and 915 hold buffers in all. `axi_rd` and `axi_wr` were
+  not run. `sb_table`'s detailed routing was stopped for time and memory,
+  and `cmd` was not run on the current constraints. Their runs on the
+  earlier constraints are recorded in the synthesis notes ("Results before
+  the port clock") and do not stand for the current ones.
+- The macro clock tree of `sb_release` is proposed for every run. In CTS
+  alone on the placements of other rows it moved `join`'s register file
+  clock pins into its registers' range (uncertainty 45.3 to 19.2 ps) and
+  `tile_bank`'s SRAM pins within its registers' range. The rows with macros
+  or clock gates would then be laid out again.
 - Some pieces have no run below 45,000 cells: the tile cache's fill engine
   (it holds the 170,882-cell tile decoder), the metadata cache's execute
   pipeline (61,256 cells), the clear engine's tile engine (59,634 cells),
@@ -271,8 +294,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   a 4 x 4 block, and the encoder at 16-bit samples.
 - `make synth`, `make gate`, `make power` and their figures above were run
   on the RTL before the scoreboard table's link write was qualified with the
-  write and before one tile cache bank became its own module
-  (`cz_tile_bank`), and were not run again.
+  write, before one tile cache bank became its own module (`cz_tile_bank`)
+  and before the metadata tag pipeline's victim choice was restructured, and
+  were not run again.
 - The power figure (`make power`) has no clock tree, wires or macro power,
   which the synthesized netlists and the macros' liberty views do not have.
   OpenSTA ignores the clock's toggle count, so clock gating enters as each
