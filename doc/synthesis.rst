@@ -1302,7 +1302,7 @@ range and cut its port clock uncertainty from 45.3 to 19.2 ps. ``pwr``
 changed little, because its eight clock gates join the macro tree, and
 ``clear_mul``, which has neither macros nor clock gates, got the same tree.
 In ``tile_bank`` the SRAM pins were reached at 367.4 to 409.4 ps at WC,
-within the registers' 398.6 to 507.1 ps. We propose the option for every
+against 398.6 to 507.1 ps for the registers, so no longer after them. We propose the option for every
 run. The rows with macros or clock gates (``join``, ``pwr``,
 ``clear_walk``, ``meta_tag``, ``axi``, ``sb_table``, ``cmd`` and
 ``tile_bank``) would then be laid out again.

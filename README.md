@@ -282,9 +282,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the port clock") and do not stand for the current ones.
 - The macro clock tree of `sb_release` is proposed for every run. In CTS
   alone on the placements of other rows it moved `join`'s register file
-  clock pins into its registers' range (uncertainty 45.3 to 19.2 ps) and
-  `tile_bank`'s SRAM pins within its registers' range. The rows with macros
-  or clock gates would then be laid out again.
+  clock pins into its registers' range (uncertainty 45.3 to 19.2 ps), and
+  `tile_bank`'s SRAM pins were no longer reached after its registers. The
+  rows with macros or clock gates would then be laid out again.
 - Some pieces have no run below 45,000 cells: the tile cache's fill engine
   (it holds the 170,882-cell tile decoder), the metadata cache's execute
   pipeline (61,256 cells), the clear engine's tile engine (59,634 cells),
