@@ -1602,6 +1602,7 @@ times are only a rough guide.
 
    * - Figure
      - ``clear_mul``
+     - ``sb_release``
      - ``clear_wr``
      - ``clear_walk``
      - ``tile_group``
@@ -1609,6 +1610,7 @@ times are only a rough guide.
      - ``tile_hist``
    * - Standard cells after layout
      - 704
+     - 25,047
      - 18,446
      - 14,647
      - 14,809
@@ -1616,6 +1618,7 @@ times are only a rough guide.
      - 12,049
    * - Cell area (um2)
      - 77
+     - 8,555
      - 2,578
      - 2,506
      - 1,859
@@ -1623,6 +1626,7 @@ times are only a rough guide.
      - 1,830
    * - Utilization
      - 51.4 percent
+     - 48.2 percent
      - 46.9 percent
      - 48.5 percent
      - 46.8 percent
@@ -1630,6 +1634,7 @@ times are only a rough guide.
      - 46.5 percent
    * - Macros
      - 0
+     - 20
      - 0
      - 6
      - 0
@@ -1637,6 +1642,7 @@ times are only a rough guide.
      - 0
    * - Asynchronous reset pins
      - 130
+     - 24
      - 48
      - 654
      - 1,484
@@ -1644,6 +1650,7 @@ times are only a rough guide.
      - 176
    * - Port clock uncertainty (ps)
      - 1.4
+     - 61.3
      - 20.9
      - 63.3
      - 17.9
@@ -1651,6 +1658,7 @@ times are only a rough guide.
      - 16.6
    * - Registers reached at WC (ps)
      - 89.5 to 90.9
+     - 282.7 to 316.8
      - 174.6 to 188.1
      - 144.6 to 209.1
      - 167.9 to 182.5
@@ -1658,6 +1666,7 @@ times are only a rough guide.
      - 170.7 to 187.7
    * - Registers reached at BC (ps)
      - 41.2 to 42.2
+     - 163.3 to 182.1
      - 90.4 to 99.4
      - 77.6 to 110.7
      - 87.3 to 97.1
@@ -1665,6 +1674,7 @@ times are only a rough guide.
      - 88.5 to 98.2
    * - WC setup WNS and TNS (ps)
      - +1,166.4, 0.0
+     - +18.9, 0.0
      - +444.0, 0.0
      - +276.6, 0.0
      - +140.0, 0.0
@@ -1672,6 +1682,7 @@ times are only a rough guide.
      - +19.7, 0.0
    * - WC hold WNS and TNS (ps)
      - +85.5, 0.0
+     - +0.7, 0.0
      - +37.6, 0.0
      - +19.5, 0.0
      - +75.9, 0.0
@@ -1679,6 +1690,7 @@ times are only a rough guide.
      - +34.5, 0.0
    * - WC recovery WNS and TNS (ps)
      - +1,872.8, 0.0
+     - +1,754.9, 0.0
      - +1,852.2, 0.0
      - +1,424.1, 0.0
      - +1,620.5, 0.0
@@ -1686,6 +1698,7 @@ times are only a rough guide.
      - +1,778.0, 0.0
    * - WC removal WNS and TNS (ps)
      - +13.0, 0.0
+     - +32.5, 0.0
      - +20.9, 0.0
      - +27.2, 0.0
      - +4.6, 0.0
@@ -1693,6 +1706,7 @@ times are only a rough guide.
      - +18.8, 0.0
    * - BC setup WNS and TNS (ps)
      - +1,320.9, 0.0
+     - +352.3, 0.0
      - +922.6, 0.0
      - +579.1, 0.0
      - +457.9, 0.0
@@ -1700,6 +1714,7 @@ times are only a rough guide.
      - +419.6, 0.0
    * - BC hold WNS and TNS (ps)
      - +17.5, 0.0
+     - +6.4, 0.0
      - +41.5, 0.0
      - +16.0, 0.0
      - +38.8, 0.0
@@ -1707,6 +1722,7 @@ times are only a rough guide.
      - +26.4, 0.0
    * - BC recovery WNS and TNS (ps)
      - +1,942.3, 0.0
+     - +1,763.8, 0.0
      - +1,875.4, 0.0
      - +1,629.2, 0.0
      - +1,751.9, 0.0
@@ -1714,6 +1730,7 @@ times are only a rough guide.
      - +1,844.9, 0.0
    * - BC removal WNS and TNS (ps)
      - +36.4, 0.0
+     - +51.3, 0.0
      - +47.3, 0.0
      - +36.4, 0.0
      - +42.2, 0.0
@@ -1726,8 +1743,10 @@ times are only a rough guide.
      - 0
      - 0
      - 0
+     - 0
    * - Routed and unrouted nets
      - 647 and 0
+     - 25,210 and 0
      - 18,059 and 0
      - 14,579 and 0
      - 14,163 and 0
@@ -1735,6 +1754,7 @@ times are only a rough guide.
      - 11,341 and 0
    * - Run time (steps)
      - 3 min (19)
+     - 47 min (19)
      - 52 min (19)
      - 81 min (19)
      - 44 min (19)
@@ -1742,12 +1762,14 @@ times are only a rough guide.
      - 27 min (19)
    * - Peak memory
      - 1.12 GB
+     - 9.97 GB
      - 5.60 GB
      - 4.65 GB
      - 4.52 GB
      - 2.78 GB
      - 4.31 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1787,8 +1809,8 @@ times are only a rough guide.
   run on the current settings was ended by the kernel for lack of memory in
   detailed routing. For this second run CTS and every later step were run
   again, because the first run's CTS step was older than the last port clock
-  change, and its detailed routing was ended once and started again from
-  global routing on six cores. These are its two runs, and the
+  change, and its detailed routing was stopped once for memory and started
+  again from global routing on six cores. These are its two runs, and the
   miss is listed in the README. A hold repair margin, as ``join`` has, would
   be the next step.
 - ``tile_bank`` (one tile cache bank with its five ``fakeram7_64x256``) has
@@ -1804,7 +1826,7 @@ times are only a rough guide.
   settings, and the miss is listed in the README. The SRAM macro was placed
   and timed through CTS in both, but has no passing layout.
 - ``sb_release`` (the scoreboard's release datapath with 20
-  ``fakeregfile_128x64``) has no routed layout after three runs. The first
+  ``fakeregfile_128x64``) passed at its third run. The first
   stopped in CTS at the 20 percent buffer limit (4,532 hold buffers, worst
   hold slack -364.7 ps at a register file's write data pin), because the
   register files' clock pins were reached up to 320 ps after the latest
@@ -1817,9 +1839,10 @@ times are only a rough guide.
   placement. After global routing it had no setup or hold violation (worst
   setup slack +17.4 ps at WC, worst hold slack +14.5 ps at BC, at a
   register file's data input), with 1,509 hold buffers from CTS and 753
-  from global routing. Its detailed routing left 5,915 violations after
-  the first pass and was stopped in the second at 9.2 GB, at the end of the
-  time available.
+  from global routing. Its detailed routing was stopped once for time,
+  after the first pass, and run again from the global routing result on
+  four cores. The final layout has +0.7 ps of hold at WC and +6.4 ps at BC,
+  so the extracted wires took most of the margin.
 - ``meta_tag`` (the metadata cache's tag pipeline) missed setup in its first
   run at the output ``alloc_o``: 84.8 ps short at WC after CTS and 90.6 ps
   after global routing, at 26 endpoints. The victim choice then ran after
@@ -1850,11 +1873,10 @@ times are only a rough guide.
   CTS in its third run with 778 hold buffers, where its first run (on the
   earlier constraints) had stopped at the buffer limit with 10,405. Global
   routing had no overflow (28 percent of the routing resource used), where
-  the second run had stopped with congestion, and after it 137 more hold
-  buffers left no setup or hold violation (worst setup slack +210.9 ps at
-  WC). Its detailed routing was stopped in the first pass to keep memory for
-  other runs, so it has no result, and ``axi_rd`` and ``axi_wr`` were not
-  run.
+  the second run had stopped with congestion, and after it 137 more hold buffers left no setup
+  or hold violation (worst setup slack +210.9 ps at WC). Its detailed
+  routing was stopped in the first pass to keep memory for other runs, so
+  it has no result, and ``axi_rd`` and ``axi_wr`` were not run.
 - ``export`` (24,036 cells in synthesis) came through CTS (2,047 hold
   buffers) and global routing (106 more) with no setup or hold violation
   (worst hold slack +0.2 ps at WC). It was stopped before detailed routing

@@ -129,6 +129,7 @@ collected in `build/metrics.txt`).
 | Layout of `ds_fwd` (the depth stage's forward stage, 35 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +166.4, +16.0, +1,850.8, +12.2 ps; BC +465.5, +17.5, +1,845.3, +46.4 ps | `make pnr RUN=ds_fwd` |
 | Layout of `ds_count` (the depth stage's counters, hold repair margin 10 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +737.4, +57.2, +1,572.9, +28.9 ps; BC +1,107.8, +9.1, +1,763.9, +60.5 ps | `make pnr RUN=ds_count` |
 | Layout of `clear_mul` (the clear engine's multiplier at its instance widths) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +1,166.4, +85.5, +1,872.8, +13.0 ps; BC +1,320.9, +17.5, +1,942.3, +36.4 ps | `make pnr RUN=clear_mul` |
+| Layout of `sb_release` (the scoreboard's release datapath with its 20 register files, their own clock tree, hold repair margin 30 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +18.9, +0.7, +1,754.9, +32.5 ps; BC +352.3, +6.4, +1,763.8, +51.3 ps | `make pnr RUN=sb_release` |
 | Layout of `clear_wr` (the clear engine's write path) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +444.0, +37.6, +1,852.2, +20.9 ps; BC +922.6, +41.5, +1,875.4, +47.3 ps | `make pnr RUN=clear_wr` |
 | Layout of `clear_walk` (the clear engine's layer walk with its six register files, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +276.6, +19.5, +1,424.1, +27.2 ps; BC +579.1, +16.0, +1,629.2, +36.4 ps | `make pnr RUN=clear_walk` |
 | Layout of `tile_group` (one tile cache slot group at its chip size) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +140.0, +75.9, +1,620.5, +4.6 ps; BC +457.9, +38.8, +1,751.9, +42.2 ps | `make pnr RUN=tile_group` |
@@ -233,14 +234,14 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1. With a zero-latency shader the block reaches 1.000.
 - Layout (`make pnr`) on the current constraints has passed for `join`,
   `pwr`, `dec`, `enc`, `ds_lane`, `ds_fwd`, `ds_count`, `clear_mul`,
-  `clear_wr`, `clear_walk`, `tile_group`, `meta_maint` and `tile_hist`. The
-  port delays count from a port clock that CTS generates at the tree's last
-  register, with the registers' skew as uncertainty (synthesis notes, "Port
-  clock"). OpenSTA takes that clock's early latency from BC and its late
-  latency from WC in both corners, which is safe and pessimistic by the
-  difference between the corners in four of the eight checks, and more on a
-  wide die. Release 1.0 is not declared, because the runs below have not
-  passed.
+  `sb_release`, `clear_wr`, `clear_walk`, `tile_group`, `meta_maint` and
+  `tile_hist`. The port delays count from a port clock that CTS generates at
+  the tree's last register, with the registers' skew as uncertainty
+  (synthesis notes, "Port clock"). OpenSTA takes that clock's early latency
+  from BC and its late latency from WC in both corners, which is safe and
+  pessimistic by the difference between the corners in four of the eight
+  checks, and more on a wide die. Release 1.0 is not declared, because the
+  runs below have not passed.
 - `tile_bank`, one tile cache bank with its five `fakeram7_64x256`, misses
   after two runs on the current constraints: at 35 % utilization hold repair
   in CTS fixed every violation with 3,223 buffers and detailed placement
@@ -258,14 +259,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   wide die as uncertainty. The synthesis notes propose an uncertainty per
   direction and a port clock latency per corner, which would have every run
   laid out again.
-- `sb_release`, the scoreboard's release datapath with 20
-  `fakeregfile_128x64`, has no routed layout after three runs. Its register
-  files' clock pins hung unbuffered on the tree's last level and were
-  reached up to 320 ps after the registers, and the row now gives its macros
-  a clock tree of their own (synthesis notes, "Macro clock pins"). The third
-  run met setup and hold after global routing (+17.4 ps setup at WC, +14.5
-  ps hold at BC), and its detailed routing was stopped for time with 5,915
-  violations after the first pass.
 - `meta_tag`, the metadata cache's tag pipeline, missed setup at `alloc_o`
   in its first run (90.6 ps short at WC after global routing). Its victim
   choice now runs beside the tag compare, proved equivalent to the earlier
