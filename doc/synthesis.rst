@@ -1856,9 +1856,14 @@ times are only a rough guide.
   ``alloc_o`` from -7.2 to +420.7 ps. The second run, on that RTL, had no
   setup violation after CTS (2,053 hold buffers) and came out of global
   routing at +1.5 ps of setup at WC at ``alloc_o`` and -0.3 ps of hold at
-  BC at the output ``valid_o``. Its detailed routing left 12,394
-  violations after the first pass and was stopped in the second at 9.2 GB,
-  at the end of the time available.
+  BC at the output ``valid_o``. Its detailed routing was stopped once for
+  time, after the first pass, and run again from the global routing result
+  on four cores. The final layout (33,498 cells, 9.48 GB) misses setup at WC
+  by 45.7 ps at 17 endpoints (``alloc_o`` the worst, TNS -607.3 ps) and hold
+  at BC by 0.9 ps at 2, and meets every other check. These are its two runs,
+  and the miss is listed in the README. The output still leaves a register
+  through the tag compare, the victim pick and the final select, so the
+  next step is to register the allocation towards the miss queue.
 - ``sb_lookup`` (the scoreboard's key lookup, 41,431 cells in synthesis, at
   10 percent utilization for its 8,853 port bits) missed hold in CTS in its
   first run. On the wide die the tree reached the registers over 211.2 ps,

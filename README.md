@@ -259,12 +259,12 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   wide die as uncertainty. The synthesis notes propose an uncertainty per
   direction and a port clock latency per corner, which would have every run
   laid out again.
-- `meta_tag`, the metadata cache's tag pipeline, missed setup at `alloc_o`
-  in its first run (90.6 ps short at WC after global routing). Its victim
-  choice now runs beside the tag compare, proved equivalent to the earlier
-  logic, and the second run came out of global routing at +1.5 ps setup at
-  WC and -0.3 ps hold at BC at an output. Its detailed routing was stopped
-  for time with 12,394 violations after the first pass.
+- `meta_tag`, the metadata cache's tag pipeline, misses after two runs. The
+  first missed setup at `alloc_o` (90.6 ps short at WC after global
+  routing). Its victim choice now runs beside the tag compare, proved
+  equivalent to the earlier logic, and the second run's final layout misses
+  setup at WC by 45.7 ps at 17 endpoints (`alloc_o` the worst) and hold at BC
+  by 0.9 ps at 2.
 - `axi` and `export` came through CTS and global routing with no setup or
   hold violation and were stopped in or before detailed routing to keep
   memory for other runs. `axi`'s third run had no routing overflow (28 % of
