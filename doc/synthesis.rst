@@ -1881,13 +1881,24 @@ times are only a rough guide.
   the second run had stopped with congestion, and after it 137 more hold buffers left no setup
   or hold violation (worst setup slack +210.9 ps at WC). Its detailed
   routing was stopped in the first pass to keep memory for other runs, so
-  it has no result, and ``axi_rd`` and ``axi_wr`` were not run.
-- ``export`` (24,036 cells in synthesis) came through CTS (2,047 hold
-  buffers) and global routing (106 more) with no setup or hold violation
-  (worst hold slack +0.2 ps at WC). It was stopped before detailed routing
-  for memory and has no result.
-- ``sb_table``'s detailed routing was stopped twice for time and memory and
-  has no result. ``cmd`` was not run on the current settings.
+  it has no result. ``axi_rd`` and ``axi_wr`` are given below.
+- ``export`` (``make pnr RUN=export``, 24,036 cells in synthesis, no
+  hold margin) finished: 35,330 cells, no router DRC violation or unrouted
+  net, 130 minutes and 10.22 GB. It misses hold at WC by 20.7 ps at 98
+  endpoints (TNS -515.3 ps) and at BC by 1.1 ps at one, and meets every
+  other check (WC setup +397.6 ps, WC removal +12.5 ps, port clock
+  uncertainty 87.5 ps). An earlier run on these constraints came through
+  global routing with +0.2 ps of hold at WC, so the extracted wires took
+  that margin. A hold repair margin, as ``join`` has, is the next step.
+- ``axi_rd`` (``make pnr RUN=axi_rd``, no hold margin) finished: 19,736
+  cells with its two register files, no router DRC violation or unrouted
+  net, 134 minutes and 6.80 GB. It misses removal at WC by 2.8 ps at two
+  asynchronous reset pins (TNS -4.3 ps) and meets every other check (WC
+  setup +75.7 ps, WC hold +3.4 ps, BC hold +3.0 ps). So ``axi_rd`` and
+  ``axi_wr`` do not yet stand for ``axi``.
+- ``axi_wr``, ``cmd`` and ``sb_table`` came through CTS and global routing
+  on the current constraints and were stopped unfinished in detailed
+  routing, so they have no result.
 
 Results before the port clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

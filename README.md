@@ -265,14 +265,21 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   equivalent to the earlier logic, and the second run's final layout misses
   setup at WC by 45.7 ps at 17 endpoints (`alloc_o` the worst) and hold at BC
   by 0.9 ps at 2.
-- `axi` and `export` came through CTS and global routing with no setup or
-  hold violation and were stopped in or before detailed routing to keep
-  memory for other runs. `axi`'s third run had no routing overflow (28 % of
-  the resource used) and 915 hold buffers in all. `axi_rd` and `axi_wr` were
-  not run. `sb_table`'s detailed routing was stopped for time and memory,
-  and `cmd` was not run on the current constraints. Their runs on the
-  earlier constraints are recorded in the synthesis notes ("Results before
-  the port clock") and do not stand for the current ones.
+- `export` (`make pnr RUN=export`, no hold margin) finished its layout
+  with no router DRC violation or unrouted net and misses hold: -20.7 ps at
+  WC at 98 endpoints (TNS -515.3 ps) and -1.1 ps at BC at one, with every
+  other check met (WC setup +397.6 ps, 35,330 cells, 10.22 GB). `axi_rd`
+  (`make pnr RUN=axi_rd`) finished and misses removal at WC by 2.8 ps at two
+  asynchronous reset pins, with every other check met (WC setup +75.7 ps,
+  WC hold +3.4 ps, BC hold +3.0 ps, 19,736 cells, 6.80 GB). A hold repair
+  margin, as `join` has, is the next step for both. `axi` whole came through
+  CTS and global routing in its third run with no setup or hold violation
+  (915 hold buffers) and was stopped in detailed routing for memory.
+  `axi_wr`, `cmd` and `sb_table` came through CTS and global routing and
+  were stopped unfinished in detailed routing, so they have no result on the
+  current constraints. Their runs on the earlier constraints are recorded in
+  the synthesis notes ("Results before the port clock") and do not stand
+  for the current ones.
 - The macro clock tree of `sb_release` is proposed for every run. In CTS
   alone on the placements of other rows it moved `join`'s register file
   clock pins into its registers' range (uncertainty 45.3 to 19.2 ps), and
