@@ -1887,9 +1887,9 @@ times are only a rough guide.
   net, 130 minutes and 10.22 GB. It misses hold at WC by 20.7 ps at 98
   endpoints (TNS -515.3 ps) and at BC by 1.1 ps at one, and meets every
   other check (WC setup +397.6 ps, WC removal +12.5 ps, port clock
-  uncertainty 87.5 ps). An earlier run on these constraints came through
-  global routing with +0.2 ps of hold at WC, so the extracted wires took
-  that margin. A hold repair margin, as ``join`` has, is the next step.
+  uncertainty 87.5 ps). An earlier run on these constraints had come out of
+  global routing with +0.2 ps of hold at WC. A hold repair margin, as
+  ``join`` has, is the next step.
 - ``axi_rd`` (``make pnr RUN=axi_rd``, no hold margin) finished: 19,736
   cells with its two register files, no router DRC violation or unrouted
   net, 134 minutes and 6.80 GB. It misses removal at WC by 2.8 ps at two
