@@ -2275,13 +2275,14 @@ What each run leaves out, besides the rest of the chip:
   idle output in ``cz_axi_mst``. Each leaves out the other, so the paths between them (the
   write table and write queues that the read side's guard reads, and the
   read queue the write side sees) meet port budgets instead. They run at 35
-  percent utilization with the hold repair settings of ``join``, after the
-  whole unit's second run stopped in global routing. Their first runs
-  were stopped unfinished. ``axi_rd`` had come through CTS (2,316 hold
-  buffers) and global routing, and its detailed routing was down to 1,061
-  violations after the second pass. ``axi_wr`` had come through CTS (5,143
-  hold buffers) and global routing without congestion and was in its first
-  detailed routing pass.
+  percent utilization, after the whole unit's second run stopped in global
+  routing. Their first runs, on the earlier constraints with the hold
+  repair settings of ``join``, were stopped unfinished: ``axi_rd`` after
+  CTS (2,316 hold buffers), global routing and two detailed routing passes
+  (1,061 violations left), ``axi_wr`` after CTS (5,143 hold buffers) and
+  global routing, in its first detailed routing pass. On the current
+  constraints they run with the table's default hold repair settings, and
+  their results are under "Layout results" above.
 - ``tile_bank`` is one of the eight banks of the tile cache: a depth RAM
   of four ``fakeram7_64x256`` slices, a stencil RAM of one, the two-entry
   write buffer, the forwarding match and the port selection. The other seven
