@@ -318,6 +318,14 @@ PNR_HOLD_MARGIN_clear_walk := 20
 # 21.4 ps of hold at register file inputs from CTS to global routing.
 PNR_MACRO_TREE_sb_release := 1
 PNR_HOLD_MARGIN_sb_release := 30
+# With no margin the export unit missed hold at WC by 20.7 ps at 98
+# endpoints after extraction, where global routing had left +0.2 ps.
+PNR_HOLD_MARGIN_export := 20
+# Hold repair also fixes removal at the asynchronous reset pins. With no
+# margin the AXI read side and the HiZ tester missed removal at WC by 2.8 and
+# 3.3 ps at two reset pins each after extraction.
+PNR_HOLD_MARGIN_axi_rd := 20
+PNR_HOLD_MARGIN_hiz := 20
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc

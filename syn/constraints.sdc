@@ -9,7 +9,7 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # virtual copy of clk_i. Both clocks are ideal here and in synthesis. After
 # CTS the layout flow generates clk_port from clk_i at a sink of the tree, so
 # that it arrives with the tree's insertion delay, and gives it the tree's
-# skew as uncertainty.
+# skew as uncertainty in input hold and output setup.
 create_clock -name clk_port -period $clk_period
 
 # PORT DELAYS

@@ -22,8 +22,11 @@ ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:
                      r"Peak memory: (\d+)KB\.")
 PORT_GENERATED = re.compile(r"^sdc create_generated_clock -name clk_port .*-source \[get_ports \{clk_i\}\] "
                             r"-divide_by 1 .*\[get_pins \{(.+)\}\]$")
-PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -from \[get_clocks \{(clk_i|clk_port)\}\] "
-                              r"-to \[get_clocks \{(?:clk_i|clk_port)\}\] ([-0-9.]+)$")
+# One value for both checks, or one line per check and clock edge pair.
+PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -(?:rise_|fall_)?from \[get_clocks \{(clk_i|clk_port)\}\] "
+                              r"-(?:rise_|fall_)?to \[get_clocks \{(?:clk_i|clk_port)\}\]\s+"
+                              r"(?:-(setup|hold) )?([-0-9.]+)$")
+PORT_DIRECTION = {"clk_port": "input", "clk_i": "output"}
 PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
                      r"(?: wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+))?$")
@@ -96,7 +99,13 @@ def read_corners(path, check):
             if generated:
                 port_clock["sink"] = generated.group(1)
             elif uncertainty:
-                port_clock[f"from {uncertainty.group(1)}"] = float(uncertainty.group(2))
+                direction = PORT_DIRECTION[uncertainty.group(1)]
+                value = float(uncertainty.group(3))
+                for role in (uncertainty.group(2),) if uncertainty.group(2) else ("setup", "hold"):
+                    key = f"{direction} {role}"
+                    if port_clock.get(key, value) != value:
+                        check.fail(f"{path}: port clock {key} uncertainty differs between clock edges")
+                    port_clock[key] = value
             elif tree:
                 port_clock[f"tree {tree.group(1)}"] = (float(tree.group(2)), float(tree.group(3)))
             elif line.strip():
@@ -121,7 +130,8 @@ def read_corners(path, check):
     for key in ("routed", "unrouted"):
         if key not in routing:
             check.fail(f"{path} lacks the {key} net count")
-    for key in ("sink", "from clk_i", "from clk_port") + tuple(f"tree {corner}" for corner in CORNERS):
+    uncertainties = tuple(f"{direction} {role}" for direction in ("input", "output") for role in ("setup", "hold"))
+    for key in ("sink",) + uncertainties + tuple(f"tree {corner}" for corner in CORNERS):
         if key not in port_clock:
             check.fail(f"{path} lacks the port clock's {key} value")
     return routing, summary, recovery_enabled, port_clock
@@ -334,8 +344,11 @@ def main():
         ("Macros", shown(macros, "d")),
         ("Asynchronous reset pins", shown(async_pins, ",")),
         ("Port clock sink", port_clock.get("sink", "missing")),
-        ("Port clock uncertainty ps", shown(port_clock.get("from clk_i"), ".1f")),
     ]
+    for direction in ("input", "output"):
+        rows.append((f"Port clock uncertainty at an {direction} ps",
+                     f"setup {shown(port_clock.get(f'{direction} setup'), '.1f')}, "
+                     f"hold {shown(port_clock.get(f'{direction} hold'), '.1f')}"))
     for corner in CORNERS:
         sinks = port_clock.get(f"tree {corner}")
         rows.append((f"{corner} clock tree sinks ps",

@@ -23,9 +23,13 @@ if {[info procs cz_flow_repair_timing_helper] eq ""} {
 # timing repair, clk_port becomes a clock generated from clk_i at the
 # register that the tree reaches last at WC, so that it arrives with the
 # tree's insertion delay. OpenSTA takes its early latency from BC and its
-# late latency from WC in every corner. The larger of the two corners' skews
-# over the registers (latest less earliest) becomes the uncertainty between
-# clk_port and clk_i, so that a neighbour's register can sit at any of them.
+# late latency from WC in every corner. A neighbour's register can sit
+# anywhere between our earliest and latest register, and the larger of the
+# two corners' skews (latest less earliest) is the uncertainty in the checks
+# that this can make worse: hold at an input, whose launch can come earlier
+# than the port clock, and setup at an output, whose capture can. Setup at an
+# input and hold at an output already see the latest register, so they get
+# none.
 # Macro clock pins are left out, because CTS balances them against the
 # macro's own insertion delay. The flow writes the clock into the stage SDC
 # after CTS, so every later step and the final timing read the same one.
@@ -80,7 +84,10 @@ proc cz_set_port_clock { } {
     $count {*}$wc {*}$bc $last]
   create_generated_clock -name clk_port -source [get_ports clk_i] -divide_by 1 [get_pins $last]
   set_propagated_clock [get_clocks clk_port]
-  set_clock_uncertainty $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
-  set_clock_uncertainty $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
-  puts [format "port clock: generated at %s, uncertainty %.1f ps" $last $skew]
+  set_clock_uncertainty -setup 0 -from [get_clocks clk_port] -to [get_clocks clk_i]
+  set_clock_uncertainty -hold $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
+  set_clock_uncertainty -setup $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
+  set_clock_uncertainty -hold 0 -from [get_clocks clk_i] -to [get_clocks clk_port]
+  puts [format "port clock: generated at %s, input hold and output setup uncertainty %.1f ps" \
+    $last $skew]
 }
