@@ -3,7 +3,7 @@ DDPCM format study
 
 We chose the HALF encoder rule and the residual widths of the compressed block
 formats (interface specification, section "Compressed block formats") by
-encoding the blocks of the team's generated scene with the codec reference
+encoding the blocks of the generated scene with the codec reference
 model. The unit test ``unit/ddpcm_study`` measures every figure in this note.
 It is listed in ``dv/regress.list``, so ``make test`` runs it, and
 ``python3 scripts/regress.py --only ddpcm_study dv/regress.list`` runs it

@@ -1,7 +1,7 @@
 Performance
 ===========
 
-We measure two figures of the requirements on the team's generated scene: the
+We measure two figures of the requirements on the generated scene: the
 DRAM depth traffic per fine-tested sample, with a target of at most 1.0 byte,
 and the power of the block reported by OpenSTA with activity from the scene,
 which is printed and not gated. ``make perf`` and ``make power`` are outside

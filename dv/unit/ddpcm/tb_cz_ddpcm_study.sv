@@ -1,4 +1,4 @@
-// Share of DDPCM formats on the team's scene, per candidate field width.
+// Share of DDPCM formats on the generated scene, per candidate field width.
 // Studied alternative for HALF: sides split at the midpoint of the range or at the binade of
 // the maximum, anchored at the minimum and maximum samples
 class cz_ddpcm_extremes extends cz_model_pkg::cz_ddpcm_model;
