@@ -1,15 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second set of cases was raised later against
-the same plan. Rows 19 to 23 come from a review of the compressed block
-formats by a reviewer who had only the requirements and the format section of
-the specification. Row 24 was found by the scoreboard proofs, not by a review.
-Every review case (rows 1 to 23) was worked through on the plan and held
-there. The table gives the fix we adopted and the test or run that covers
-it. Every test named in the table passed in the last run of ``make test``, and
-the test plan describes each one. Rows whose part is not built yet say so.
+Before design work we checked the plan against failing cases drawn from the
+requirements and the plan alone, and a second set of cases was raised later
+against the same plan. Rows 19 to 23 are cases against the compressed block
+formats, drawn from the requirements and the format section of the
+specification only. Row 24 was found by the scoreboard proofs. Every case of
+rows 1 to 23 was worked through on the plan and held there. The table gives
+the fix we adopted and the test or run that covers it. Every test named in the
+table passed in the last run of ``make test``, and the test plan describes
+each one. Rows whose part is not built yet say so.
 
 .. list-table::
    :header-rows: 1
