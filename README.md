@@ -77,7 +77,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 
 | Command | What it does |
 |---|---|
-| `make test` | Builds every bench with coverage and runs every unit and top-level test (the CI test command) |
+| `make test` | Builds every bench and runs every unit and top-level test in `dv/regress.list` (the CI test command). `scene_small` and `scene_window` run on a build without coverage and every other test with coverage. `scene_full` and `scene_1024` are not in the list and run only in `make perf` |
 | `make coverage` | Merges the coverage files of the last `make test` and checks 90 % of RTL lines and branches and the test plan's cover points |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
@@ -121,20 +121,6 @@ collected in `build/metrics.txt`).
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist (1,700,673 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.24 GB) | `make gate-smoke` |
 | Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes (Verilator 2.28 GB) | `make gate-smoke GATE_RTL_UNITS=tile` |
-| Layout of `join` (the packet join, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +528.0, +22.3, +1,820.2, +14.3 ps; BC +960.8, +19.5, +1,837.6, +43.4 ps | `make pnr RUN=join` |
-| Layout of `pwr` (the power controller) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +322.0, +55.3, +1,892.1, +13.9 ps; BC +406.7, +1.9, +1,935.7, +43.4 ps | `make pnr RUN=pwr` |
-| Layout of `dec` (the DDPCM decoder at a 4 x 4 block) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +488.9, +24.2, +1,803.0, +6.1 ps; BC +1,055.5, +18.0, +1,827.9, +38.5 ps | `make pnr RUN=dec` |
-| Layout of `enc` (the DDPCM encoder at a 4 x 4 block of 16-bit samples) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +759.0, +22.9, +1,895.6, +4.8 ps; BC +1,194.7, +25.6, +1,882.9, +34.6 ps | `make pnr RUN=enc` |
-| Layout of `ds_lane` (one depth stage sample lane) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +460.0, +104.9 ps; BC +1,013.4, +51.8 ps; no recovery or removal check, no reset pins | `make pnr RUN=ds_lane` |
-| Layout of `ds_fwd` (the depth stage's forward stage, 35 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +166.4, +16.0, +1,850.8, +12.2 ps; BC +465.5, +17.5, +1,845.3, +46.4 ps | `make pnr RUN=ds_fwd` |
-| Layout of `ds_count` (the depth stage's counters, hold repair margin 10 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +737.4, +57.2, +1,572.9, +28.9 ps; BC +1,107.8, +9.1, +1,763.9, +60.5 ps | `make pnr RUN=ds_count` |
-| Layout of `clear_mul` (the clear engine's multiplier at its instance widths) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +1,166.4, +85.5, +1,872.8, +13.0 ps; BC +1,320.9, +17.5, +1,942.3, +36.4 ps | `make pnr RUN=clear_mul` |
-| Layout of `sb_release` (the scoreboard's release datapath with its 20 register files, their own clock tree, hold repair margin 30 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +18.9, +0.7, +1,754.9, +32.5 ps; BC +352.3, +6.4, +1,763.8, +51.3 ps | `make pnr RUN=sb_release` |
-| Layout of `clear_wr` (the clear engine's write path) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +444.0, +37.6, +1,852.2, +20.9 ps; BC +922.6, +41.5, +1,875.4, +47.3 ps | `make pnr RUN=clear_wr` |
-| Layout of `clear_walk` (the clear engine's layer walk with its six register files, hold repair margin 20 ps) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +276.6, +19.5, +1,424.1, +27.2 ps; BC +579.1, +16.0, +1,629.2, +36.4 ps | `make pnr RUN=clear_walk` |
-| Layout of `tile_group` (one tile cache slot group at its chip size) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +140.0, +75.9, +1,620.5, +4.6 ps; BC +457.9, +38.8, +1,751.9, +42.2 ps | `make pnr RUN=tile_group` |
-| Layout of `meta_maint` (the metadata cache's maintenance walk, 9 % utilization for its pins) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +253.4, +111.5, +2,006.9, +31.8 ps; BC +583.1, +50.7, +2,021.8, +35.3 ps | `make pnr RUN=meta_maint` |
-| Layout of `tile_hist` (the tile cache's state history) at 2,222 ps: unrouted nets, router DRC violations, worst setup, hold, recovery and removal slack at WC and at BC | 0, 0, every slack 0 or more | 0, 0; WC +19.7, +34.5, +1,778.0, +18.8 ps; BC +419.6, +26.4, +1,844.9, +47.1 ps | `make pnr RUN=tile_hist` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
@@ -162,7 +148,39 @@ percent of the written blocks in its final metadata RAW (`make test`).
 The block synthesizes to 1,700,789 cells and 222,133 register bits
 (`make synth`). The tile cache is 1,083,120 of them, of which the write-back
 engine with the DDPCM encoder is 427,240 and the fill engine with the shared
-decoder 344,653, because both codecs take a whole 64-sample block per clock.
+decoder 344,653 (`make synth`), because both codecs take a whole 64-sample
+block per clock.
+
+### Layout
+
+Each row was measured by `make pnr RUN=<run>` at 2,222 ps and passed. The
+target is no unrouted net, no router DRC violation and every slack 0 or
+more, and slacks are in ps from the final layout with extracted parasitics.
+Besides what the table names, every run leaves out the rest of the chip. The
+port clock's uncertainty is the registers' skew, either both ways (both
+directions and both checks) or per direction (input hold and output setup
+only, the current flow). Rows that passed both ways keep those figures and
+were not laid out again.
+
+| Run | Top and parameters | Leaves out | Uncertainty | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted | DRC |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `join` | `cz_pkt_join`, hold margin 20 ps | nothing | both ways | +528.0 | +22.3 | +1,820.2 | +14.3 | +960.8 | +19.5 | +1,837.6 | +43.4 | 0 | 0 |
+| `pwr` | `cz_pwr` | nothing | per direction | +322.0 | +55.3 | +1,896.5 | +13.9 | +406.7 | +6.3 | +1,940.1 | +43.4 | 0 | 0 |
+| `dec` | `cz_ddpcm_dec`, 4 x 4 block | the 8 x 8 block, the tile cache around it | both ways | +488.9 | +24.2 | +1,803.0 | +6.1 | +1,055.5 | +18.0 | +1,827.9 | +38.5 | 0 | 0 |
+| `enc` | `cz_ddpcm_enc`, 4 x 4 block, 16-bit samples | the 8 x 8 block and 32-bit samples, the tile cache around it | both ways | +759.0 | +22.9 | +1,895.6 | +4.8 | +1,194.7 | +25.6 | +1,882.9 | +34.6 | 0 | 0 |
+| `ds_lane` | `cz_ds_lane` | the other 31 lanes and the rest of the depth stage | both ways | +460.0 | +104.9 | none | none | +1,013.4 | +51.8 | none | none | 0 | 0 |
+| `ds_fwd` | `cz_ds_fwd`, 35 % utilization | the lanes, stage registers, result FIFO and counters | both ways | +166.4 | +16.0 | +1,850.8 | +12.2 | +465.5 | +17.5 | +1,845.3 | +46.4 | 0 | 0 |
+| `ds_count` | `cz_ds_count`, hold margin 10 ps | the forward stage, lanes, result FIFO and stage control | both ways | +737.4 | +57.2 | +1,572.9 | +28.9 | +1,107.8 | +9.1 | +1,763.9 | +60.5 | 0 | 0 |
+| `clear_mul` | `cz_clear_mul` at its instance widths | the rest of the clear engine | both ways | +1,166.4 | +85.5 | +1,872.8 | +13.0 | +1,320.9 | +17.5 | +1,942.3 | +36.4 | 0 | 0 |
+| `sb_release` | `cz_sb_release` with 20 register files, own macro clock tree, hold margin 30 ps | the entry table, lookup, visit records and FIFOs | both ways | +18.9 | +0.7 | +1,754.9 | +32.5 | +352.3 | +6.4 | +1,763.8 | +51.3 | 0 | 0 |
+| `clear_wr` | `cz_clear_wr` | the rest of the clear engine | both ways | +444.0 | +37.6 | +1,852.2 | +20.9 | +922.6 | +41.5 | +1,875.4 | +47.3 | 0 | 0 |
+| `clear_walk` | `cz_clear_walk` with 6 register files, hold margin 20 ps | the rest of the clear engine | both ways | +276.6 | +19.5 | +1,424.1 | +27.2 | +579.1 | +16.0 | +1,629.2 | +36.4 | 0 | 0 |
+| `tile_group` | `cz_tile_slot_group` (32 slots) | the other seven groups and the rest of the tile cache | both ways | +140.0 | +75.9 | +1,620.5 | +4.6 | +457.9 | +38.8 | +1,751.9 | +42.2 | 0 | 0 |
+| `meta_maint` | `cz_meta_maint`, 9 % utilization | the rest of the metadata cache | both ways | +253.4 | +111.5 | +2,006.9 | +31.8 | +583.1 | +50.7 | +2,021.8 | +35.3 | 0 | 0 |
+| `tile_hist` | `cz_tile_hist` | the rest of the tile cache | both ways | +19.7 | +34.5 | +1,778.0 | +18.8 | +419.6 | +26.4 | +1,844.9 | +47.1 | 0 | 0 |
+
+`ds_lane` has no asynchronous reset pin, so it has no recovery or removal
+check. The rows that have not passed are listed under Known issues.
 
 ## Proofs
 
@@ -187,133 +205,85 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 
 ## Known issues
 
-- Bytes per sample misses its target of 1.0: 2.314 on `scene_window`
-  (`make test`), 2.40 on the full-size scene (`make perf`) and 11.28 on
-  `scene_small` (`make test`). With the scene's random order nearly every
-  tile visit that is not rejected ends in its own write-back. The floor that
-  the three formats and the 64 KiB cache allow on the window's visits, with a
-  perfect encoder and no wasted read, is 2.266
-  (`make perf PERF_SCENE=window`), and 2.346 on the full-size scene's
-  (`make perf`, Floor of the traffic in the performance notes), so the
-  target is out of reach without reuse between tile visits or a denser format
-  than QUARTER. At full size every HiZ answer and pass mask of the frame and,
-  after DECOMPRESS, the whole image of both layers (59,097,600 values) were
-  checked without a mismatch.
+- Bytes per sample misses its target of 1.0 (2.314 on `scene_window` and
+  11.28 on `scene_small` in `make test`, 2.40 at full size in `make perf`),
+  because nearly every tile visit that is not rejected ends in its own
+  write-back, and the formats and cache allow no less than 2.266 on the
+  window's visits (`make perf PERF_SCENE=window`).
 - The encoder writes RAW for some blocks that two planes could hold, because
-  HALF only tries the six pairs of corner planes (a plane with one outlying
-  sample, a triangle vertex inside the block). The specification defines the
-  smallest format over these candidates.
-- Decode of encode is proved for one block at a time: for QUARTER blocks at
-  W = 32 and for HALF blocks (every corner pair) at W = 36 in
-  assume-guarantee stages, and for RAW blocks at W = 16 in one task. The
-  identity for a stream of blocks with stalls rests on `flow` and `order`,
-  an argument in the codec notes. The single-task HALF encoder proof
-  (`encode_half`) is not decided, and the staged tasks prove the same
-  property. Every codec proof is bounded.
-- The scoreboard and AXI proofs are bounded. abc pdr found no invariant for
-  either in about 5 minutes. The AXI guard reaches a read held behind an
-  overlapping write's B only with one stream (`guard_small`, depth 12), and
-  with two streams it stops at depth 8. Deeper AXI tasks that do not fit the
-  CI budget are in `dv/known_failures.list`. Scoreboard progress is proved as
-  a bound on the releases that pass a returned head quad, not in cycles.
-- The tile cache fill engine proof runs at 2 jobs and 2 slots; at 4 and 4
-  neither k-induction nor abc pdr finished. The slot table proof assumes that
-  maintenance is requested only with no reservation held or offered, which
-  `own_maint_alone` checks in simulation. Every full-size ownership
-  assertion has failed on a planted fault in a copy (tile cache notes), but
-  `own_victim_unpinned` only one clock after the victim register's own
-  checks, and `own_part_once_ab` only in the same clock as
-  `own_done_b_current`. The fill proof and the simulation checker number
-  allocations in one sequence over all slots and check each bank write at
-  the slot its row and bank hit. The checker's gather rule is reached only
-  in `backpressure` and `fill_error`, the tests in which a fill write waits
-  for a gather. The HiZ proof covers one tile, not forwarding or widening by
-  earlier tiles. The Q-channel rules are checked by assertions in
-  simulation, not by a proof.
+  HALF tries only the six pairs of corner planes, over which the
+  specification defines the smallest format.
+- Decode of encode is proved for one block at a time, and every codec proof
+  is bounded, so a stream of blocks with stalls rests on `flow` and `order`.
+  The single-task `encode_half` is not decided, and staged tasks prove it.
+- The scoreboard and AXI proofs are bounded, because abc pdr found no
+  invariant (about 5 minutes on the AXI rules in
+  `make formal FORMAL_RUNS=axi/cz_axi.sby:guard_pdr`). With two streams the
+  AXI guard stops at depth 8, before a read waits for a B, which only the
+  one-stream `guard_small` reaches.
+- Scoreboard progress is proved as a bound on the releases that pass a
+  returned head quad, not in cycles, because the wait in cycles also depends
+  on release credit, which the proof does not bound.
+- The tile cache fill proof runs at 2 jobs and 2 slots, because at 4 and 4
+  neither k-induction nor abc pdr finished. The slot table proof assumes
+  maintenance only with no reservation, which `own_maint_alone` checks in
+  simulation.
+- `own_victim_unpinned` fails on its planted fault only a clock after the
+  victim register's own checks, which see it first, and `own_part_once_ab`
+  only with `own_done_b_current`. The fill checker's gather rule is reached
+  only in `backpressure` and `fill_error`, the tests in which a fill write
+  waits for a gather.
+- The HiZ proof covers one tile without forwarding or widening, and the
+  Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
-  the target of 1. With a zero-latency shader the block reaches 1.000.
-- Layout (`make pnr`) on the current constraints has passed for `join`,
-  `pwr`, `dec`, `enc`, `ds_lane`, `ds_fwd`, `ds_count`, `clear_mul`,
-  `sb_release`, `clear_wr`, `clear_walk`, `tile_group`, `meta_maint` and
-  `tile_hist`. The port delays count from a port clock that CTS generates at
-  the tree's last register, with the registers' skew as uncertainty
-  (synthesis notes, "Port clock"). OpenSTA takes that clock's early latency
-  from BC and its late latency from WC in both corners, which is safe and
-  pessimistic by the difference between the corners in four of the eight
-  checks, and more on a wide die. Release 1.0 is not declared, because the
-  runs below have not passed.
-- `tile_bank`, one tile cache bank with its five `fakeram7_64x256`, misses
-  after two runs on the current constraints: at 35 % utilization hold repair
-  in CTS fixed every violation with 3,223 buffers and detailed placement
-  found no site for one of them, and at 30 % the registers' skew rose to
-  106.4 ps and hold repair stopped at its 20 % buffer limit (worst hold
-  slack -154.4 ps at the output `gat_rvalid_o`). So no `fakeram7_64x256` has
-  a passing layout.
-- `hiz` misses after two runs on the current constraints. The second met
-  every check but removal at WC, 3.3 ps short at two asynchronous reset pins
-  on `rst_ni`, and the first was ended by the kernel for lack of memory in
-  detailed routing.
-- `sb_lookup`, the scoreboard's key lookup at 10 % utilization, missed hold
-  in CTS in its first run: -382.0 ps at BC at the output `early_o`, where
-  the port clock counted its WC latency and a skew of 211.2 ps across the
-  wide die as uncertainty. The synthesis notes propose an uncertainty per
-  direction and a port clock latency per corner, which would have every run
-  laid out again.
-- `meta_tag`, the metadata cache's tag pipeline, misses after two runs. The
-  first missed setup at `alloc_o` (90.6 ps short at WC after global
-  routing). Its victim choice now runs beside the tag compare, proved
-  equivalent to the earlier logic, and the second run's final layout misses
-  setup at WC by 45.7 ps at 17 endpoints (`alloc_o` the worst) and hold at BC
-  by 0.9 ps at 2.
-- `export` (`make pnr RUN=export`, no hold margin) finished its layout
-  with no router DRC violation or unrouted net and misses hold: -20.7 ps at
-  WC at 98 endpoints (TNS -515.3 ps) and -1.1 ps at BC at one, with every
-  other check met (WC setup +397.6 ps, 35,330 cells, 10.22 GB). `axi_rd`
-  (`make pnr RUN=axi_rd`) finished and misses removal at WC by 2.8 ps at two
-  asynchronous reset pins, with every other check met (WC setup +75.7 ps,
-  WC hold +3.4 ps, BC hold +3.0 ps, 19,736 cells, 6.80 GB). A hold repair
-  margin, as `join` has, is the next step for both. `axi` whole came through
-  CTS and global routing in its third run with no setup or hold violation
-  (915 hold buffers) and was stopped in detailed routing for memory.
-  `axi_wr`, `cmd` and `sb_table` came through CTS and global routing and
-  were stopped unfinished in detailed routing, so they have no result on the
-  current constraints. Their runs on the earlier constraints are recorded in
-  the synthesis notes ("Results before the port clock") and do not stand
-  for the current ones.
-- The macro clock tree of `sb_release` is proposed for every run. In CTS
-  alone on the placements of other rows it moved `join`'s register file
-  clock pins into its registers' range (uncertainty 45.3 to 19.2 ps), and
-  `tile_bank`'s SRAM pins were no longer reached after its registers. The
-  rows with macros or clock gates would then be laid out again.
-- Some pieces have no run below 45,000 cells: the tile cache's fill engine
-  (it holds the 170,882-cell tile decoder), the metadata cache's execute
-  pipeline (61,256 cells), the clear engine's tile engine (59,634 cells),
-  the scoreboard whole (80,958 cells at 32 entries and 32 visit records) and
-  a group of depth stage lanes with the forward stage (the design has no
-  such module; `ds_fwd` and `ds_lane` are separate rows). The codecs run at
-  a 4 x 4 block, and the encoder at 16-bit samples.
-- `make synth`, `make gate`, `make power` and their figures above were run
-  on the RTL before the scoreboard table's link write was qualified with the
-  write, before one tile cache bank became its own module (`cz_tile_bank`)
-  and before the metadata tag pipeline's victim choice was restructured, and
-  were not run again.
-- The power figure (`make power`) has no clock tree, wires or macro power,
-  which the synthesized netlists and the macros' liberty views do not have.
-  OpenSTA ignores the clock's toggle count, so clock gating enters as each
-  unit's clock stretched to its mean gated period.
-- The metadata cache sustains 0.985 lookups with widenings per clock instead
-  of 1, because an update's read shares the register-file read port with
-  lookups when both address the same macro.
+  the target of 1, and 1.000 with a zero-latency shader (`make test`).
+- Release 1.0 is not declared, because layout has passed for the 14 rows of
+  the Layout table and not for the rows below. OpenSTA takes the port clock's
+  early latency from BC and its late latency from WC, which is pessimistic by
+  the corners' difference in four checks (synthesis notes, "Port clock").
+- `tile_bank` misses hold (`make pnr RUN=tile_bank`), because at 30 %
+  utilization hold repair stopped at its buffer limit (-154.4 ps, with a
+  106.4 ps skew as uncertainty both ways), and at 35 % a hold buffer found no
+  site. So no `fakeram7_64x256` has a passing layout.
+- `hiz` misses removal at WC by 3.3 ps at two reset pins (`make pnr RUN=hiz`,
+  no hold margin), because the check counts the port clock's BC latency at WC
+  and 44.1 ps of uncertainty.
+- `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
+  (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
+  and, both ways, the 211.2 ps skew of its wide die.
+- `meta_tag` misses setup at WC by 45.7 ps and hold at BC by 0.9 ps
+  (`make pnr RUN=meta_tag`), because `alloc_o` still passes the tag compare,
+  the victim pick and the final select after its register.
+- `export` misses hold at WC by 20.7 ps and `axi_rd` removal at WC by 2.8 ps
+  (`make pnr RUN=export`, `RUN=axi_rd`), both laid out with no hold repair
+  margin.
+- `axi`, `axi_wr`, `cmd` and `sb_table` came through CTS and global routing
+  and were stopped in detailed routing, so they have no layout result.
+- Only `sb_release` gives its macros' clock pins a tree of their own, because
+  it needed one (register file clock pins up to 320 ps after its last
+  register, `make pnr RUN=sb_release`). The other macro rows would need
+  layout again to take it.
+- The tile cache's fill engine, the metadata cache's execute pipeline, the
+  clear engine's tile engine, the scoreboard whole and a group of depth stage
+  lanes have no layout row, because each is above the 45,000-cell routing
+  budget or has no module. The codecs are laid out at a 4 x 4 block.
+- `make synth`, `make gate` and `make power` ran on the RTL before three later
+  changes (the scoreboard table's link write, `cz_tile_bank` and the tag
+  pipeline's victim choice) and were not run again.
+- The power figure (`make power`) has no clock tree, wire or macro power,
+  because the synthesized netlists and the macros' liberty views have none.
+- The metadata cache sustains 0.985 lookups with widenings per clock
+  (`make test`), because an update's read shares the register-file read port
+  with lookups to the same macro.
 - The tile cache keeps stencil in a 16 KiB array beside the 64 KiB depth
   array, replaces slots by second chance rather than exact LRU, and takes two
   clocks to reserve a tile that needs a slot.
-- Two rows of the mutant table are waived (M12 and M17, whose payload
-  differs only while its valid is low). Every other row is killed by
-  its test or proved equivalent (`make mutants` prints the counts).
-- `scene_small` and `scene_window` run on a build without coverage, because
-  with coverage `scene_small` takes about 20 times longer. The protocol models run with
-  `make model` outside CI.
+- Mutants M12 and M17 are waived, because their payload differs only while
+  its valid is low (`make mutants` prints the counts).
+- `scene_small` and `scene_window` run without coverage, because with
+  coverage `scene_small` runs many times longer. The protocol models run
+  with `make model` outside CI.
 - The metadata miss queue, the metadata cache's slot and result queues, the
-  datapath's forwarding history and the tile banks' write buffers stay in
-  flops. Their access needs a compare of every entry or they are shallower
-  than the 16-word register files (see the synthesis notes).
+  depth stage's forwarding history and the tile banks' write buffers stay in
+  flops, because every entry is compared each clock or the array is shallower
+  than 16 words (synthesis notes, "RAM macros").
