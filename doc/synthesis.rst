@@ -31,12 +31,9 @@ Running make synth
 
 ``make synth UNIT=<unit>`` synthesizes one unit as the top into ``build/syn``
 on ``SYN_CORES`` cores (two by default) and times the netlist with
-``syn/synth_timing.tcl`` against the unit's SDC. The units are ``cmd``
-(``cz_cmd``), ``meta`` (``cz_meta_cache``), ``hiz`` (``cz_hiz``), ``tile``
-(``cz_tile_cache``), ``ds`` (``cz_ds``), ``export`` (``cz_ds_export``),
-``axi`` (``cz_axi_mst``), ``clear`` (``cz_clear``), ``sb`` (``cz_sb``),
-``join`` (``cz_pkt_join``), ``pwr`` (``cz_pwr``) and ``codec``
-(``cz_ddpcm_enc``, then ``cz_ddpcm_dec``).
+``syn/synth_timing.tcl`` against the unit's SDC. The units are the rows of
+the chip synthesis results, and ``codec`` runs the encoder and the decoder in
+turn.
 
 Without ``UNIT`` the chip is built from its units, because one Yosys process
 for the whole chip held about 10 GB. The units of ``SYN_CHIP_UNITS`` (all but
@@ -355,10 +352,10 @@ As plain sinks, the register files' clock pins (25 fF each, against under
 1 fF for a flop) are left out of the tree's leaf clusters and hang on its last
 level. In ``sb_release``, whose 20 ``fakeregfile_128x64`` sit along the die
 edge, they were reached up to 320 ps after the latest register at BC (``make
-pnr RUN=sb_release``). That row
-sets ``PNR_MACRO_TREE_sb_release``, which passes ``-macro_clustering_size 2
--macro_clustering_max_diameter 10`` instead, so the macros get a tree of their
-own, balanced with the registers' tree. No other row sets it.
+pnr RUN=sb_release``). That row sets ``PNR_MACRO_TREE_sb_release``, which
+passes ``-macro_clustering_size 2 -macro_clustering_max_diameter 10``
+instead, so the macros get a tree of their own, balanced with the registers'
+tree. No other row sets it.
 
 What each run leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -386,10 +383,10 @@ logic on both sides is not timed. Besides the rest of the chip:
 - ``axi_rd`` and ``axi_wr`` leave out each other, so the write table and
   queues that the read side's guard reads meet port budgets instead.
 - ``enc`` and ``dec`` leave out the tile cache around the codec. At a 4 x 4
-  block the bounds trees have one level less and the decoder one stage less,
-  and the encoder runs at half the chip's sample width, so the chip's codec
-  paths may be longer. Both parameter sets pass the modules' elaboration
-  checks in Verilator.
+  block the bounds trees have one level less and the decoder's pipeline one
+  stage less, and the encoder runs at half the chip's sample width, so the
+  chip's codec paths may be longer. Both parameter sets pass the modules'
+  elaboration checks in Verilator.
 
 Every macro type of the chip is placed by some row: ``fakeram7_64x256`` by
 ``tile_bank``, ``fakeregfile_32x46`` by ``clear_walk`` and ``sb_table``,
@@ -398,18 +395,14 @@ Every macro type of the chip is placed by some row: ``fakeram7_64x256`` by
 
 Submodule and reduced rows are kept below 45,000 cells in synthesis, because
 routing memory grows quickly with size (12.64 GB for the 37,836 cells of
-``ds_fwd``, ``make pnr RUN=ds_fwd``). These pieces have no row:
-
-- the scoreboard whole (80,958 cells at 32 entries and 32 visit records, the
-  flow's ``synth`` target with the variables of ``make pnr``) and its visit
-  records,
-- the metadata cache's execute pipeline (``cz_meta_exec``, 61,256 cells,
-  ``make synth UNIT=meta``) and miss queue,
-- the tile cache's fill engine, which holds the tile decoder (the decoder
-  alone has 170,882 cells, ``make synth UNIT=codec``),
-- the clear engine's tile engine (``cz_clear_tile``, 59,634 cells, the flow's
-  ``synth`` target with the variables of ``make pnr``),
-- a group of depth stage lanes with the forward stage, which has no module.
+``ds_fwd``, ``make pnr RUN=ds_fwd``). The scoreboard whole (80,958 cells at 32
+entries and 32 visit records) and the clear engine's tile engine (59,634
+cells), both from the flow's ``synth`` target with the variables of ``make
+pnr``, are above it, and so are the metadata cache's execute pipeline (61,256
+cells, ``make synth UNIT=meta``) and the tile cache's fill engine, whose
+decoder alone has 170,882 cells (``make synth UNIT=codec``). The design has no
+module for a group of depth stage lanes with the forward stage, and the
+scoreboard's visit records and the metadata miss queue have no row.
 
 Gate-level checks and power
 ---------------------------
@@ -429,12 +422,10 @@ Gate-level checks and power
   Altered copies of the models fail the comparison.
 - ``make gate-smoke`` runs the top-level test ``GATE_TEST`` (``smoke`` by
   default) with its reference model on a Verilator build of the netlist with
-  those models. The platform's models build flops from UDPs with timing
-  checks and most cells from several primitives, which costs Verilator far
-  more memory, and the netlist is also rewritten with every cell inlined and
-  single-reader nets folded. ``GATE_RTL_UNITS`` takes
-  units from the RTL, and a netlist older than the RTL fails the build at a
-  port left open.
+  those models, in which every cell is inlined and single-reader nets are
+  folded. The platform's models, with UDP flops and several primitives per
+  cell, cost Verilator far more memory. ``GATE_RTL_UNITS`` takes units from
+  the RTL, and a netlist older than the RTL fails the build at an open port.
 
 ``make power`` reports each unit's power with OpenSTA at the slow corner, on
 the netlists of ``make synth`` with ``scene_window`` activity mapped onto
