@@ -298,7 +298,7 @@ Run             Top module              Parameters (chip value)                 
 ``tile_group``  ``cz_tile_slot_group``  defaults (32 slots)                     13,911  45 %         0
 ``meta_tag``    ``cz_meta_tag``         defaults                                24,056  45 %         0
 ``sb_lookup``   ``cz_sb_lookup``        defaults (256 entries)                  41,431  10 %         0
-``sb_release``  ``cz_sb_release``       defaults (256 tags)                     17,955  45 %         30 ps
+``sb_release``  ``cz_sb_release``       defaults (256 tags), macro tree         17,955  45 %         30 ps
 ``enc``         ``cz_ddpcm_enc``        ``Side`` 4 (8), ``Width`` 16 (32),      35,948  45 %         0
                                         ``UserWidth`` 5
 ``dec``         ``cz_ddpcm_dec``        ``Side`` 4 (8), ``Width`` 32,           41,214  45 %         0
