@@ -196,6 +196,15 @@ module cz_meta_tag
   // ===========================================================================
   // CHECK STAGE
   // ===========================================================================
+  function automatic logic [2:0] plru_touch(logic [2:0] tree, way_t way);
+    logic [2:0] t;
+    t = tree;
+    t[0] = !way[1];
+    if (!way[1]) t[1] = !way[0];
+    else t[2] = !way[0];
+    return t;
+  endfunction
+
   logic ck_valid_q;
   meta_slot_t ck_q;
   tag_t [NumOps-1:0][MetaWays-1:0] ck_tags_q, ck_tags_d;
@@ -215,11 +224,17 @@ module cz_meta_tag
   logic [NumOps-1:0] op_alloc;
   miss_id_t [NumOps-1:0] op_id;
 
-  // Rows and victim of each operation
-  logic [NumOps-1:0][MetaWays-1:0] set_valid;
-  logic [NumOps-1:0][MetaWays-1:0] set_pending;
-  logic [NumOps-1:0][2:0] set_plru;
-  logic [NumOps-1:0][MetaWays-1:0] op_victim_ok;
+  // Line state rows of the check stage's sets and each operation's first and
+  // second victim choice, all written in the cycle before the check. The
+  // second choice is the victim with the first one excluded as well.
+  logic [NumOps-1:0][MetaWays-1:0] row_valid_q, row_valid_d;
+  logic [NumOps-1:0][MetaWays-1:0] row_pending_q, row_pending_d;
+  logic [NumOps-1:0][2:0] row_plru_q, row_plru_d;
+  logic [NumOps-1:0][1:0] cand_found_q, cand_found_d;
+  way_t [NumOps-1:0][1:0] cand_way_q, cand_way_d;
+  logic [NumOps-1:0][1:0] cand_valid;
+  tag_t [NumOps-1:0][1:0] cand_tag;
+  logic [NumOps-1:0] op_second;  // other operation hits the first choice
   logic [NumOps-1:0] op_victim_found;
   way_t [NumOps-1:0] op_victim_way;
   logic [NumOps-1:0] op_victim_valid;
@@ -242,19 +257,10 @@ module cz_meta_tag
     op_tag[OpLk] = tag_of(ck_q.lk.tile_index);
     op_tag[OpUpd] = tag_of(ck_q.upd.tile_index);
 
-    // Each operation picks a victim from its own set's rows, and the
-    // allocating one is chosen last. The set selects then run beside the tag
-    // compare instead of after it, which keeps alloc_o within its port budget.
-    for (int o = 0; o < NumOps; o++) begin
-      set_valid[o]   = valid_q[op_set_v[o]];
-      set_pending[o] = pending_q[op_set_v[o]];
-      set_plru[o]    = plru_q[op_set_v[o]];
-    end
-
     for (int o = 0; o < NumOps; o++) begin
       op_hit_way[o] = '0;
       for (int w = 0; w < MetaWays; w++) begin
-        op_hit[o][w] = set_valid[o][w] && (ck_tags_q[o][w] == op_tag[o]);
+        op_hit[o][w] = row_valid_q[o][w] && (ck_tags_q[o][w] == op_tag[o]);
         if (op_hit[o][w]) op_hit_way[o] = way_t'(w);
       end
       op_hit_any[o] = |op_hit[o];
@@ -262,42 +268,20 @@ module cz_meta_tag
       op_miss[o] = op_need[o] && !op_hit_any[o];
     end
 
-    // Victim: not pending and not the line the other operation uses
+    // Only the other operation's hit on the first choice follows the compare
     for (int o = 0; o < NumOps; o++) begin
       int unsigned other;
-      logic [2:0] tree;
-      way_t plru_way;
-      logic picked;
       other = (o == OpLk) ? OpUpd : OpLk;
-      op_victim_ok[o] = ~set_pending[o];
-      if (op_valid[other] && op_set_v[other] == op_set_v[o]) begin
-        if (ck_done_q[other]) op_victim_ok[o][ck_way_q[other]] = 1'b0;
-        else if (op_hit_any[other]) op_victim_ok[o][op_hit_way[other]] = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        cand_valid[o][c] = row_valid_q[o][cand_way_q[o][c]];
+        cand_tag[o][c]   = ck_tags_q[o][cand_way_q[o][c]];
       end
-      op_victim_found[o] = |op_victim_ok[o];
-
-      op_victim_way[o] = '0;
-      tree = set_plru[o];
-      plru_way = tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
-      picked = 1'b0;
-      for (int w = 0; w < MetaWays; w++) begin
-        if (!picked && op_victim_ok[o][w] && !set_valid[o][w]) begin
-          op_victim_way[o] = way_t'(w);
-          picked = 1'b1;
-        end
-      end
-      if (!picked && op_victim_ok[o][plru_way]) begin
-        op_victim_way[o] = plru_way;
-        picked = 1'b1;
-      end
-      for (int w = 0; w < MetaWays; w++) begin
-        if (!picked && op_victim_ok[o][w]) begin
-          op_victim_way[o] = way_t'(w);
-          picked = 1'b1;
-        end
-      end
-      op_victim_valid[o] = set_valid[o][op_victim_way[o]];
-      op_victim_tag[o]   = ck_tags_q[o][op_victim_way[o]];
+      op_second[o] = op_valid[other] && op_set_v[other] == op_set_v[o] && !ck_done_q[other] &&
+          op_hit[other][cand_way_q[o][0]];
+      op_victim_found[o] = cand_found_q[o][op_second[o]];
+      op_victim_way[o] = cand_way_q[o][op_second[o]];
+      op_victim_valid[o] = cand_valid[o][op_second[o]];
+      op_victim_tag[o] = cand_tag[o][op_second[o]];
     end
 
     // One allocation per cycle, lookup first
@@ -322,17 +306,18 @@ module cz_meta_tag
     alloc_o.victim_valid = op_victim_valid[alloc_op];
     alloc_o.victim_line = {op_victim_tag[alloc_op], alloc_set};
 
-    // Resolution of both operations
+    // Resolution of both operations. The location follows the claim rather
+    // than the fire, so the miss queue's ready reaches only out_valid_o. The
+    // two differ only while the slot is not offered.
     for (int o = 0; o < NumOps; o++) begin
       op_way[o] = ck_done_q[o] ? ck_way_q[o] : op_hit_way[o];
       op_alloc[o] = ck_done_q[o];
       op_id[o] = ck_id_q[o];
-      op_resolved[o] = !op_need[o] || op_hit_any[o];
-      if (op_fire[o]) begin
+      op_resolved[o] = !op_need[o] || op_hit_any[o] || op_fire[o];
+      if (op_claim[o]) begin
         op_way[o] = op_victim_way[o];
         op_alloc[o] = 1'b1;
         op_id[o] = alloc_id_i;
-        op_resolved[o] = 1'b1;
       end
     end
   end
@@ -394,17 +379,97 @@ module cz_meta_tag
   end
 
   // ===========================================================================
-  // LINE STATE UPDATE
+  // VICTIM CANDIDATES
   // ===========================================================================
-  function automatic logic [2:0] plru_touch(logic [2:0] tree, way_t way);
-    logic [2:0] t;
-    t = tree;
-    t[0] = !way[1];
-    if (!way[1]) t[1] = !way[0];
-    else t[2] = !way[0];
-    return t;
+  // The rows and candidates follow the line state updates of this cycle, so
+  // the check stage never selects a set's state itself. A victim is neither
+  // pending nor the line the other operation uses: the first invalid way, else
+  // the pseudo-LRU way, else the first way left.
+  function automatic way_t pick_way(logic [MetaWays-1:0] ok, logic [MetaWays-1:0] valid,
+                                    logic [2:0] tree);
+    way_t way;
+    way_t plru_way;
+    logic picked;
+    way = '0;
+    plru_way = tree[0] ? {1'b1, tree[2]} : {1'b0, tree[1]};
+    picked = 1'b0;
+    for (int w = 0; w < MetaWays; w++) begin
+      if (!picked && ok[w] && !valid[w]) begin
+        way = way_t'(w);
+        picked = 1'b1;
+      end
+    end
+    if (!picked && ok[plru_way]) begin
+      way = plru_way;
+      picked = 1'b1;
+    end
+    for (int w = 0; w < MetaWays; w++) begin
+      if (!picked && ok[w]) begin
+        way = way_t'(w);
+        picked = 1'b1;
+      end
+    end
+    return way;
   endfunction
 
+  logic [NumOps-1:0] next_valid;
+  set_t [NumOps-1:0] next_set;
+  logic [NumOps-1:0][MetaWays-1:0] next_ok;
+
+  always_comb begin
+    next_valid[OpLk]  = ck_move ? rd_q.lk_valid && !rd_q.lk.tile.end_of_draw : op_valid[OpLk];
+    next_valid[OpUpd] = ck_move ? rd_q.upd_valid : op_valid[OpUpd];
+    for (int o = 0; o < NumOps; o++) begin
+      next_set[o] = ck_move ? op_set(rd_q, o) : op_set_v[o];
+    end
+
+    // Rows of the sets in the check stage next cycle
+    for (int o = 0; o < NumOps; o++) begin
+      if (ck_move) begin
+        row_valid_d[o]   = valid_q[op_set(rd_q, o)];
+        row_pending_d[o] = pending_q[op_set(rd_q, o)];
+        row_plru_d[o]    = plru_q[op_set(rd_q, o)];
+      end else begin
+        row_valid_d[o]   = row_valid_q[o];
+        row_pending_d[o] = row_pending_q[o];
+        row_plru_d[o]    = row_plru_q[o];
+      end
+      if (alloc_fire && alloc_set == next_set[o]) begin
+        row_valid_d[o][alloc_way] = 1'b1;
+        row_pending_d[o][alloc_way] = 1'b1;
+        row_plru_d[o] = plru_touch(row_plru_d[o], alloc_way);
+      end
+      if (out_valid_o && out_ready_i) begin
+        for (int k = 0; k < NumOps; k++) begin
+          if (op_valid[k] && op_set_v[k] == next_set[o])
+            row_plru_d[o] = plru_touch(row_plru_d[o], op_way[k]);
+        end
+      end
+      if (install_valid_i && install_set_i == next_set[o]) row_pending_d[o][install_way_i] = 1'b0;
+      if (invalidate_i) begin
+        row_valid_d[o]   = '0;
+        row_pending_d[o] = '0;
+      end
+    end
+
+    // First and second choice
+    for (int o = 0; o < NumOps; o++) begin
+      int unsigned other;
+      other = (o == OpLk) ? OpUpd : OpLk;
+      next_ok[o] = ~row_pending_d[o];
+      if (next_valid[other] && next_set[other] == next_set[o] && ck_done_d[other])
+        next_ok[o][ck_way_d[other]] = 1'b0;
+      cand_found_d[o][0] = |next_ok[o];
+      cand_way_d[o][0] = pick_way(next_ok[o], row_valid_d[o], row_plru_d[o]);
+      next_ok[o][cand_way_d[o][0]] = 1'b0;
+      cand_found_d[o][1] = |next_ok[o];
+      cand_way_d[o][1] = pick_way(next_ok[o], row_valid_d[o], row_plru_d[o]);
+    end
+  end
+
+  // ===========================================================================
+  // LINE STATE UPDATE
+  // ===========================================================================
   always_comb begin
     valid_d   = valid_q;
     pending_d = pending_q;
@@ -456,6 +521,9 @@ module cz_meta_tag
       ck_valid_q <= 1'b0;
       ovr_valid_q <= '0;
       ck_done_q <= '0;
+      row_valid_q <= '0;
+      row_pending_q <= '0;
+      row_plru_q <= '0;
     end else begin
       valid_q <= valid_d;
       pending_q <= pending_d;
@@ -463,6 +531,9 @@ module cz_meta_tag
       plru_q <= plru_d;
       ovr_valid_q <= ovr_valid_d;
       ck_done_q <= ck_done_d;
+      row_valid_q <= row_valid_d;
+      row_pending_q <= row_pending_d;
+      row_plru_q <= row_plru_d;
       if (rd_move) rd_valid_q <= in_take;
       if (ck_move) ck_valid_q <= rd_valid_q;
     end
@@ -473,8 +544,10 @@ module cz_meta_tag
     if (ck_move) ck_q <= rd_q;
     ovr_tag_q <= ovr_tag_d;
     ck_tags_q <= ck_tags_d;
-    ck_way_q  <= ck_way_d;
-    ck_id_q   <= ck_id_d;
+    ck_way_q <= ck_way_d;
+    ck_id_q <= ck_id_d;
+    cand_found_q <= cand_found_d;
+    cand_way_q <= cand_way_d;
   end
 
   assign idle_o = !head_valid && !rd_valid_q && !ck_valid_q;
@@ -502,6 +575,13 @@ module cz_meta_tag
   `CZ_ASSERT(walk_only_when_empty,
              tag_read_i |-> !head_valid && !rd_valid_q && !ck_valid_q && !in_valid_i)
   `CZ_ASSERT(buffer_packed, !buf_valid_q[0] |-> buf_valid_q == '0)
+  for (genvar o = 0; o < NumOps; o++) begin : g_row_check
+    `CZ_ASSERT(row_valid_follows, row_valid_q[o] == valid_q[op_set_v[o]])
+    `CZ_ASSERT(row_pending_follows, row_pending_q[o] == pending_q[op_set_v[o]])
+    `CZ_ASSERT(row_plru_follows, row_plru_q[o] == plru_q[op_set_v[o]])
+    `CZ_ASSERT(second_choice_differs, cand_found_q[o][1] |-> cand_way_q[o][1] != cand_way_q[o][0])
+  end
+  `CZ_COVER(alloc_second_choice, alloc_fire && op_second[alloc_op])
   `CZ_COVER(alloc_two_in_slot, alloc_fire && alloc_op && ck_done_q[OpLk])
   `CZ_COVER(alloc_stall_no_victim, alloc_want && !victim_found)
 
