@@ -381,10 +381,10 @@ module cz_meta_tag
   // ===========================================================================
   // VICTIM CANDIDATES
   // ===========================================================================
-  // The rows and candidates follow the line state updates of this cycle, so
-  // the check stage never selects a set's state itself. A victim is neither
-  // pending nor the line the other operation uses: the first invalid way, else
-  // the pseudo-LRU way, else the first way left.
+  // The rows and candidates take this cycle's line state updates, so the
+  // check stage never selects a set's state itself. A victim is neither
+  // pending nor the line the other operation uses. It is the first invalid
+  // way, else the pseudo-LRU way, else the first way left.
   function automatic way_t pick_way(logic [MetaWays-1:0] ok, logic [MetaWays-1:0] valid,
                                     logic [2:0] tree);
     way_t way;
