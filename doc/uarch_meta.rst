@@ -52,9 +52,9 @@ entry.
    * - Buffer
      - tag arrays read at the lookup set and the update set of the head slot
    * - Read
-     - tag array output registered, allocations of this and later cycles kept as per-way overrides
+     - tag array output registered, allocations of this and later cycles kept as per-way overrides, line state rows and victim choices of the slot's two sets registered
    * - Check
-     - hit check against valid flops, one allocation per clock, slot pushed to the slot queue
+     - hit check against the registered valid rows, one allocation per clock, slot pushed to the slot queue
    * - Issue
      - head slot installs its line or issues its entry reads
    * - E1
@@ -66,6 +66,21 @@ The input ports are ready while the buffer has a free entry, so their ready
 comes from a register. Without the buffer the ready depended on the check
 stage's hit and allocation logic and missed the 450 MHz clock at the ports.
 Updates in the buffer count as accepted for the result rule below.
+
+The check stage never selects a set's line state itself. In the cycle before,
+the valid, pending and pseudo-LRU bits of the lookup set and of the update set
+are registered, together with each operation's first and second victim
+choice. The second choice is the victim with the first choice excluded as
+well. These registers take every line state change of that cycle
+(allocation, pseudo-LRU touch, install, invalidation), and while a slot waits
+in the check stage they keep following them. After the tag compare only two
+selects remain in front of the allocation request (``alloc_o`` and
+``alloc_valid_o``). The second choice replaces the first when the other
+operation of the slot hits the first choice's way, and then the allocating
+operation is picked. The miss queue takes the request and returns its entry
+id in the same clock. The location that the check stage hands to the slot
+queue takes the victim when its operation claims the allocation, so the miss
+queue's ready reaches only the slot's valid.
 
 A slot whose lookup and update both miss on different lines stays in the check
 stage for a second clock. The slot queue holds eight slots and the result queue
