@@ -326,6 +326,9 @@ PNR_HOLD_MARGIN_export := 20
 # 3.3 ps at two reset pins each after extraction.
 PNR_HOLD_MARGIN_axi_rd := 20
 PNR_HOLD_MARGIN_hiz := 20
+# The tag pipeline's earlier layout missed hold at BC by 0.9 ps at two
+# endpoints after extraction with no margin.
+PNR_HOLD_MARGIN_meta_tag := 10
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
