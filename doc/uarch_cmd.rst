@@ -159,6 +159,10 @@ response delay and errors) surround the unit, and the same models drive
      - DRAW_BEGIN waits for a free context, every context in use
    * - QUERY_BEGIN right after QUERY_END of the same slot
      - waits for the result write
+   * - four pairs of draws, the last release of one in the clock of the
+       other's end of draw
+     - both contexts retire, each count reaches a query slot of its own, the
+       FLUSH behind them waits for both
    * - 65 pushes with the decoder quiesced
      - CMD_SPACE, STATUS full, PSLVERR, CERR_OVERFLOW, no tile taken
    * - reset in mid-traffic, twice
@@ -167,7 +171,8 @@ response delay and errors) surround the unit, and the same models drive
      - STATUS[0] set, then clear, and PERF_BUSY_CYCLES advances by exactly 40
 
 With the fixed seed the test (``unit/cmd`` of ``make test-unit``) runs about
-74,000 clocks and passes. It sends 1,365 random commands, of which 266 are
-malformed, 1,713 tiles, 270 clear requests and 70 query writes, with two
-resets, and performs 13,959 checks. It was run with Verilator 5.052 only.
+73,000 clocks and passes. It sends 1,325 random commands, of which 288 are
+malformed, 1,599 tiles, 267 clear requests and 69 query writes, with two
+resets, and performs 13,891 checks. Two contexts become free to retire in the
+same clock four times. It was run with Verilator 5.052 only.
 Coverage was not measured.

@@ -6,6 +6,8 @@ module tb_cz_cmd;
   localparam int unsigned NumBatches = 24;
   localparam int unsigned SyncTimeout = 20_000;
   localparam int unsigned RetireTimeout = 16;
+  localparam int unsigned NumPairs = 4;
+  localparam int unsigned PairHoldLimit = 200;  // cycles a held release waits for its partner
 
   // DUT PORTS
   logic clk_i = 1'b0;
@@ -163,6 +165,10 @@ module tb_cz_cmd;
   logic [15:0] single_codes;  // error codes checked one command at a time
   logic [15:0] single_ops;  // opcodes executed without error one at a time
   logic others_busy;  // units outside the front end hold work
+  logic pair_mode;
+  logic hold_draw[int];  // draws whose last release waits for another draw's end
+  int unsigned pair_releases;
+  int unsigned two_ready;  // clocks in which two contexts became free to retire
   int unsigned others_hold;  // extra busy cycles of those units
 
   // Rest of the block: the clear engine, tiles between commit and release,
@@ -233,6 +239,7 @@ module tb_cz_cmd;
     draw_ctx.delete();
     draw_total.delete();
     draw_eod.delete();
+    hold_draw.delete();
     rast_q.delete();
     port_q.delete();
     commit_q.delete();
@@ -292,7 +299,8 @@ module tb_cz_cmd;
     endcase
   endfunction
 
-  function automatic void add_draw(draw_id_t id, logic late_z = 1'b0, logic depth_export = 1'b0);
+  function automatic void add_draw(draw_id_t id, logic late_z = 1'b0, logic depth_export = 1'b0,
+                                   int fixed_tiles = -1);
     exp_ev_t ev;
     draw_ctx_t c;
     depth_t fmax;
@@ -314,7 +322,7 @@ module tb_cz_cmd;
     exp_q.push_back(ev);
     for (int s = 0; s < NumQuerySlots; s++) if (m_qactive[s]) m_qdraws[s].push_back(draw_seq);
     draw_eod[draw_seq] = 1'b0;
-    tiles = $urandom_range(0, 6);
+    tiles = (fixed_tiles < 0) ? $urandom_range(0, 6) : fixed_tiles;
     for (int t = 0; t <= tiles; t++) begin
       rast_t r;
       r.tile = tile_t'({$urandom, $urandom, $urandom, $urandom});
@@ -696,6 +704,15 @@ module tb_cz_cmd;
   endtask
 
   // ENVIRONMENT AND MONITORS
+  // The end of draw of a pair's second draw waits for that draw's releases.
+  function automatic logic eod_waits();
+    flight_t f;
+    logic second;
+    f = commit_q[0];
+    second = !hold_draw.exists(f.r.draw);
+    return pair_mode && f.r.tile.end_of_draw && second && outstanding[f.ctx] != 0;
+  endfunction
+
   function automatic void check_ev(ev_kind_e kind, output exp_ev_t ev);
     if (exp_q.size() == 0) fail($sformatf("unexpected event %s", kind.name()));
     ev = exp_q.pop_front();
@@ -722,6 +739,7 @@ module tb_cz_cmd;
       axi_wr_beat_i <= '0;
     end else begin
       exp_ev_t ev;
+      int pair_index;
       cycle++;
       if (cycle > CycleLimit) fail("watchdog: cycle limit reached");
 
@@ -743,6 +761,12 @@ module tb_cz_cmd;
           retire_wait[c]++;
           if (retire_wait[c] > RetireTimeout) fail($sformatf("context %0d not retired", c));
         end else retire_wait[c] = 0;
+      end
+      begin
+        int fresh;
+        fresh = 0;
+        for (int c = 0; c < NumCtx; c++) fresh += (retire_wait[c] == 1);
+        if (fresh > 1) two_ready++;
       end
 
       // Scenario coverage, read from the decoder only for the report
@@ -849,14 +873,27 @@ module tb_cz_cmd;
       // Commit, in order
       tile_commit_valid_i <= 1'b0;
       eod_valid_i <= 1'b0;
-      if (commit_q.size() > 0 && commit_q[0].ready_at <= cycle) begin
+      pair_index = -1;
+      if (commit_q.size() > 0 && commit_q[0].ready_at <= cycle && !eod_waits()) begin
         flight_t f;
         f = commit_q.pop_front();
         if (f.r.tile.end_of_draw) begin
           eod_valid_i <= 1'b1;
           eod_ctx_i   <= f.ctx;
           draw_eod[f.r.draw] = 1'b1;
-        end else if ($urandom_range(0, 3) != 0) begin
+          // An end of draw with nothing outstanding takes the held last
+          // release of an ended draw along in the same clock.
+          if (pair_mode && outstanding[f.ctx] == 0) begin
+            foreach (rel_pool[k]) begin
+              ctx_t held;
+              logic ended;
+              held  = rel_pool[k].ctx;
+              ended = hold_draw.exists(live_draw[held]) && draw_eod[live_draw[held]];
+              if (pair_index < 0 && held != f.ctx && ended && outstanding[held] == 1)
+                pair_index = k;
+            end
+          end
+        end else if (pair_mode || $urandom_range(0, 3) != 0) begin
           tile_commit_valid_i <= 1'b1;
           tile_commit_ctx_i   <= f.ctx;
           outstanding[f.ctx]++;
@@ -868,9 +905,13 @@ module tb_cz_cmd;
       // Release, any order
       release_valid_i <= 1'b0;
       if (rel_pool.size() > 0) begin
-        int k;
-        k = $urandom_range(0, rel_pool.size() - 1);
-        if (rel_pool[k].ready_at <= cycle) begin
+        int   k;
+        logic held;
+        k = (pair_index >= 0) ? pair_index : $urandom_range(0, rel_pool.size() - 1);
+        held = pair_mode && hold_draw.exists(live_draw[rel_pool[k].ctx]) &&
+            (rel_pool[k].ready_at + PairHoldLimit > cycle);
+        if (pair_index >= 0) pair_releases++;
+        if (pair_index >= 0 || (rel_pool[k].ready_at <= cycle && !held)) begin
           longint unsigned passed;
           // Rare huge counts stand in for long draws and reach the upper half.
           passed = ($urandom_range(0, 49) == 0) ? {$urandom, 6'h0} : $urandom_range(0, 256);
@@ -1177,6 +1218,83 @@ module tb_cz_cmd;
     release_delay_max = 40;
   endtask
 
+  // A 64 x 64 D24 surface with one layer
+  function automatic void model_surface(ref logic [31:0] words[$]);
+    surface_t s;
+    clr_cmd_t clr;
+    s = '0;
+    s.valid = 1'b1;
+    s.depth_base = 40'h01_2345_6000;
+    s.stencil_base = 40'h01_4000_0000;
+    s.meta_base = 40'h01_6000_0000;
+    s.width = 13'd64;
+    s.height = 13'd64;
+    s.tiles_x = 10'd8;
+    s.tiles_y = 10'd8;
+    s.layers = 9'd1;
+    s.fmt = FMT_D24;
+    s.msaa = msaa_e'(2'd0);
+    s.depth_clear = 32'h0080_0000;
+    s.stencil_clear = 8'h5A;
+    words.push_back({OP_SET_DEPTH_SURFACE, 24'h0});
+    words.push_back({4'h0, s.depth_base[39:12]});
+    words.push_back({4'h0, s.stencil_base[39:12]});
+    words.push_back({4'h0, s.meta_base[39:12]});
+    words.push_back({3'h0, s.height, 3'h0, s.width});
+    words.push_back(32'hAB80_0000);
+    words.push_back({24'h0, s.stencil_clear});
+    if (m_surface.valid) begin
+      clr = '0;
+      clr.op = CLR_OP_SURFACE;
+      expect_clr(clr);
+    end
+    expect_surface(s, 1'b0);
+  endfunction
+
+  // Pairs of draws whose contexts become free to retire in the same clock.
+  // The single tile of the first draw of a pair is released only with the end
+  // of draw of the second, whose own tiles are released before it. Each draw
+  // has a query slot of its own, so each retired count is checked alone.
+  task automatic directed_paired_retire();
+    logic [31:0] words[$];
+    clr_cmd_t clr;
+    int unsigned pairs_before, ready_before;
+    pairs_before = pair_releases;
+    ready_before = two_ready;
+    for (int s = 0; s < NumQuerySlots; s++) if (m_qactive[s]) model_query_end(3'(s), words);
+    model_surface(words);
+    for (int p = 0; p < NumPairs; p++) begin
+      draw_id_t first_id, second_id;
+      first_id  = draw_id_t'(210 + 2 * p);
+      second_id = draw_id_t'(211 + 2 * p);
+      model_query_begin(3'(2 * p), words);
+      hold_draw[draw_seq] = 1'b1;
+      add_draw(first_id, 1'b0, 1'b0, 1);
+      words.push_back({OP_DRAW_BEGIN, 16'h0, first_id});
+      model_query_end(3'(2 * p), words);
+      model_query_begin(3'(2 * p + 1), words);
+      add_draw(second_id, 1'b0, 1'b0, 2);
+      words.push_back({OP_DRAW_BEGIN, 16'h0, second_id});
+      model_query_end(3'(2 * p + 1), words);
+    end
+    clr = '0;
+    clr.op = CLR_OP_FLUSH;
+    expect_clr(clr);
+    m_fence = 32'hFACE_0002;
+    m_irq[IrqFence] = 1'b1;
+    words.push_back({OP_FLUSH, 24'h0});
+    words.push_back(32'hFACE_0002);
+    pair_mode = 1'b1;
+    release_delay_max = 3;
+    push_words(words);
+    sync_and_check();
+    pair_mode = 1'b0;
+    release_delay_max = 40;
+    $display("paired retire: %0d paired releases, %0d clocks with two contexts ready",
+             pair_releases - pairs_before, two_ready - ready_before);
+    if (two_ready == ready_before) fail("no two contexts became ready in the same clock");
+  endtask
+
   // With the decoder held by quiesce the FIFO count is exact.
   task automatic directed_overflow();
     logic [31:0] data;
@@ -1258,6 +1376,9 @@ module tb_cz_cmd;
     wait_query_slot = 0;
     wait_same_draw = 0;
     draw_flags_seen = 4'b0000;
+    pair_mode = 1'b0;
+    pair_releases = 0;
+    two_ready = 0;
     perf_on = 1'b0;
     m_pwr = 16'($urandom);
     pwr_status_i = m_pwr;
@@ -1304,6 +1425,7 @@ module tb_cz_cmd;
       if (b == 3) directed_tile_wait();
       if (b == 6) directed_overflow();
       if (b == 8) directed_all_contexts();
+      if (b == 12) directed_paired_retire();
       if (b == 10 || b == 17) begin
         reset_in_traffic();
         perf_on = 1'b1;
