@@ -55,8 +55,9 @@ test-top:
 	$(PYTHON) scripts/regress.py --jobs $(JOBS) --build $(BUILD) --coverage --kind top dv/regress.list
 
 # COVERAGE
-# Line and branch coverage of rtl/ over the last make test, exclusions in
-# dv/coverage_waivers.txt, and the test plan's cover points in dv/cover_points.list.
+# Line and branch coverage of rtl/ over the last make test, the RTL's cover
+# properties, and the test plan's cover points in dv/cover_points.list.
+# Exclusions are in dv/coverage_waivers.txt.
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	set -o pipefail; $(PYTHON) scripts/coverage.py --build $(BUILD) dv/regress.list \

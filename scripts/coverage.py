@@ -18,14 +18,19 @@ import regress  # noqa: E402
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 COVER_LINE = re.compile(r"^COVER\s+(?!POINTS\s)(\S+)\s+(\d+)\s*$", re.M)
 COVER_DONE = re.compile(r"^COVER POINTS\s+(\d+)\s*$", re.M)
+# A cover property of the RTL, as the assertion macro names it
+RTL_COVER = re.compile(r"`CZ_COVER\s*\(\s*(\w+)\s*,")
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.S)
 
 
 def parse_dat(path):
-    """Points of a verilator_coverage data file, summed over instances."""
+    """Points of a verilator_coverage data file, summed over instances, and the
+    lines that could not be read."""
     points = collections.Counter()
+    problems = []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, start=1):
+            if line.startswith("#") or not line.strip():
                 continue
             body, _, count = line.rstrip("\n").rpartition("' ")
             fields = {}
@@ -33,11 +38,35 @@ def parse_dat(path):
                 if "\x02" in item:
                     key, value = item.split("\x02", 1)
                     fields[key] = value
-            key = (os.path.normpath(fields.get("f", "")), int(fields.get("l", 0)),
-                   fields.get("n", ""), fields.get("t", ""), fields.get("o", ""),
-                   fields.get("S", ""), fields.get("h", "") if fields.get("t") == "user" else "")
+            if not line.startswith("C '") or not count.isdigit() \
+                    or not fields.get("f") or not fields.get("l", "").isdigit() \
+                    or not fields.get("t") \
+                    or (fields["t"] == "user" and not (fields.get("o") and fields.get("h"))):
+                problems.append(f"{path}:{number}: cannot read coverage point")
+                continue
+            key = (os.path.normpath(fields["f"]), int(fields["l"]),
+                   fields.get("n", ""), fields["t"], fields.get("o", ""),
+                   fields.get("S", ""), fields["h"] if fields["t"] == "user" else "")
             points[key] += int(count)
-    return points
+    return points, problems
+
+
+def source_covers(root="rtl"):
+    """Cover properties written in the RTL sources, as (file, name) to their lines."""
+    found = collections.defaultdict(list)
+    for path in sorted(glob.glob(os.path.join(root, "**", "*.sv"), recursive=True)
+                       + glob.glob(os.path.join(root, "**", "*.svh"), recursive=True)):
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+        # Comments are blanked with their line breaks kept, so lines still count
+        text = COMMENT.sub(lambda m: re.sub(r"[^\n]", " ", m.group(0)), text)
+        for match in RTL_COVER.finditer(text):
+            line = text.count("\n", 0, match.start()) + 1
+            if text[text.rfind("\n", 0, match.start()) + 1:match.start()].lstrip() \
+                    .startswith("`define"):
+                continue
+            found[(os.path.normpath(path), match.group(1))].append(line)
+    return found
 
 
 def span(text, line):
@@ -49,7 +78,8 @@ def span(text, line):
 
 
 def read_waivers(path):
-    """Lines 'file:line', 'file:first-last' or 'file:*', or 'cover NAME', then '|' and a reason."""
+    """Lines 'file:line', 'file:first-last' or 'file:*', 'cover NAME' or
+    'property file:NAME', then '|' and a reason."""
     waivers = []
     problems = []
     with open(path) as handle:
@@ -65,6 +95,15 @@ def read_waivers(path):
             if what.startswith("cover "):
                 waivers.append({"kind": "cover", "name": what.split()[1], "reason": reason,
                                 "used": False, "where": f"{path}:{number}"})
+                continue
+            if what.startswith("property "):
+                match = re.fullmatch(r"property\s+(\S+):(\w+)", what)
+                if not match:
+                    problems.append(f"{path}:{number}: cannot read '{what}'")
+                    continue
+                waivers.append({"kind": "property", "file": os.path.normpath(match.group(1)),
+                                "name": match.group(2), "reason": reason, "used": False,
+                                "where": f"{path}:{number}"})
                 continue
             match = re.fullmatch(r"(\S+):(\*|(\d+)(?:-(\d+))?)", what)
             if not match:
@@ -150,7 +189,15 @@ def main():
         if code != 0:
             print(f"coverage: verilator_coverage {tool_args[0]} failed with {code}")
             return 1
-    points = parse_dat(merged)
+    points, problems = parse_dat(merged)
+    if problems:
+        print("\n".join(problems[:20]))
+        print(f"coverage: {len(problems)} lines of {os.path.relpath(merged, ROOT)} "
+              "could not be read")
+        return 1
+    if not points:
+        print(f"coverage: no points in {os.path.relpath(merged, ROOT)}")
+        return 1
 
     # WAIVERS
     waivers, problems = read_waivers(args.waivers)
@@ -223,12 +270,60 @@ def main():
             print(f"note: waiver at {waiver['where']} matches no uncovered line")
 
     # RTL COVER PROPERTIES
-    # Reported, not gated: they name design events, not test plan items.
-    cover_hit = sum(1 for c in covers if c[3] > 0)
-    print(f"RTL cover properties hit: {cover_hit} of {len(covers)}")
-    for hier, path, line, count in sorted(covers):
-        if count == 0:
-            print(f"  not hit: {hier} ({path}:{line})")
+    # A property counts as hit when any instance in any bench hit it, so the
+    # counts are merged by file, line and name. Verilator names a property
+    # inside a generate block after the block, and the name is its last part.
+    # A property the RTL sources hold and no bench built is not hit either.
+    properties = {}
+    for hier, path, line, count in covers:
+        name = hier.rsplit(".", 1)[-1].split("__DOT__")[-1]
+        entry = properties.setdefault((path, line, name), {"count": 0, "benches": set(),
+                                                           "instances": 0})
+        entry["count"] += count
+        entry["benches"].add(hier.split(".", 1)[0])
+        entry["instances"] += 1
+    written = source_covers()
+    if not written:
+        failures.append("no cover property found in the RTL sources")
+    if not properties:
+        failures.append("no RTL cover property in the coverage data")
+    for (path, name), lines in written.items():
+        built = {line for (p, line, n) in properties if (p, n) == (path, name)}
+        if not built:
+            for line in lines:
+                properties[(path, line, name)] = {"count": 0, "benches": set(), "instances": 0}
+        elif len(built) < len(lines):
+            failures.append(f"cannot tell which of the {len(lines)} cover properties {name} in "
+                            f"{path} the data holds")
+    property_waivers = {(w["file"], w["name"]): w for w in waivers if w["kind"] == "property"}
+    unhit = []
+    waived_properties = []
+    for (path, line, name), entry in sorted(properties.items()):
+        if entry["count"] > 0:
+            continue
+        waiver = property_waivers.get((path, name))
+        where = f"{path}:{line}"
+        if waiver:
+            waiver["used"] = True
+            waived_properties.append(f"  waived  {where:40} {name:32} {waiver['reason']}")
+            continue
+        seen = (f"{entry['instances']} instances in {len(entry['benches'])} benches"
+                if entry["instances"] else "in no bench's build")
+        unhit.append(f"  UNHIT   {where:40} {name:32} {seen}")
+    hit = sum(1 for entry in properties.values() if entry["count"] > 0)
+    print(f"RTL cover properties, merged over instances: {hit} hit, {len(waived_properties)} "
+          f"waived, {len(unhit)} unhit, of {len(properties)} ({len(covers)} instances)")
+    for text in waived_properties + unhit:
+        print(text)
+    print(f"METRIC rtl_cover_properties_unhit {len(unhit)}")
+    if unhit:
+        failures.append(f"{len(unhit)} RTL cover properties hit in no bench and not waived")
+    for waiver in property_waivers.values():
+        key = (waiver["file"], waiver["name"])
+        if not any((path, name) == key for path, _, name in properties):
+            failures.append(f"waiver at {waiver['where']} names no cover property of the RTL")
+        elif not waiver["used"]:
+            print(f"note: waiver at {waiver['where']} names a cover property that was hit")
 
     # TEST PLAN COVER POINTS
     wanted = read_points(args.points)
