@@ -572,13 +572,25 @@ writes one coverage file per test. ``make coverage`` merges them with
 ``verilator_coverage`` and counts the RTL under ``rtl/`` only, unit and
 top-level tests together. A line is covered when a block that holds it ran,
 and a branch is one arm of an ``if``, ``else``, ``case`` item or ``?:``. The
-target fails when lines or branches stay below 90 %, when a test of the list
-left no coverage file, or when a cover point of ``dv/cover_points.list`` was
-not hit and has no waiver. The design's own cover properties are listed with
-their counts but do not fail the target.
+target fails when any of the following holds:
 
-Exclusions are kept in ``dv/coverage_waivers.txt``, one line, line range or
-cover point per entry with its reason. An excluded line leaves both counts.
+- lines or branches stay below 90 %
+- a test of the list left no coverage file, or the merged data has a line
+  that cannot be read
+- a cover point of ``dv/cover_points.list`` was not hit and has no waiver
+- a cover property of the RTL (``CZ_COVER``) was hit in no bench and has no waiver
+- the data or the RTL sources hold no cover property at all
+
+A cover property is counted once per source file and line, with the hits of
+every instance in every bench added, so a module placed eight times is hit
+when any one of its instances is. The RTL sources are searched for
+``CZ_COVER`` as well, so a property that no bench builds counts as not hit.
+Every property left unhit is listed with its file and line.
+
+Exclusions are kept in ``dv/coverage_waivers.txt``, one line, line range,
+cover point or cover property per entry with its reason. An excluded line
+leaves both counts, and a cover property is named by its file and name
+(``property rtl/cmd/cz_cmd_ctx.sv:ctx_cover_all_busy``).
 The uncovered lines and branches of the last run are written to
 ``build/coverage/uncovered.txt``, and an annotated merge to
 ``build/coverage/merged.info``.
@@ -606,15 +618,26 @@ every source line. Continuous assignments without ``?:`` have no point.
      - every one, or waived with a reason
      - 155 of 155 hit, none waived, none missed
      - ``make coverage``
+   * - RTL cover properties hit, every instance in every bench merged
+     - every one, or waived with a reason
+     - 105 of 112 hit, none waived, 7 not hit
+     - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 104
-entries of the list passed.
+The line, branch and cover point figures come from one ``.ci/run`` on a clean
+checkout, in which all 104 entries of the list passed. The cover property
+figure comes from ``make test JOBS=2`` (all 104 entries passed) and ``make
+coverage`` on a later checkout, which gave the same line, branch and cover
+point figures.
 ``scene_small`` and ``scene_window`` run on a build without coverage (they are
 marked ``nocoverage`` in the list), because with coverage the codec traffic of
 ``scene_small`` makes it about 20 times slower, so their lines are not in the
-figures. Their test plan cover points are still counted. No line, branch or
-cover point is excluded. The design's own cover properties that no test hits
-are listed by ``make coverage`` (33 of 232 in that run) and do not fail it.
+figures. Their test plan cover points are still counted. No line, branch,
+cover point or cover property is excluded. The seven cover properties not hit
+fail ``make coverage``. One of them, ``apb_cover_two_errors``, names an event
+that the proof under "Command error proofs" excludes. No test reaches the
+other six yet (``tw_failed_read``, ``visit_records_full``,
+``ext_beside_fill``, ``ext_passed_over``, ``evict_partial`` and
+``history_fence_wait``).
 
 Status
 ------
@@ -1352,6 +1375,28 @@ range equal to the bounds and a single value against a single-value entry.
 Each of these tiles must get the row's answer from both the RTL and the model,
 26 rows in D24 and 57 in D32F under every function (208 and 456 tiles,
 ``make test-unit``).
+
+Command error proofs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/cmd/cz_cmd_errors.sby`` connects the register file, the command
+FIFO and the decoder of the command front end as ``cz_cmd`` does, with every
+other input free. The APB requester is free except for the protocol rule that
+an access phase follows a setup phase, so CMD_PUSH writes are at least two
+clocks apart.
+
+* The FIFO never holds more than 64 words.
+* A push into a full FIFO never falls in the clock of a decoder error.
+
+The decoder reports an error two clocks after it pops the last word of the
+command. A push that finds the FIFO full in that clock needs another push in
+the clock before it to refill the popped word, and that clock is its own setup
+phase. ``errors`` proves both properties by k-induction at depth 4 with
+``smtbmc bitwuzla``, and ``cover`` reaches a push taken in the clock of a
+decoder error at step 5. The two tasks took 1 s and 2 s. On a copy without
+the setup-phase assumption the induction step failed on the second property.
+The RTL cover property ``apb_cover_two_errors`` names the excluded event, so
+no bench can hit it.
 
 
 Mutants

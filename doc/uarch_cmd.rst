@@ -174,5 +174,5 @@ With the fixed seed the test (``unit/cmd`` of ``make test-unit``) runs about
 73,000 clocks and passes. It sends 1,325 random commands, of which 288 are
 malformed, 1,599 tiles, 267 clear requests and 69 query writes, with two
 resets, and performs 13,891 checks. Two contexts become free to retire in the
-same clock four times. It was run with Verilator 5.052 only.
-Coverage was not measured.
+same clock four times, and its coverage file counts four hits of
+``ctx_cover_two_done``. It was run with Verilator 5.052 only.
