@@ -632,12 +632,10 @@ point figures.
 marked ``nocoverage`` in the list), because with coverage the codec traffic of
 ``scene_small`` makes it about 20 times slower, so their lines are not in the
 figures. Their test plan cover points are still counted. No line, branch,
-cover point or cover property is excluded. The seven cover properties not hit
-fail ``make coverage``. One of them, ``apb_cover_two_errors``, names an event
-that the proof under "Command error proofs" excludes. No test reaches the
-other six yet (``tw_failed_read``, ``visit_records_full``,
-``ext_beside_fill``, ``ext_passed_over``, ``evict_partial`` and
-``history_fence_wait``).
+cover point or cover property is excluded. The six cover properties not hit
+fail ``make coverage``, because no test reaches them yet
+(``tw_failed_read``, ``visit_records_full``, ``ext_beside_fill``,
+``ext_passed_over``, ``evict_partial`` and ``history_fence_wait``).
 
 Status
 ------
@@ -1395,8 +1393,8 @@ phase. ``errors`` proves both properties by k-induction at depth 4 with
 ``smtbmc bitwuzla``, and ``cover`` reaches a push taken in the clock of a
 decoder error at step 5. The two tasks took 1 s and 2 s. On a copy without
 the setup-phase assumption the induction step failed on the second property.
-The RTL cover property ``apb_cover_two_errors`` names the excluded event, so
-no bench can hit it.
+The register file carries the second property as the assertion
+``apb_errors_apart``, and counts one command error per clock.
 
 
 Mutants

@@ -101,9 +101,10 @@ Where the contract leaves a choice we took the following.
 - Error priority is unknown opcode, then reserved bits, then missing surface,
   then field ranges, then unsupported (RESUMMARIZE only). A range check against
   no surface has no meaning, so the missing surface is reported first.
-- An overflow records the top byte of the dropped word as the opcode. When a
-  decoder error and an overflow fall in one clock, both are counted and the
-  decoder error is kept as the first.
+- An overflow records opcode 0. A decoder error comes two clocks after the
+  pop of its command's last word and APB pushes are two clocks apart, so an
+  overflow never falls in the clock of a decoder error (``apb_errors_apart``,
+  proved in the test plan's "Command error proofs").
 - Clearing IRQ_STATUS[2] clears CMD_ERR_INFO to zero. An event in the clock of
   a clear of its status bit is kept.
 - Depth values of SET_DEPTH_STATE are stored raw and canonicalized when

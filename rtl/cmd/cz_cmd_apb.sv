@@ -134,8 +134,9 @@ module cz_cmd_apb
   assign fence_d = fence_valid_i ? fence_value_i : fence_q;
 
   // COMMAND ERROR CAPTURE
-  // A decoder error and an overflow can land in one cycle, so both are counted
-  // and the decoder error is kept as the first.
+  // A decoder error follows the pop of its command's last word by two clocks,
+  // and APB pushes are two clocks apart, so an overflow never lands in the
+  // clock of a decoder error.
   always_comb begin
     cmd_info_d = cmd_info_q;
     if (irq_clear[IrqCmdErr]) cmd_info_d = '0;
@@ -143,10 +144,10 @@ module cz_cmd_apb
       if (cmd_err_valid_i) begin
         cmd_info_d = '{valid: 1'b1, opcode: cmd_err_opcode_i, code: cmd_err_code_i};
       end else if (overflow) begin
-        cmd_info_d = '{valid: 1'b1, opcode: apb_pwdata_i[31:24], code: CERR_OVERFLOW};
+        cmd_info_d = '{valid: 1'b1, opcode: '0, code: CERR_OVERFLOW};
       end
     end
-    cmd_err_count_d = cmd_err_count_q + ApbDataWidth'(cmd_err_valid_i) + ApbDataWidth'(overflow);
+    cmd_err_count_d = cmd_err_count_q + ApbDataWidth'(cmd_err_valid_i || overflow);
   end
 
   // AXI ERROR CAPTURE
@@ -235,6 +236,6 @@ module cz_cmd_apb
   `CZ_ASSERT(apb_overflow_is_error, overflow |-> apb_pslverr_o)
   `CZ_ASSERT(apb_perf_index_range, perf_hit |-> 32'(perf_index) < NumPerf)
   `CZ_COVER(apb_cover_overflow, overflow)
-  `CZ_COVER(apb_cover_two_errors, overflow && cmd_err_valid_i)
+  `CZ_ASSERT(apb_errors_apart, !(overflow && cmd_err_valid_i))
 
 endmodule

@@ -1312,7 +1312,7 @@ module tb_cz_cmd;
     if (data[3:1] !== 3'b110) fail($sformatf("STATUS %h with a full FIFO", data));
     dropped = {8'($urandom_range(0, 255)), 24'($urandom)};
     check_write(RegCmdPush, dropped, 1'b1, "CMD_PUSH into a full FIFO");
-    expect_error(dropped[31:24], CERR_OVERFLOW);
+    expect_error(8'h00, CERR_OVERFLOW);
     err_cmds--;
     repeat (20) @(posedge clk_i);
     check_read(RegCmdSpace, 0, "CMD_SPACE while quiesced");
