@@ -309,6 +309,16 @@ Tests
        every quad returned with the result port stalled, then late and early
        draws with the shader request port stalled for 3,000 cycles
      - Full scoreboard, full return buffer, ``sh_ret_ready_o`` always high
+   * - ``sb_visit_records``
+     - Late Z draws in which every tile visit is one packet covering part of
+       one quad, with the shader holding every return: 256 distinct tiles in
+       one draw at 1x D24 (128 x 128), then 64 tiles in four draws at 4x D32F
+       (64 x 64), each followed by 16 more visits. The shader must hold 256
+       quads of 256 tile visits with 256 requests taken, and after the
+       returns (1 to 200 cycles, discards) the pass masks, the quad order and
+       the image after DECOMPRESS are checked
+     - Every scoreboard visit record in use (``visit_records_full``), visits
+       waiting for a record
    * - ``reset_with_quads``
      - Three resets with late quads in a slow shader (one with results backed
        up, one exporting), each followed by an APB read on the edge where
@@ -615,6 +625,21 @@ marked ``nocoverage`` in the list), because with coverage the codec traffic of
 figures. Their test plan cover points are still counted. No line, branch or
 cover point is excluded. The design's own cover properties that no test hits
 are listed by ``make coverage`` (33 of 232 in that run) and do not fail it.
+
+``sb_visit_records`` was added after that run to reach the scoreboard's
+``visit_records_full``. The tile cache history's ``history_fence_wait`` is hit
+by no bench, and we know of no legal stimulus that reaches it. It needs a
+maintenance request while a lookup is between the metadata cache and the
+reservation stage. The whole-surface commands and the Q-channel drain request
+maintenance only after every context has retired, and no tile is taken until
+the command is done, so no lookup is in flight at the top level. In the unit
+testbench a lookup is counted when its reservation is offered, and a lookup in
+flight would have to reach the output register while the request waits, which
+``own_maint_alone`` forbids. We ran a copy of that testbench that requested
+maintenance while a reservation waited in the stage for an evicting tag. The
+property was hit for 10 cycles, and when the reservation left the stage, in
+the clock the maintenance was taken, ``own_maint_alone`` and the design's
+``maint_unpinned`` failed.
 
 Status
 ------

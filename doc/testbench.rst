@@ -196,7 +196,8 @@ Each return taken by the block is put into ``env.shader_returns`` with its
 request, and the model flow hands it to the reference model. The shader model
 also counts requests, returns, the cycles of the first and last of each, the
 largest number of quads held, and the cycles in which a request waited on a
-low ready.
+low ready. It can also count the tiles of distinct draws among the quads it
+holds, which is the number of tile visits with a quad at the shader.
 
 Environment API
 ---------------

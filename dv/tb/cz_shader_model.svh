@@ -58,6 +58,18 @@ class cz_shader_model;
     return held.size();
   endfunction
 
+  // Distinct tiles of each draw among the held quads. A quad position divided
+  // by four is its tile.
+  function int unsigned held_tiles();
+    bit seen[longint];
+    shader_req_t request;
+    foreach (held[i]) begin
+      request = held[i].request;
+      seen[{request.draw_id, request.layer, request.quad_x>>2, request.quad_y>>2}] = 1'b1;
+    end
+    return seen.num();
+  endfunction
+
   function void clear_statistics();
     requests_taken = 0;
     returns_taken = 0;

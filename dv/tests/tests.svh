@@ -44,6 +44,7 @@
 `include "test_converted_behind_late.svh"
 `include "test_depth_export.svh"
 `include "test_sb_full.svh"
+`include "test_sb_visit_records.svh"
 `include "test_reset_with_quads.svh"
 `include "test_random_late_mix.svh"
 `include "test_late_rate.svh"
