@@ -626,20 +626,20 @@ figures. Their test plan cover points are still counted. No line, branch or
 cover point is excluded. The design's own cover properties that no test hits
 are listed by ``make coverage`` (33 of 232 in that run) and do not fail it.
 
-``sb_visit_records`` was added after that run to reach the scoreboard's
-``visit_records_full``. The tile cache history's ``history_fence_wait`` is hit
-by no bench, and we know of no legal stimulus that reaches it. It needs a
-maintenance request while a lookup is between the metadata cache and the
-reservation stage. The whole-surface commands and the Q-channel drain request
-maintenance only after every context has retired, and no tile is taken until
-the command is done, so no lookup is in flight at the top level. In the unit
-testbench a lookup is counted when its reservation is offered, and a lookup in
-flight would have to reach the output register while the request waits, which
-``own_maint_alone`` forbids. We ran a copy of that testbench that requested
-maintenance while a reservation waited in the stage for an evicting tag. The
-property was hit for 10 cycles, and when the reservation left the stage, in
-the clock the maintenance was taken, ``own_maint_alone`` and the design's
-``maint_unpinned`` failed.
+``sb_visit_records`` and a phase of the scoreboard unit testbench were added
+after that run to reach the scoreboard's ``visit_records_full``. The tile
+cache history's ``history_fence_wait`` is hit by no bench, and we know of no
+legal stimulus that reaches it. It needs a maintenance request while a lookup
+is between the metadata cache and the reservation stage. The whole-surface
+commands and the Q-channel drain request maintenance only after every context
+has retired, and no tile is taken until the command is done, so no lookup is
+in flight at the top level. In the unit testbench a lookup is counted when its
+reservation is offered, and a lookup in flight would have to reach the output
+register while the request waits, which ``own_maint_alone`` forbids. We ran a
+copy of that testbench that requested maintenance while a reservation waited
+in the stage for an evicting tag. The property was hit for 10 cycles, and when
+the reservation left the stage, in the clock the maintenance was taken,
+``own_maint_alone`` and the design's ``maint_unpinned`` failed.
 
 Status
 ------
@@ -793,6 +793,9 @@ layout runs on the same machine.
      - 1
      - Pass
    * - ``sb_full``
+     - 1
+     - Pass
+   * - ``sb_visit_records``
      - 1
      - Pass
    * - ``reset_with_quads``

@@ -617,9 +617,11 @@ Verification
 The unit testbench (``tb_cz_sb``, run by ``make test`` as ``unit/sb``) drives
 random visits on a few hot tiles in every MSAA mode and both formats, with an
 out-of-order shader of random latency and backpressure, random discards,
-backpressure on the output, a full scoreboard with the shader stalled, and a
-reset in mid-traffic followed by traffic from the first cycle. Its checker
-is written from the specification and checks:
+backpressure on the output, a full scoreboard with the shader stalled, 256
+visits of one late quad each with the shader stalled, so that every visit
+record is in use and later visits wait for one, and a reset in mid-traffic
+followed by traffic from the first cycle. Its checker is written from the
+specification and checks:
 
 - per quad position, the packet order of everything that leaves on ``out_o``,
   and the packet order of early requests;

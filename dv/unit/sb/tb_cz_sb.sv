@@ -1080,6 +1080,37 @@ module tb_cz_sb;
         qk_depart[stream_last*8] - qk_depart[waiting*8]);
   endtask
 
+  // One late quad per visit with the shader stalled, so every visit record is
+  // in use, and more visits wait behind them for a record
+  task automatic run_visit_records();
+    longint start;
+    bit held_visit[int];
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+    @(negedge clk);
+    surface.msaa = MSAA_2X;
+    shader_hold  = 1'b1;
+    for (int k = 0; k < NumTags + 8; k++) begin
+      smask_t lanes, cov;
+      lanes = quad_lanes($urandom_range(0, quads_per_pkt() - 1));
+      do cov = lanes & random_coverage(); while (cov == '0);
+      void'(case_packet(4 + k % 2, $urandom_range(0, pkt_slots() - 1), cov, 1'b1, k % NumTiles));
+    end
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (300) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    foreach (pool[n]) held_visit[pk_visit[pool[n].qk/8]] = 1'b1;
+    if (held_visit.num() != NumTags)
+      fail($sformatf("held quads belong to %0d visits, not %0d", held_visit.num(), NumTags));
+    shader_hold = 1'b0;
+    wait_drained("visit_records");
+    $display("tb_cz_sb: every visit record in use, cycle %0d", cycle);
+  endtask
+
   initial begin
     real late_rate_4x, late_rate_1x, early_rate_4x, early_rate_1x;
     int hold_cycles;
@@ -1214,6 +1245,9 @@ module tb_cz_sb;
     measure("rate_late_1x", MSAA_1X, 1'b1, 300, late_rate_1x);
     measure("rate_early_4x", MSAA_4X, 1'b0, 600, early_rate_4x);
     measure("rate_early_1x", MSAA_1X, 1'b0, 600, early_rate_1x);
+
+    // every visit record in use
+    run_visit_records();
 
     $display("tb_cz_sb: %0d packets, %0d quads, %0d converted packets, %0d discarded quads",
              stat_packets, stat_quads, stat_converted, stat_discarded);
