@@ -164,6 +164,7 @@ module tb_cz_tile_cache;
   int p_nofill = 15;
   int p_err = 2;
   int p_nowrite = 25;
+  int p_plane = 40;  // reservations whose writes put every lane on the tile's plane
   int rd_lat_min = 5;
   int rd_lat_max = 60;
   int rdy_pct = 85;
@@ -201,6 +202,7 @@ module tb_cz_tile_cache;
   longint n_nofill = 0;
   longint n_maint = 0;
   longint n_bounds = 0;
+  longint n_partial_updates = 0;  // updates that write some blocks but not all
   longint n_setup[4] = '{0, 0, 0, 0};
   longint n_state[4] = '{0, 0, 0, 0};
 
@@ -491,7 +493,7 @@ module tb_cz_tile_cache;
     r.slot = int'(rsvd.slot);
     r.sten = e.sten;
     r.nofill = e.nofill;
-    r.plane = ($urandom_range(0, 99) < 40);
+    r.plane = ($urandom_range(0, 99) < p_plane);
     r.outstanding = 0;
     b = 2 * m;
     if (e.nofill != '0) begin
@@ -790,6 +792,7 @@ module tb_cz_tile_cache;
              "tile %0d bounds %h..%h do not bracket %h..%h", t, evict.zmin, evict.zmax, elo, ehi));
     end
 
+    if (evict.block_mask != '0 && evict.block_mask != 4'((1 << m) - 1)) n_partial_updates++;
     for (int s = 0; s < m; s++) begin
       if (evict.block_mask[s]) begin
         logic [31:0] w[64];
@@ -934,6 +937,13 @@ module tb_cz_tile_cache;
   longint n_dec_state[4] = '{0, 0, 0, 0};
   longint n_dec_with_fill = 0;
 
+  // A request that has been passed over this many times goes ahead of the
+  // fill blocks. A pass counts only while the request has a result place.
+  localparam int DecPassLimit = 8;
+  int dec_passes = 0;
+  longint n_dec_beside_fill = 0;  // taken while a fill block was offered
+  longint n_dec_passed_limit = 0;  // passed over up to the limit
+
   function automatic void make_decode();
     cz_ddpcm_model::value_t block  [];
     cz_ddpcm_model::value_t decoded[];
@@ -985,7 +995,24 @@ module tb_cz_tile_cache;
 
   function automatic bit sample_decode();
     bit progress;
+    bit fill_offered;
+    bit fill_taken;
     progress = 1'b0;
+
+    // Arbitration against the fill blocks at the decoder input
+    fill_offered = dut.u_fill.u_decoder.fill_valid_i;
+    fill_taken = fill_offered && dut.u_fill.u_decoder.fill_ready_o;
+    if (dec_req_valid && dec_req_ready) begin
+      if (fill_offered) n_dec_beside_fill++;
+      dec_passes = 0;
+    end else if (dec_req_valid && fill_taken &&
+                 dec_exp_q.size() < cz_tile_pkg::DecResultDepth) begin
+      dec_passes++;
+      if (dec_passes == DecPassLimit) n_dec_passed_limit++;
+      if (dec_passes > DecPassLimit)
+        fail($sformatf("clear-engine request passed over %0d times", dec_passes));
+    end
+
     if (dec_req_valid && dec_req_ready) begin
       dec_exp_q.push_back(dec_next);
       dec_taken = 1'b1;
@@ -1451,12 +1478,108 @@ module tb_cz_tile_cache;
     run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
   endtask
 
+  // Misses of 4x tiles whose blocks are all stored compressed, so every fill
+  // sends four blocks to the decoder, while the clear-engine port always
+  // requests. The write channel slows in short stretches, so gathers hold
+  // fill blocks at the decoder and the staging buffers fill up behind it. The
+  // clear engine's results stall in some stretches, so its requests also wait
+  // for a result place.
+  task automatic shared_decoder_phase(int n_tiles, int phase);
+    p_reject = 0;
+    p_eod = 0;
+    p_nofill = 0;
+    p_err = 0;
+    p_nowrite = 0;
+    rd_lat_min = 1;
+    rd_lat_max = 4;
+    pk_min = 2;
+    pk_extra = 6;
+    p_dec = 100;
+    setup_surface(4, 1'b1, n_tiles, phase);
+    for (int t = 0; t < tiles; t++)
+      for (int s = 0; s < m; s++) store_block(t, s, $urandom_range(0, 1));
+    repeat (2) step();
+    seq_tiles = 1'b1;
+    seq_next = 0;
+    gen_on = 1'b1;
+    gen_left = 4 * n_tiles;
+    while (gen_left > 0) begin
+      dec_rdy_pct = ($urandom_range(0, 99) < 20) ? 0 : 100;
+      wr_rdy_pct  = ($urandom_range(0, 99) < 50) ? 20 : 100;
+      repeat ($urandom_range(5, 40)) step();
+    end
+    gen_on = 1'b0;
+    seq_tiles = 1'b0;
+    dec_rdy_pct = 70;
+    wr_rdy_pct = 85;
+
+    // Maintenance waits for every clear-engine block in the decoder, so the
+    // port goes quiet first, as it is in the system during maintenance
+    p_dec = 0;
+    while (dec_req_valid || dec_exp_q.size() > 0) step();
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+    $display(
+        "phase %0d: 4x shared decoder over %0d tiles: %0d clear-engine requests, %0d taken beside a fill block, %0d passed over %0d times",
+        phase, n_tiles, n_dec_req, n_dec_beside_fill, n_dec_passed_limit, DecPassLimit);
+  endtask
+
+  // Failed fills that the datapath reads and never writes, so only the blocks
+  // with a failed chunk are dirty and write-backs write part of a tile. Each
+  // reservation reads most packets, which defines the failed samples before
+  // the write-back is checked.
+  task automatic partial_writeback_phase(int mm, int n_tiles, int phase);
+    longint read_errors_before, partial_before;
+    read_errors_before = n_errs;
+    partial_before = n_partial_updates;
+    p_reject = 0;
+    p_eod = 0;
+    p_nofill = 0;
+    p_err = 40;
+    p_nowrite = 100;
+    p_plane = 0;
+    p_stencil = 50;
+    pk_min = 2 * mm;
+    pk_extra = 2 * mm;
+    setup_surface(mm, 1'b0, n_tiles, phase);
+    repeat (2) step();
+    seq_tiles = 1'b1;
+    seq_next  = 0;
+    traffic(3 * n_tiles);
+    seq_tiles = 1'b0;
+    run_maint(MAINT_FLUSH, PLANE_BOTH);
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+    $display(
+        "phase %0d: %0dx failed fills left unwritten over %0d tiles: read errors %0d, partial updates %0d",
+        phase, mm, n_tiles, n_errs - read_errors_before, n_partial_updates - partial_before);
+  endtask
+
+  // One phase alone, chosen by +PHASE
+  task automatic focus_phase(string name);
+    case (name)
+      "shared_decoder": begin
+        shared_decoder_phase(120, 7);
+        if (n_dec_beside_fill == 0 || n_dec_passed_limit == 0)
+          fail("no clear-engine request taken beside a fill block or passed over to the limit");
+      end
+      "partial_writeback": begin
+        partial_writeback_phase(4, 100, 8);
+        partial_writeback_phase(2, 100, 9);
+        if (n_partial_updates == 0) fail("no update wrote part of a tile");
+      end
+      default: fail($sformatf("unknown phase %s", name));
+    endcase
+    if (n_dec_res != n_dec_req || dec_exp_q.size() != 0) fail("clear-engine decodes incomplete");
+    $display("totals: reservations %0d reads %0d updates %0d read errors %0d checks %0d", n_rsv,
+             n_reads, n_evicts, n_errs, checks);
+  endtask
+
   // ===========================================================================
   // MAIN
   // ===========================================================================
   initial begin
     real r0, r1, mb, mt;
     int seed;
+    string focus;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace=%d", trace_until)) trace_until = 0;
     void'($urandom(seed));
@@ -1490,6 +1613,13 @@ module tb_cz_tile_cache;
     setup_surface(4, 1'b1, 80, 0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    if ($value$plusargs("PHASE=%s", focus)) begin
+      focus_phase(focus);
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Random traffic in every mode, few tiles so that evictions and
     // re-reservations of evicting tiles are frequent
