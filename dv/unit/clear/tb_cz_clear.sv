@@ -4,7 +4,7 @@ module tb_cz_clear;
   import cz_model_pkg::*;
 
   localparam int unsigned Seed = 11;
-  localparam longint MaxCycles = 400000;
+  localparam longint MaxCycles = 500000;
   localparam longint unsigned DepthBase = 64'h12_3000_0000;
   localparam longint unsigned StencilBase = 64'h12_3400_0000;
   localparam longint unsigned MetaBase = 64'h12_3800_0000;
@@ -152,6 +152,8 @@ module tb_cz_clear;
     int len;
     longint ready_time;
     int beat;
+    int err_first = -1;  // beats answered with an error
+    int err_last = -1;
   endclass
 
   longint cyc = 0;
@@ -163,6 +165,10 @@ module tb_cz_clear;
   int err_beat = -1;  // read beat of the command answered with an error
   int rd_beat_count = 0;  // metadata beats
   int tile_beat_count = 0;
+  int tile_burst_count = 0;
+  int tile_err_burst = -1;  // tile read burst of the command answered with an error
+  bit tile_err_all = 1'b0;  // on every beat of that burst, else on one
+  int failed_tile = -1;
 
   Burst rd_pend[$];
   Burst wr_pend[$];
@@ -260,6 +266,14 @@ module tb_cz_clear;
       burst.len = int'(rd_req.len);
       burst.ready_time = cyc + $urandom_range(lat_max, 1);
       burst.beat = 0;
+      if (burst.addr < MetaBase) begin
+        if (tile_burst_count == tile_err_burst) begin
+          burst.err_first = tile_err_all ? 0 : $urandom_range(burst.len);
+          burst.err_last = tile_err_all ? burst.len : burst.err_first;
+          failed_tile = int'((burst.addr - DepthBase) / (samples * 256));
+        end
+        tile_burst_count++;
+      end
       rd_pend.push_back(burst);
     end
 
@@ -270,7 +284,8 @@ module tb_cz_clear;
       rd_valid = 1'b1;
       for (int i = 0; i < 32; i++) rd_data.data[8*i+:8] = mem[burst.addr+32*burst.beat+i];
       rd_data.last = (burst.beat == burst.len);
-      rd_data.err  = (burst.addr >= MetaBase) && (rd_beat_count == err_beat);
+      rd_data.err  = ((burst.addr >= MetaBase) && (rd_beat_count == err_beat)) ||
+          (burst.beat >= burst.err_first && burst.beat <= burst.err_last);
       if (rd_data.err) rd_data.data = {8{32'hDEAD_BEEF}};
     end
     if (rd_valid && rd_ready) begin
@@ -374,9 +389,11 @@ module tb_cz_clear;
     tc_log.delete();
     mc_log.delete();
     upd_log.delete();
-    rd_beat_count   = 0;
-    tile_beat_count = 0;
-    wr_beat_count   = 0;
+    rd_beat_count    = 0;
+    tile_beat_count  = 0;
+    tile_burst_count = 0;
+    failed_tile      = -1;
+    wr_beat_count    = 0;
     @(negedge clk);
     cmd = command;
     cmd_valid = 1'b1;
@@ -416,6 +433,22 @@ module tb_cz_clear;
     if (diffs != 0) $fatal(1, "%s: %0d bytes differ", name, diffs);
   endtask
 
+  // A tile whose read failed takes the bounds 000000 to FFFFFF. In a
+  // decompress its depth and stencil are left undefined, and a resummarize
+  // leaves both surfaces as they are.
+  task automatic model_failed_tile(int t, bit undefined);
+    logic [63:0] entry;
+    longint unsigned depth_addr = DepthBase + longint'(t) * samples * 256;
+    longint unsigned stencil_addr = StencilBase + longint'(t) * samples * 64;
+    if (undefined) begin
+      for (int i = 0; i < samples * 256; i++) expected[depth_addr+i] = mem[depth_addr+i];
+      for (int i = 0; i < samples * 64; i++) expected[stencil_addr+i] = mem[stencil_addr+i];
+    end
+    entry = read64(MetaBase + 8 * t);
+    entry[47:0] = {24'hFFFFFF, 24'h000000};
+    write64(MetaBase + 8 * t, entry);
+  endtask
+
   // Random metadata entries, depth and stencil contents over every layer,
   // plus one spare line after the metadata surface.
   task automatic init_surface();
@@ -429,6 +462,23 @@ module tb_cz_clear;
     fill_bytes(DepthBase, count * samples * 256);
     fill_bytes(StencilBase, count * samples * 64);
   endtask
+
+  // Tiles of a layer with a QUARTER or HALF block outside the failed metadata
+  // beat. A decompress reads at least one burst for each.
+  function automatic int compressed_tiles(int layer, int bad_beat);
+    int first = layer * tiles_x * tiles_y;
+    int count = 0;
+    for (int t = first; t < first + tiles_x * tiles_y; t++) begin
+      logic [63:0] entry = read64(MetaBase + 8 * t);
+      bit compressed = 1'b0;
+      if (t / 4 - first / 4 == bad_beat) continue;
+      for (int s = 0; s < samples; s++)
+      if (entry[48+2*s+:2] == BLK_QUARTER || entry[48+2*s+:2] == BLK_HALF) compressed = 1'b1;
+      count += int'(compressed);
+    end
+    if (count == 0) $fatal(1, "layer %0d has no compressed tile", layer);
+    return count;
+  endfunction
 
   // Reference of a decompress of one layer. A failed metadata beat is written
   // back whole, so its entries of a neighbouring layer become failed entries.
@@ -561,18 +611,40 @@ module tb_cz_clear;
     compare_memory("resummarize");
     $display("  resummarize of a layer: %0d cycles, %0d tile read beats", cycles, tile_beat_count);
 
-    // Decompress of the middle layer, with one metadata beat failing
+    // Again, with every beat of one tile read failing. Memory is unchanged,
+    // so the worker issues the same bursts.
+    if (tile_burst_count == 0) $fatal(1, "resummarize read no tile");
+    tile_err_burst = $urandom_range(tile_burst_count - 1);
+    tile_err_all   = 1'b1;
+    model_resummarize(layer, surface.depth_clear);
+    run(command, cycles);
+    tile_err_burst = -1;
+    if (failed_tile < 0) $fatal(1, "resummarize: the failing tile read was not issued");
+    model_failed_tile(failed_tile, 1'b0);
+    expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)},
+               "resummarize with a failed read");
+    compare_memory("resummarize with a failed read");
+    $display("  resummarize with tile %0d failing: %0d cycles", failed_tile, cycles);
+
+    // Decompress of the middle layer, with one metadata beat and one beat of
+    // a tile read failing
     first_beat = (layer * tiles_x * tiles_y) / 4;
     layer_beats = ((layer + 1) * tiles_x * tiles_y - 1) / 4 - first_beat + 1;
     err_beat = $urandom_range(layer_beats - 1);
+    tile_err_burst = $urandom_range(compressed_tiles(layer, err_beat) - 1);
+    tile_err_all = 1'b0;
     model_decompress(layer, surface.depth_clear, surface.stencil_clear, err_beat);
     command = '0;
     command.op = CLR_OP_DECOMPRESS;
     command.layer = LayerWidth'(layer);
     run(command, cycles);
     err_beat = -1;
+    tile_err_burst = -1;
+    if (failed_tile < 0) $fatal(1, "decompress: the failing tile read was not issued");
+    model_failed_tile(failed_tile, 1'b1);
     expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)}, "decompress");
     compare_memory("decompress");
+    $display("  decompress with tile %0d failing", failed_tile);
     if (rd_beat_count != layer_beats)
       $fatal(1, "decompress read %0d beats, expected %0d", rd_beat_count, layer_beats);
 
@@ -656,6 +728,7 @@ module tb_cz_clear;
     lat_max   = 60;
     run_config(256, 256, 2, MSAA_4X, 1'b0);
 
+    $display("%0d cycles in all", cyc);
     $display("TEST PASSED");
     $finish;
   end
