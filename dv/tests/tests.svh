@@ -67,3 +67,4 @@
 `include "test_decompress_reset.svh"
 `include "test_writeback_reset.svh"
 `include "test_reset_first_cycle.svh"
+`include "test_decompress_read_error.svh"
