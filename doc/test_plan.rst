@@ -458,6 +458,45 @@ Tests
        and the model checks the results and the image after DECOMPRESS
      - First transfer on every port after reset, at the earliest cycle the
        specification allows
+   * - ``decompress_read_error``
+     - Two layers of 64 x 32 at 2x D24 and 4x D32F with tiles in every block
+       state. During RESUMMARIZE one read of a tile with a stored block gets
+       SLVERR, and during DECOMPRESS one read of a tile with a QUARTER or HALF
+       block gets DECERR. After each, exactly one failed CLEAR-stream read of
+       that tile must be seen at the port, AXI_ERR_INFO, the address,
+       AXI_ERR_COUNT, IRQ_STATUS[1] and ``irq_o`` must report it, and
+       clearing IRQ_STATUS[1] must clear the information and ``irq_o``. After
+       RESUMMARIZE the tile's bounds must be 0x000000 to 0xFFFFFF with its
+       block states, stencil flag and compressed image unchanged, and every
+       other tile must have its exact bounds. After DECOMPRESS the tile is
+       undefined in the model and its bounds must be 0x000000 to 0xFFFFFF,
+       and the rest of the layer must be the exact image. The tile is then
+       drawn over with ALWAYS and both layers are checked after DECOMPRESS
+     - Failed reads of the layer walk's tile worker (``tw_failed_read``)
+
+The arbitration between fill blocks and clear-engine requests at the tile
+cache's decoder cannot be reached at the top level. DECOMPRESS and
+RESUMMARIZE wait for every earlier draw and hold every later command, so no
+fill runs during a layer walk (``decompress_interleaved`` checks this order).
+Two entries of ``dv/regress.list`` therefore run one phase of the tile cache
+unit test alone, chosen by ``+PHASE`` on the same build:
+
+- ``tile_shared_decoder`` sweeps 4x tiles with four compressed blocks each
+  while the clear-engine port requests in every free clock, with the write
+  channel and the clear-engine results stalled in short stretches. It fails
+  unless some request is taken while a fill block is offered
+  (``ext_beside_fill``) and some request is passed over eight times
+  (``ext_passed_over``), and it fails a request passed over more than eight
+  times while it has a result place.
+- ``tile_partial_writeback`` fails 40 % of the fill bursts at 4x and 2x while
+  the datapath reads most packets and writes none, so write-backs write only
+  the blocks with a failed chunk (``evict_partial``). It fails unless some
+  update writes part of a tile.
+
+Both keep every check of the unit test, that is every read word, update and
+clear-engine result against the reference, and the image after maintenance.
+The clear engine unit test also fails one tile read in a RESUMMARIZE and one
+in a DECOMPRESS of every surface (``tw_failed_read``).
 
 Metrics
 -------

@@ -210,8 +210,10 @@ Verification
 CLEAR stream memory with random latency and backpressure. For five surfaces
 (1x, 2x and 4x, D24 and D32F, tile counts that are not multiples of four, and
 one of 512 tile rows) it
-runs FLUSH, SURFACE, RESUMMARIZE, DECOMPRESS with one failed metadata beat,
-CLEAR of both planes, DECOMPRESS of the cleared layer and both plane clears.
+runs FLUSH, SURFACE, RESUMMARIZE, RESUMMARIZE again with every beat of one
+tile read failing, DECOMPRESS with one failed metadata beat and one failed beat
+of a tile read, CLEAR of both planes, DECOMPRESS of the cleared layer and both
+plane clears.
 The surfaces start with random entries, so every block state occurs, and the
 expected RAW words and bounds of QUARTER and HALF blocks come from the decoder
 of the DDPCM reference model. The testbench places a ``cz_ddpcm_dec`` behind
@@ -220,6 +222,9 @@ offered block or result offered until it is taken.
 
 It checks the maintenance sequence, the update stream, and every byte of the
 metadata, depth and stencil surfaces against its own model of the layouts.
+A tile whose read failed must have the bounds 000000 to FFFFFF. After
+RESUMMARIZE its surfaces must be unchanged, and after DECOMPRESS its depth and
+stencil are not compared.
 It also checks that every write beat has full strobes except the one holding
 the surface's last metadata entry.
 

@@ -639,6 +639,18 @@ failed fill is undefined until it is first read, and from then on it must
 keep the value read, up to memory after the write-back. The testbench
 also measures the read rate on resident slots and the miss streaming rate.
 
+Two phases run alone when ``+PHASE`` names them. In ``shared_decoder`` the
+clear-engine model requests in every free clock during a 4x sweep of tiles
+with four compressed blocks each. The write channel slows and the clear
+engine's results stall in stretches of 5 to 40 clocks, so fill blocks queue
+behind the decoder while a request waits. The run fails when a request is
+passed over more than eight times while it has a result place, and unless a
+request was taken beside an offered fill block and one was passed over eight
+times. In ``partial_writeback`` 40 % of the fill bursts fail at 4x and 2x and
+the datapath reads most packets without writing, so write-backs carry only
+the blocks with a failed chunk. That run fails unless some update writes part
+of a tile.
+
 Ownership proofs
 ----------------
 
