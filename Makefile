@@ -288,6 +288,11 @@ PNR_TOP_clear_wr := cz_clear_wr
 # percent detailed placement found no site for a hold buffer on rst_ni.
 PNR_TOP_tile_bank := cz_tile_bank
 PNR_UTIL_tile_bank := 30
+# With the platform's 2 um halo the four depth RAMs were placed in one row
+# along the top edge with 4 um between them, and global routing could not
+# take the edge pins' nets across them (overflow on M5 to M7 over the RAMs,
+# which block M1 to M4). A 10 um halo leaves channels between and beside them.
+PNR_MACRO_HALO_tile_bank := 10 10
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
@@ -296,6 +301,7 @@ PNR_RUNS += $(PNR_RUNS_REDUCED)
 # the instances, above the flow's 20. PNR_HOLD_MARGIN_<run> makes hold repair
 # aim at a positive slack in ps, while the check stays at zero.
 # PNR_MACRO_TREE_<run> gives the macros' clock pins a clock tree of their own.
+# PNR_MACRO_HALO_<run> sets the macros' halo in um, x and y, in place of 2 2.
 PNR_UTIL_DEFAULT := 45
 PNR_DENSITY_DEFAULT := 0.20
 # At 45 percent the export unit's die edge has 3,556 pin positions for its
@@ -341,7 +347,8 @@ PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))" \
 	CZ_PNR_HOLD_BUFFERS=$(or $(PNR_HOLD_BUFFERS_$(RUN)),$(PNR_HOLD_BUFFERS_DEFAULT)) \
 	CZ_PNR_HOLD_MARGIN=$(or $(PNR_HOLD_MARGIN_$(RUN)),$(PNR_HOLD_MARGIN_DEFAULT)) \
-	CZ_PNR_MACRO_TREE=$(PNR_MACRO_TREE_$(RUN))
+	CZ_PNR_MACRO_TREE=$(PNR_MACRO_TREE_$(RUN)) \
+	CZ_PNR_MACRO_HALO="$(PNR_MACRO_HALO_$(RUN))"
 
 .PHONY: pnr pnr-one pnr-sdc pnr-check
 
