@@ -186,15 +186,31 @@ front end's output FIFO, and nothing downstream waits for it.
 
 Maintenance walks push up to 256 records that no limit has counted. From the
 clock after a maintenance request the limit is closed (set to the count of
-requests that have left, which no lookup count is below), and the request
-is taken only two clocks later, when the metadata cache can no longer take a
-lookup, and only when its lookup count equals the count of requests that
-have left, so no lookup is between the two units. The limit opens again when
-the walk and its write-backs have ended, so every lookup taken after it is
-stamped past the last record of the walk. The drop of the ring at the end of
-an invalidating walk is safe for the same reason. In normal operation no
-lookup is in flight then anyway, because the commands that start a walk wait
-until every earlier draw has retired.
+requests that have left, which no lookup count is below). The history reports
+quiet two clocks later, when the metadata cache can no longer take a lookup,
+and the slot table takes the request then if the reservation stage is empty.
+The limit opens again when the walk and its write-backs have ended, so every
+lookup taken after it is stamped past the last record of the walk. The drop
+of the ring at the end of an invalidating walk is safe for the same reason.
+
+Quiet does not wait for lookups already between the metadata cache and the
+reservation stage. We rely on the environment to have none in flight when
+maintenance is requested:
+
+- The commands that start a walk wait until every earlier draw has retired
+  (interface specification, "Command effects"), and a context retires only
+  after its end-of-draw beat has left the reservation stage (command front end
+  microarchitecture, "Contexts and retire").
+- Tiles are taken only for an open context, so no lookup follows.
+- The Q-channel drain's flush waits for every context to retire and takes no
+  tiles (power controller microarchitecture, "Drain").
+
+The assertion ``fence_no_lookup`` checks this rule in every simulation. Once
+the fence has been up for two clocks, the lookup count must equal the count
+of requests that have left. A request for maintenance with a lookup in flight
+breaks the rule, and quiet would then let the walk start with a reservation
+still to come. The history has no cover property for a closed fence with
+lookups in flight, because no legal stimulus reaches that state.
 
 Every lookup becomes exactly one request, in order. End-of-draw beats and
 rejected tiles take a place in the count like any other lookup and leave
@@ -220,7 +236,8 @@ count at a drop). The assertion ``history_covers_lookup`` requires every
 reservation compare to find its stamp between that number and the retired
 count, and the end of the simulation prints the most records a compare
 needed. Further assertions check that no update is retired before its push,
-no request leaves without a lookup, and that no push meets a drop. The
+no request leaves without a lookup, that no push meets a drop and that no
+lookup is in flight once the fence is closed. The
 metadata cache covers ``history_credit_held`` for a lookup held back by the
 limit. ``dv/formal/tilehist`` proves the rule end to end on a reduced ring
 (see the test plan).

@@ -36,7 +36,7 @@ module cz_tile_hist
     input  logic [StampWidth-1:0] lookups_i,  // lookups taken by the metadata cache
     output logic [StampWidth-1:0] stamp_o,
     output logic [StampWidth-1:0] limit_o,
-    output logic                  quiet_o,    // no lookup in flight and none can be taken
+    output logic                  quiet_o,    // no lookup can be taken
     output logic                  idle_o
 );
   `include "cz_assert.svh"
@@ -164,8 +164,8 @@ module cz_tile_hist
   assign limit_o = limit_q;
 
   // The closed limit reaches the metadata cache's registered check a clock
-  // later, so every lookup it took is counted two clocks into the fence
-  assign quiet_o = (fence_q == 2'b11) && (lookups_i == left_q);
+  // later, so no lookup is taken from two clocks into the fence
+  assign quiet_o = (fence_q == 2'b11);
 
   // The limit has followed the last change, so the clock may stop. The
   // limit leaves reset at its value for empty counts, so the history is idle
@@ -180,7 +180,9 @@ module cz_tile_hist
   `CZ_ASSERT(push_not_dropped, !(push_i && drop_i))
   `CZ_ASSERT(records_outstanding, before_eq(retired_q, pushed_q))
   `CZ_ASSERT(lookups_in_flight, before_eq(left_q, lookups_i))
-  `CZ_COVER(history_fence_wait, fence_q == 2'b11 && lookups_i != left_q)
+  // Maintenance is requested only once every lookup has left the stage, so
+  // quiet_o does not wait for the lookup count
+  `CZ_ASSERT(fence_no_lookup, fence_q == 2'b11 |-> lookups_i == left_q)
 
 `ifndef SYNTHESIS
   // ===========================================================================

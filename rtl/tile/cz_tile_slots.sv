@@ -397,9 +397,9 @@ module cz_tile_slots
   logic m_slot_valid;
 
   assign m_slot = slot_t'(m_slot_q);
-  // Maintenance waits until no lookup is between the metadata cache and this
-  // stage, and none can be taken, because a walk pushes records that no
-  // lookup limit has counted
+  // Maintenance waits until no lookup can be taken, because a walk pushes
+  // records that no lookup limit has counted. It is requested only with no
+  // lookup between the metadata cache and this stage.
   assign maint_ready_o = live_q && (m_state_q == M_IDLE) && !r_valid_q && quiet_i;
   assign fence_o = maint_valid_i || (m_state_q != M_IDLE);
 

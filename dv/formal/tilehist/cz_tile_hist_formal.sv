@@ -253,11 +253,13 @@ module cz_tile_hist_formal
       jobs_q <= jobs_q + JobWidth'(push) - JobWidth'(retire);
       set_count_q <= set_count_q + JobWidth'(set) - JobWidth'(retire);
 
-      // Maintenance: requested, taken when the history reports no lookup in
-      // flight, walk, optional drop, then wait for every update
+      // Maintenance: requested, taken when the history reports quiet, walk,
+      // optional drop, then wait for every update. The design relies on its
+      // environment to have no lookup in flight by then, so the walk here
+      // also waits for every lookup to leave the stage.
       case (m_q)
         M_IDLE:  if (maint_i) m_q <= M_REQ;
-        M_REQ:   if (quiet && !stage_q) m_q <= M_WALK;
+        M_REQ:   if (quiet && (lks_q == '0) && !stage_q) m_q <= M_WALK;
         M_WALK:  if (!walk_push_i) m_q <= M_WAIT;
         default: if (jobs_q == '0) m_q <= M_IDLE;
       endcase
