@@ -1015,8 +1015,9 @@ count plus two within the limit, registered), up to four lookups in flight
 whose entry may be refreshed while they wait, and a reservation stage that
 compares only while no job of its tile waits (as for an evicting tag) and
 pushes at most one victim job when it leaves. Maintenance is requested, taken
-when the history reports no lookup in flight, walks with any number of
-pushes, may drop the ring, and ends when every update is accepted.
+when the history reports quiet and every lookup has left the stage (the
+design relies on its environment for the second condition), walks with any
+number of pushes, may drop the ring, and ends when every update is accepted.
 
 .. list-table::
    :header-rows: 1
