@@ -465,6 +465,8 @@ Run             Cells   Util.   Macros  Pins   Uncertainty ps   Registers WC ps 
 ``tile_group``  14,809  46.8 %  0       1,484  17.9 both ways   167.9 to 182.5   87.3 to 97.1     14,163  44 min   4.52 GB
 ``meta_maint``  4,032   11.0 %  0       46     0.8 both ways    52.1 to 53.1     27.4 to 27.9     5,086   8 min    2.78 GB
 ``tile_hist``   12,049  46.5 %  0       176    16.6 both ways   170.7 to 187.7   88.5 to 98.2     11,341  27 min   4.31 GB
+``hiz``         24,918  47.3 %  0       342    44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
+``export``      29,374  28.3 %  0       6      87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
 ==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
 
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
@@ -484,6 +486,8 @@ Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery
 ``tile_group``  +140.0    +75.9   +1,620.5   +4.6     +457.9    +38.8   +1,751.9   +42.2
 ``meta_maint``  +253.4    +111.5  +2,006.9   +31.8    +583.1    +50.7   +2,021.8   +35.3
 ``tile_hist``   +19.7     +34.5   +1,778.0   +18.8    +419.6    +26.4   +1,844.9   +47.1
+``hiz``         +458.5    +27.6   +1,738.8   +17.7    +638.6    +35.6   +1,826.8   +39.0
+``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -498,14 +502,6 @@ but its CTS step was not run again.
 These rows have not passed. Each is given with its best run of ``make pnr
 RUN=<run>``, in which the uncertainty was both ways.
 
-- ``hiz`` misses removal at WC by 3.3 ps at two reset pins on ``rst_ni`` (TNS
-  -5.3 ps) and meets every other check (WC setup +411.6 ps, WC hold +30.3 ps,
-  BC hold +20.6 ps, 24,921 cells, 8.24 GB), with no hold margin. The removal
-  check counts the port clock's BC latency at WC and 44.1 ps of uncertainty,
-  and hold repair had put three buffers on that path.
-- ``export`` misses hold at WC by 20.7 ps at 98 endpoints (TNS -515.3 ps) and
-  at BC by 1.1 ps at one, and meets every other check (WC setup +397.6 ps,
-  uncertainty 87.5 ps, 35,330 cells, 10.22 GB), with no hold margin.
 - ``axi_rd`` misses removal at WC by 2.8 ps at two reset pins (TNS -4.3 ps)
   and meets every other check (WC setup +75.7 ps, WC hold +3.4 ps, BC hold
   +3.0 ps, 19,736 cells, 6.80 GB), with no hold margin.

@@ -178,6 +178,8 @@ were not laid out again.
 | `tile_group` | `cz_tile_slot_group` (32 slots) | the other seven groups and the rest of the tile cache | both ways | +140.0 | +75.9 | +1,620.5 | +4.6 | +457.9 | +38.8 | +1,751.9 | +42.2 | 0 | 0 |
 | `meta_maint` | `cz_meta_maint`, 9 % utilization | the rest of the metadata cache | both ways | +253.4 | +111.5 | +2,006.9 | +31.8 | +583.1 | +50.7 | +2,021.8 | +35.3 | 0 | 0 |
 | `tile_hist` | `cz_tile_hist` | the rest of the tile cache | both ways | +19.7 | +34.5 | +1,778.0 | +18.8 | +419.6 | +26.4 | +1,844.9 | +47.1 | 0 | 0 |
+| `hiz` | `cz_hiz`, hold margin 20 ps | nothing | per direction | +458.5 | +27.6 | +1,738.8 | +17.7 | +638.6 | +35.6 | +1,826.8 | +39.0 | 0 | 0 |
+| `export` | `cz_ds_export`, 25 % utilization, hold margin 20 ps | nothing | per direction | +457.3 | +1.2 | +1,846.1 | +31.7 | +634.5 | +12.1 | +1,858.4 | +28.7 | 0 | 0 |
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
 check. The rows that have not passed are listed under Known issues.
@@ -237,7 +239,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
-- Release 1.0 is not declared, because layout has passed for the 14 rows of
+- Release 1.0 is not declared, because layout has passed for the 16 rows of
   the Layout table and not for the rows below. OpenSTA takes the port clock's
   early latency from BC and its late latency from WC, which is pessimistic by
   the corners' difference in four checks (synthesis notes, "Port clock").
@@ -245,18 +247,14 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   utilization hold repair stopped at its buffer limit (-154.4 ps, with a
   106.4 ps skew as uncertainty both ways), and at 35 % a hold buffer found no
   site. So no `fakeram7_64x256` has a passing layout.
-- `hiz` misses removal at WC by 3.3 ps at two reset pins (`make pnr RUN=hiz`,
-  no hold margin), because the check counts the port clock's BC latency at WC
-  and 44.1 ps of uncertainty.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
   (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
   and, both ways, the 211.2 ps skew of its wide die.
 - `meta_tag` misses setup at WC by 45.7 ps and hold at BC by 0.9 ps
   (`make pnr RUN=meta_tag`), because `alloc_o` still passes the tag compare,
   the victim pick and the final select after its register.
-- `export` misses hold at WC by 20.7 ps and `axi_rd` removal at WC by 2.8 ps
-  (`make pnr RUN=export`, `RUN=axi_rd`), both laid out with no hold repair
-  margin.
+- `axi_rd` misses removal at WC by 2.8 ps (`make pnr RUN=axi_rd`), laid out
+  with no hold repair margin.
 - `axi`, `axi_wr`, `cmd` and `sb_table` came through CTS and global routing
   and were stopped in detailed routing, so they have no layout result.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
