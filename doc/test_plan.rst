@@ -657,11 +657,11 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.3 % (2,053 of 2,088)
+     - 98.3 % (2,071 of 2,106)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,756 of 1,795)
+     - 97.8 % (1,773 of 1,812)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
@@ -669,46 +669,46 @@ every source line. Continuous assignments without ``?:`` have no point.
      - ``make coverage``
    * - RTL cover properties hit, every instance in every bench merged
      - every one, or waived with a reason
-     - 105 of 112 hit, none waived, 7 not hit
+     - 111 of 111 hit (230 instances), none waived
      - ``make coverage``
 
-The line, branch and cover point figures come from one ``.ci/run`` on a clean
-checkout, in which all 104 entries of the list passed. The cover property
-figure comes from ``make test JOBS=2`` (all 104 entries passed) and ``make
-coverage`` on a later checkout, which gave the same line, branch and cover
-point figures.
-``scene_small`` and ``scene_window`` run on a build without coverage (they are
-marked ``nocoverage`` in the list), because with coverage the codec traffic of
-``scene_small`` makes it about 20 times slower, so their lines are not in the
-figures. Their test plan cover points are still counted. No line, branch,
-cover point or cover property is excluded. The six cover properties not hit
-fail ``make coverage``, because no test reaches them yet
-(``tw_failed_read``, ``visit_records_full``, ``ext_beside_fill``,
-``ext_passed_over``, ``evict_partial`` and ``history_fence_wait``).
+The figures come from one ``.ci/run`` on a clean checkout, in which all 108
+entries of the list passed. ``scene_small`` and ``scene_window`` run on a
+build without coverage (they are marked ``nocoverage`` in the list), because
+the codec traffic of ``scene_small`` makes a coverage build much slower, so
+their lines are not in the figures. Their test plan cover points are still
+counted. No line, branch, cover point or cover property is excluded.
 
-``sb_visit_records`` and a phase of the scoreboard unit testbench were added
-after that run to reach the scoreboard's ``visit_records_full``. The tile
-cache history's ``history_fence_wait`` is hit by no bench, and we know of no
-legal stimulus that reaches it. It needs a maintenance request while a lookup
-is between the metadata cache and the reservation stage. The whole-surface
-commands and the Q-channel drain request maintenance only after every context
-has retired, and no tile is taken until the command is done, so no lookup is
-in flight at the top level. In the unit testbench a lookup is counted when its
-reservation is offered, and a lookup in flight would have to reach the output
-register while the request waits, which ``own_maint_alone`` forbids. We ran a
-copy of that testbench that requested maintenance while a reservation waited
-in the stage for an evicting tag. The property was hit for 10 cycles, and when
-the reservation left the stage, in the clock the maintenance was taken,
-``own_maint_alone`` and the design's ``maint_unpinned`` failed.
+Three cover properties are reached only in unit testbenches. The tile
+decoder's ``ext_beside_fill`` and ``ext_passed_over`` need a clear engine
+request beside a fill, which the block never issues, because DECOMPRESS and
+RESUMMARIZE wait until every earlier draw has retired
+(``tile_shared_decoder``). ``evict_partial``, a write-back of part of a
+tile's blocks in three or more requests, is reached by
+``tile_partial_writeback``.
+
+The tile cache history had a cover property for a closed fence with a lookup
+still in flight, which no bench reached. It needs a maintenance request
+while a lookup is between the metadata cache and the reservation stage. The
+whole-surface commands and the Q-channel drain request maintenance only after
+every context has retired, and no tile is taken until the command is done, so
+no lookup is in flight at the top level, and ``own_maint_alone`` forbids it
+in the unit testbench. A copy of that testbench that requested maintenance
+while a reservation waited in the stage reached the state for 10 cycles, and
+when the reservation left the stage the maintenance was taken with the slot
+pinned (``own_maint_alone`` and ``maint_unpinned`` failed). The wait on
+lookups in flight therefore never changed an outcome and did not make
+maintenance safe, so it was removed with the property, and the assertion
+``fence_no_lookup`` now states the rule.
 
 Status
 ------
 
 The model and rasterizer have a self-test (``tb_model_selftest``), which
 passes. In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (104 of 104, 1,115 s for ``make test``), every proof
+``dv/regress.list`` passed (108 of 108, 1,365 s for ``make test``), every proof
 of ``make formal`` passed, and ``make mutants`` printed 37 killed, 4 proved
-equivalent and 2 waived of 43 rows. The whole run took 1,554 s, beside
+equivalent and 2 waived of 43 rows. The whole run took 1,905 s, beside
 layout runs on the same machine.
 
 .. list-table::
@@ -755,6 +755,12 @@ layout runs on the same machine.
      - Pass
    * - unit ``tile`` (``tb_cz_tile_cache``)
      - 1
+     - Pass
+   * - unit ``tile_shared_decoder`` (``tb_cz_tile_cache``)
+     - 1 (``+PHASE=shared_decoder``)
+     - Pass
+   * - unit ``tile_partial_writeback`` (``tb_cz_tile_cache``)
+     - 1 (``+PHASE=partial_writeback``)
      - Pass
    * - unit ``ds`` (``tb_cz_ds``)
      - 1
@@ -856,6 +862,9 @@ layout runs on the same machine.
      - 1
      - Pass
    * - ``sb_visit_records``
+     - 1
+     - Pass
+   * - ``decompress_read_error``
      - 1
      - Pass
    * - ``reset_with_quads``

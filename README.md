@@ -78,7 +78,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | Command | What it does |
 |---|---|
 | `make test` | Builds every bench and runs every unit and top-level test in `dv/regress.list` (the CI test command). `scene_small` and `scene_window` run on a build without coverage and every other test with coverage. `scene_full` and `scene_1024` are not in the list and run only in `make perf` |
-| `make coverage` | Merges the coverage files of the last `make test` and checks 90 % of RTL lines and branches and the test plan's cover points |
+| `make coverage` | Merges the coverage files of the last `make test` and checks 90 % of RTL lines and branches, the test plan's cover points and the RTL's cover properties (each hit in some bench, every instance merged, or waived with a reason) |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` (deliberate test bugs, applied to copies) against its test |
@@ -124,6 +124,7 @@ collected in `build/metrics.txt`).
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
+| RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 111 of 111, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +476 ps | `make synth UNIT=...` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth UNIT=...` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,083,120, 125,801, +142 ps | `make synth UNIT=tile` |
