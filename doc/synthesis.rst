@@ -467,6 +467,7 @@ Run             Cells   Util.   Macros  Pins   Uncertainty ps   Registers WC ps 
 ``tile_hist``   12,049  46.5 %  0       176    16.6 both ways   170.7 to 187.7   88.5 to 98.2     11,341  27 min   4.31 GB
 ``hiz``         24,918  47.3 %  0       342    44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
 ``export``      29,374  28.3 %  0       6      87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
+``axi_rd``      19,522  38.1 %  2       176    55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
 ==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
 
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
@@ -488,6 +489,7 @@ Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery
 ``tile_hist``   +19.7     +34.5   +1,778.0   +18.8    +419.6    +26.4   +1,844.9   +47.1
 ``hiz``         +458.5    +27.6   +1,738.8   +17.7    +638.6    +35.6   +1,826.8   +39.0
 ``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
+``axi_rd``      +120.5    +30.7   +1,858.0   +26.0    +653.9    +18.8   +1,866.0   +57.0
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -502,9 +504,6 @@ but its CTS step was not run again.
 These rows have not passed. Each is given with its best run of ``make pnr
 RUN=<run>``, in which the uncertainty was both ways.
 
-- ``axi_rd`` misses removal at WC by 2.8 ps at two reset pins (TNS -4.3 ps)
-  and meets every other check (WC setup +75.7 ps, WC hold +3.4 ps, BC hold
-  +3.0 ps, 19,736 cells, 6.80 GB), with no hold margin.
 - ``meta_tag`` misses setup at WC by 45.7 ps at 17 endpoints (``alloc_o`` the
   worst, TNS -607.3 ps) and hold at BC by 0.9 ps at 2 (33,498 cells,
   9.48 GB), because ``alloc_o`` still leaves a register through the tag

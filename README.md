@@ -181,6 +181,7 @@ were not laid out again.
 | `tile_hist` | `cz_tile_hist` | the rest of the tile cache | both ways | +19.7 | +34.5 | +1,778.0 | +18.8 | +419.6 | +26.4 | +1,844.9 | +47.1 | 0 | 0 |
 | `hiz` | `cz_hiz`, hold margin 20 ps | nothing | per direction | +458.5 | +27.6 | +1,738.8 | +17.7 | +638.6 | +35.6 | +1,826.8 | +39.0 | 0 | 0 |
 | `export` | `cz_ds_export`, 25 % utilization, hold margin 20 ps | nothing | per direction | +457.3 | +1.2 | +1,846.1 | +31.7 | +634.5 | +12.1 | +1,858.4 | +28.7 | 0 | 0 |
+| `axi_rd` | `cz_axi_rd` with 2 register files, 35 % utilization, hold margin 20 ps | the write side and the rest of the AXI manager | per direction | +120.5 | +30.7 | +1,858.0 | +26.0 | +653.9 | +18.8 | +1,866.0 | +57.0 | 0 | 0 |
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
 check. The rows that have not passed are listed under Known issues.
@@ -240,7 +241,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
-- Release 1.0 is not declared, because layout has passed for the 16 rows of
+- Release 1.0 is not declared, because layout has passed for the 17 rows of
   the Layout table and not for the rows below. OpenSTA takes the port clock's
   early latency from BC and its late latency from WC, which is pessimistic by
   the corners' difference in four checks (synthesis notes, "Port clock").
@@ -254,8 +255,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - `meta_tag` misses setup at WC by 45.7 ps and hold at BC by 0.9 ps
   (`make pnr RUN=meta_tag`), because `alloc_o` still passes the tag compare,
   the victim pick and the final select after its register.
-- `axi_rd` misses removal at WC by 2.8 ps (`make pnr RUN=axi_rd`), laid out
-  with no hold repair margin.
 - `axi`, `axi_wr`, `cmd` and `sb_table` came through CTS and global routing
   and were stopped in detailed routing, so they have no layout result.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
