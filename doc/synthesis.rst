@@ -296,7 +296,7 @@ Run             Top module              Parameters (chip value)                 
 ``axi_rd``      ``cz_axi_rd``           defaults                                16,124  35 %         20 ps
 ``axi_wr``      ``cz_axi_wr``           defaults                                31,922  35 %         0
 ``tile_group``  ``cz_tile_slot_group``  defaults (32 slots)                     13,911  45 %         0
-``meta_tag``    ``cz_meta_tag``         defaults                                24,056  45 %         0
+``meta_tag``    ``cz_meta_tag``         defaults                                25,436  45 %         10 ps
 ``sb_lookup``   ``cz_sb_lookup``        defaults (256 entries)                  41,431  10 %         0
 ``sb_release``  ``cz_sb_release``       defaults (256 tags), macro tree         17,955  45 %         30 ps
 ``enc``         ``cz_ddpcm_enc``        ``Side`` 4 (8), ``Width`` 16 (32),      35,948  45 %         0
@@ -337,6 +337,8 @@ at the reset pins. Each margin was set after the row missed without one in
 - ``export``, 20 ps. It missed hold at WC by 20.7 ps at 98 endpoints.
 - ``axi_rd`` and ``hiz``, 20 ps. They missed removal at WC by 2.8 and 3.3 ps
   at two reset pins each.
+- ``meta_tag``, 10 ps. Its run before the tag pipeline change missed hold
+  at BC by 0.9 ps at two endpoints.
 
 Macro clock tree
 ~~~~~~~~~~~~~~~~
@@ -504,10 +506,19 @@ but its CTS step was not run again.
 These rows have not passed. Each is given with its best run of ``make pnr
 RUN=<run>``, in which the uncertainty was both ways.
 
-- ``meta_tag`` misses setup at WC by 45.7 ps at 17 endpoints (``alloc_o`` the
+- ``meta_tag`` missed setup at WC by 45.7 ps at 17 endpoints (``alloc_o`` the
   worst, TNS -607.3 ps) and hold at BC by 0.9 ps at 2 (33,498 cells,
-  9.48 GB), because ``alloc_o`` still leaves a register through the tag
-  compare, the victim pick and the final select.
+  9.48 GB), with both-ways uncertainty and the victim pick after the tag
+  compare. The tag pipeline now registers the line state of the check
+  stage's sets and each operation's first and second victim choice a stage
+  earlier, so only the choice between the two victims and the choice of the
+  allocating operation follow the compare. Synthesis of the module alone
+  (``make synth-one SYN_TOP=cz_meta_tag``) moved the slack at ``alloc_o``
+  from +420.7 to +717.8 ps. The run on this RTL, with the uncertainty per
+  direction and a 10 ps hold margin, came through global routing with
+  28,804 cells, WC setup +96.2 ps and hold +10.2 ps (the flow's global
+  routing metrics), and the kernel ended its detailed routing for lack of
+  memory while the tile bank routed beside it, so it has no final result.
 - ``tile_bank`` misses hold. At 30 percent its registers were reached
   between 360.9 and 467.3 ps at WC, a skew of 106.4 ps that became the
   uncertainty. Hold repair in CTS stopped at its buffer limit with 5,565

@@ -252,9 +252,11 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
   (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
   and, both ways, the 211.2 ps skew of its wide die.
-- `meta_tag` misses setup at WC by 45.7 ps and hold at BC by 0.9 ps
-  (`make pnr RUN=meta_tag`), because `alloc_o` still passes the tag compare,
-  the victim pick and the final select after its register.
+- `meta_tag` has no final layout on the current RTL, which registers the
+  victim choices a stage before the tag check. Its run came through global
+  routing at WC setup +96.2 ps and hold +10.2 ps, and the kernel ended its
+  detailed routing for lack of memory (`make pnr RUN=meta_tag`). The run
+  before the change missed setup at WC by 45.7 ps at `alloc_o`.
 - `axi`, `axi_wr`, `cmd` and `sb_table` came through CTS and global routing
   and were stopped in detailed routing, so they have no layout result.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
