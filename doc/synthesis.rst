@@ -296,7 +296,7 @@ Run             Top module              Parameters (chip value)                 
 ``axi_rd``      ``cz_axi_rd``           defaults                                16,124  35 %         20 ps
 ``axi_wr``      ``cz_axi_wr``           defaults                                31,922  35 %         0
 ``tile_group``  ``cz_tile_slot_group``  defaults (32 slots)                     13,911  45 %         0
-``meta_tag``    ``cz_meta_tag``         defaults                                25,436  45 %         10 ps
+``meta_tag``    ``cz_meta_tag``         defaults                                25,432  45 %         10 ps
 ``sb_lookup``   ``cz_sb_lookup``        defaults (256 entries)                  41,431  10 %         0
 ``sb_release``  ``cz_sb_release``       defaults (256 tags), macro tree         17,955  45 %         30 ps
 ``enc``         ``cz_ddpcm_enc``        ``Side`` 4 (8), ``Width`` 16 (32),      35,948  45 %         0
