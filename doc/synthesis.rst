@@ -271,7 +271,8 @@ Per-run settings
 
 The settings sit in the Makefile (``PNR_TOP_<run>``, ``PNR_PARAMS_<run>``,
 ``PNR_UTIL_<run>``, ``PNR_DENSITY_<run>``, ``PNR_HOLD_BUFFERS_<run>``,
-``PNR_HOLD_MARGIN_<run>``, ``PNR_MACRO_TREE_<run>``), and ``syn/config.mk``
+``PNR_HOLD_MARGIN_<run>``, ``PNR_MACRO_TREE_<run>``,
+``PNR_MACRO_HALO_<run>``), and ``syn/config.mk``
 maps them to the flow. Utilization is 45 percent, the density margin 0.20,
 the hold buffer limit 20 percent and the hold margin 0 unless the table says
 otherwise. Cells are those of ``make synth UNIT=<unit>`` for the whole units
@@ -306,7 +307,7 @@ Run             Top module              Parameters (chip value)                 
 ``ds_fwd``      ``cz_ds_fwd``           defaults                                33,366  35 %         0
 ``ds_lane``     ``cz_ds_lane``          defaults                                897     45 %         0
 ``clear_wr``    ``cz_clear_wr``         defaults                                17,603  45 %         0
-``tile_bank``   ``cz_tile_bank``        defaults                                16,348  30 %         0
+``tile_bank``   ``cz_tile_bank``        defaults, macro halo 10 um              16,348  30 %         0
 ==============  ======================  ======================================  ======  ===========  ======
 
 A lower utilization widens the die for the pins or for hold buffers.
@@ -317,6 +318,11 @@ need a die about twice as wide. ``ds_fwd`` (3,895 ports) and ``tile_bank``
 at 35 percent detailed placement of ``tile_bank`` found no site for a hold
 buffer on ``rst_ni``. ``axi_rd`` and ``axi_wr`` run at 35 percent to leave
 room for the hold buffers at their channel inputs.
+
+The macros' halo is the platform's 2 um except for ``tile_bank``, whose four
+depth RAMs the macro placer put in one row along the top edge, 4 um apart.
+The RAMs block M1 to M4, and global routing could not take the edge pins'
+nets across the row on M5 to M7, so its halo is 10 um.
 
 The hold buffer limit (``-max_buffer_percent`` of ``repair_timing``) has no
 flow variable, so ``syn/pnr_platform.tcl`` wraps the flow's
@@ -519,12 +525,18 @@ RUN=<run>``, in which the uncertainty was both ways.
   28,804 cells, WC setup +96.2 ps and hold +10.2 ps (the flow's global
   routing metrics), and the kernel ended its detailed routing for lack of
   memory while the tile bank routed beside it, so it has no final result.
-- ``tile_bank`` misses hold. At 30 percent its registers were reached
-  between 360.9 and 467.3 ps at WC, a skew of 106.4 ps that became the
-  uncertainty. Hold repair in CTS stopped at its buffer limit with 5,565
-  buffers at -154.4 ps (output ``gat_rvalid_o``). At 35 percent it fixed
-  every violation with 3,223 buffers, and detailed placement found no site
-  for one of them.
+- ``tile_bank`` misses hold after two runs with the uncertainty per
+  direction. The first, with the platform's 2 um macro halo, placed the four
+  depth RAMs in one row along the top edge, 4 um apart, and stopped in global
+  routing with 19,667 overflows on M5 to M7 over that row. The second, with a
+  10 um halo, routed with no router DRC violation or unrouted net (35,853
+  cells, 33.9 percent, 86 minutes, 16.42 GB) and met setup (WC +12.9 ps, BC
+  +356.1 ps) and recovery. Hold repair left -4.2 ps at 16 endpoints after
+  global routing, and the final layout misses hold at WC by 32.0 ps at 479
+  endpoints (TNS -2,832.0 ps), worst at the input ``wr_depth_i`` into the
+  write buffer with the 112.4 ps skew as hold uncertainty, hold at BC by
+  2.6 ps at one endpoint and removal at WC by 3.2 ps at eight. A hold margin
+  or a smaller skew across its wide die would be the next step.
 - ``sb_lookup`` missed hold in CTS by 382.0 ps at BC at ``early_o``, which a
   register drives straight (361 buffers), and was stopped in global routing.
   On its wide die the registers were reached over 211.2 ps, which became the

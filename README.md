@@ -245,10 +245,14 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the Layout table and not for the rows below. OpenSTA takes the port clock's
   early latency from BC and its late latency from WC, which is pessimistic by
   the corners' difference in four checks (synthesis notes, "Port clock").
-- `tile_bank` misses hold (`make pnr RUN=tile_bank`), because at 30 %
-  utilization hold repair stopped at its buffer limit (-154.4 ps, with a
-  106.4 ps skew as uncertainty both ways), and at 35 % a hold buffer found no
-  site. So no `fakeram7_64x256` has a passing layout.
+- `tile_bank` misses hold after two runs with the uncertainty per direction
+  (`make pnr RUN=tile_bank`). With a 10 um macro halo it routes with no DRC
+  violation and meets setup (WC +12.9 ps), and misses hold at WC by 32.0 ps
+  at 479 endpoints, worst at inputs that carry the 112.4 ps skew as hold
+  uncertainty, hold at BC by 2.6 ps at one and removal at WC by 3.2 ps at
+  eight. Global routing had left -4.2 ps. The first run, at the 2 um halo,
+  stopped in global routing with the RAM row congested. So no
+  `fakeram7_64x256` has a passing layout.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
   (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
   and, both ways, the 211.2 ps skew of its wide die.
