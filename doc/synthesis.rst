@@ -551,65 +551,66 @@ Chip synthesis
 ~~~~~~~~~~~~~~
 
 These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
-the RTL before three later changes: the scoreboard table's link write
-qualified with the write, one tile cache bank as its own module
-(``cz_tile_bank``), and the metadata tag pipeline's victim choice beside the
-tag compare. They were not run again after them. The run took 116 minutes on
-a shared machine, and its largest process held 5.4 GB.
+the current RTL. The run took 34 minutes from the first unit to the top's
+netlist on a shared machine. In an earlier run of the same target the
+largest process (OpenSTA timing the chip) held 5.49 GB and the largest Yosys
+process (the tile cache) 2.74 GB.
 
 =================================  ====================================================
 Figure (``make synth``)            Chip
 =================================  ====================================================
-Cells                              1,700,789
-Area (um2, macros included)        304,786
-Register bits                      222,133
+Cells                              1,698,449
+Area (um2, macros included)        305,365
+Register bits                      222,159
 Macros                             40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``,
                                    8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
-Worst setup slack, WC              +90.5 ps
+Worst setup slack, WC              +46.0 ps
 TNS (violating endpoints)          0.0 ps (0)
-Worst hold slack                   +49.8 ps
 =================================  ====================================================
 
 The worst path runs from the fill engine's clear pointer
 (``u_tile_cache/u_fill/clr_ptr_q``) through the bank enables and the APB read
-multiplexer to ``apb_prdata_o[3]``. The worst register endpoints are the depth
-stage's lane stencil registers (+302.5 ps), whose paths start at an inverter
-of ``u_ds/u_fwd`` that drives 152 loads.
+multiplexer to ``apb_prdata_o[6]``. The worst register endpoints are the
+slot groups' ``readable_q`` registers (+171.8 ps), on paths from the same
+clear pointer.
 
 Each unit row is the unit run inside the chip run, the same run as ``make
 synth UNIT=<unit>``, timed against the unit's own SDC. Chip slack is that of
 the instance's registers and outputs in the chip run. The codec rows are an
 earlier ``make synth UNIT=codec``, and no codec file has changed since.
-``join`` and ``pwr`` are ``make synth UNIT=join`` and ``UNIT=pwr`` on the same
-RTL, while the chip run maps them inside the top (10,968 and 205 cells).
+``join`` and ``pwr`` are ``make synth UNIT=join`` and ``UNIT=pwr``, and no
+file of theirs has changed since, while the chip run maps them inside the top
+(10,968 and 205 cells).
 
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 Unit        Cells      Area (um2)    Register bits  Macros  Unit slack (ps)  Chip slack (ps)  Run time
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
-``tile``    1,083,120  202,658       125,801        48      +141.7           +309.6           107 min
-``sb``      143,812    26,897        25,193         24      +438.0           +676.3           14 min
-``meta``    129,888    25,695        16,612         34      +386.9           +314.7           36 min
-``ds``      104,600    15,105        17,488         0       +302.5           +302.5           5 min
-``clear``   95,528     13,537        16,169         6       +121.5           +765.6           2 min
-``axi``     48,500     7,138         5,211          2       +656.7           +827.9           4 min
-``cmd``     36,745     5,337         6,258          1       +476.3           +942.4           3 min
-``export``  24,036     3,241         3,290          0       +694.1           +1,024.0         2 min
-``hiz``     23,253     3,231         3,632          0       +585.1           +379.3           1 min
+``tile``    1,077,090  203,008       125,793        48      +100.7           +171.8           33 min
+``sb``      144,283    26,921        25,193         24      +422.0           +720.3           4 min
+``meta``    133,097    25,899        16,646         34      +353.3           +267.6           3 min
+``ds``      104,600    15,105        17,488         0       +302.5           +302.5           2 min
+``clear``   95,528     13,537        16,169         6       +121.5           +817.3           2 min
+``axi``     48,500     7,138         5,211          2       +656.7           +830.1           2 min
+``cmd``     36,755     5,338         6,258          1       +442.8           +942.4           1 min
+``export``  24,036     3,241         3,290          0       +694.1           +976.5           1 min
+``hiz``     23,253     3,231         3,632          0       +585.1           +336.1           1 min
 ``join``    11,474     1,935         2,444          1       +1,191.9         +1,174.6         1 min
-``pwr``     213        29            32             0       +404.2           +877.1           under 1 min
+``pwr``     213        29            32             0       +404.2           +902.1           under 1 min
 encoder     269,272    not recorded  20,383         0       +536.0                            29 min
 decoder     170,882    not recorded  22,132         0       +744.0                            19 min
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 
-The gate-level checks ran on the chip netlist of that run.
+The gate-level checks and ``make power`` ran on the chip netlist of an
+earlier ``make synth`` (1,697,827 cells, worst setup slack +66.6 ps), whose
+RTL differs from the current one in the metadata tag pipeline's victim
+choice, the command register file's overflow capture and the tile state
+history's fence. They were not run again on the current netlist.
 
 =======================================  ===============================  ========================================
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
-``make gate-cells``                      76 cell types, 1,700,673 cells   every model matches the platform's
-``make gate-smoke GATE_BUILD_JOBS=4``    whole chip                       ``smoke`` passed (Verilator 6.24 GB)
-``make gate-smoke GATE_RTL_UNITS=tile``  all but the tile cache, 617,669  ``smoke`` passed (Verilator 2.28 GB)
-                                         cells
+``make gate-cells``                      76 cell types, 1,697,711 cells   every model matches the platform's
+``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.25 GB)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================
 

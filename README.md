@@ -105,7 +105,7 @@ collected in `build/metrics.txt`).
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the `make synth` run (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 351.8 mW (tile cache 152.3, metadata cache 95.0, scoreboard 71.0); 379.8 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the earlier `make synth` run (see Known issues; `join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.6 mW (tile cache 151.0, metadata cache 95.0, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
@@ -116,22 +116,21 @@ collected in `build/metrics.txt`).
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,789 cells, 222,133 register bits, +90.5 ps, none | `make synth` |
-| Chip netlist started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
+| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,698,449 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
+| Chip netlist of the earlier `make synth` run started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist (1,700,673 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.24 GB) | `make gate-smoke` |
-| Top-level test `smoke` on the chip netlist with the top level and every unit but the tile cache as gates (617,669 cells) | passes | passes (Verilator 2.28 GB) | `make gate-smoke GATE_RTL_UNITS=tile` |
+| Top-level test `smoke` on the whole chip netlist of the earlier `make synth` run (1,697,711 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
 | RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 111 of 111, none waived | `make coverage` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +476 ps | `make synth UNIT=...` |
-| Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth UNIT=...` |
-| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,083,120, 125,801, +142 ps | `make synth UNIT=tile` |
-| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 143,812, 25,193, +438 ps | `make synth UNIT=sb` |
-| Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 129,888, 16,612, +387 ps | `make synth UNIT=meta` |
-| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth UNIT=clear` |
-| Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth UNIT=export` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +443 ps | `make synth` |
+| Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,077,090, 125,793, +101 ps | `make synth` |
+| Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 144,283, 25,193, +422 ps | `make synth` |
+| Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 133,097, 16,646, +353 ps | `make synth` |
+| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth` |
+| Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth` |
 | DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 269,272, 20,383, +536 ps | `make synth UNIT=codec` |
 | DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 170,882, 22,132, +744 ps | `make synth UNIT=codec` |
 
@@ -146,10 +145,10 @@ metadata entry. The `scene_small` figure splits into 5.15 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
 percent of the written blocks in its final metadata RAW (`make test`).
 
-The block synthesizes to 1,700,789 cells and 222,133 register bits
-(`make synth`). The tile cache is 1,083,120 of them, of which the write-back
-engine with the DDPCM encoder is 427,240 and the fill engine with the shared
-decoder 344,653 (`make synth`), because both codecs take a whole 64-sample
+The block synthesizes to 1,698,449 cells and 222,159 register bits
+(`make synth`). The tile cache is 1,077,090 of them, of which the write-back
+engine with the DDPCM encoder is 427,637 and the fill engine with the shared
+decoder 341,554 (`make synth`), because both codecs take a whole 64-sample
 block per clock.
 
 ### Layout
@@ -271,9 +270,10 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   clear engine's tile engine, the scoreboard whole and a group of depth stage
   lanes have no layout row, because each is above the 45,000-cell routing
   budget or has no module. The codecs are laid out at a 4 x 4 block.
-- `make synth`, `make gate` and `make power` ran on the RTL before three later
-  changes (the scoreboard table's link write, `cz_tile_bank` and the tag
-  pipeline's victim choice) and were not run again.
+- `make gate` and `make power` ran on the netlist of an earlier `make synth`,
+  whose RTL differs from the current one in the tag pipeline's victim choice,
+  the command register file's overflow capture and the tile state history's
+  fence, and were not run again on the current netlist.
 - The power figure (`make power`) has no clock tree, wire or macro power,
   because the synthesized netlists and the macros' liberty views have none.
 - The metadata cache sustains 0.985 lookups with widenings per clock
