@@ -490,12 +490,14 @@ The figures below were measured by ``make power`` with every unit. The
 netlists of the nine units that the chip run synthesizes on their own
 (``tile`` with the encoder and decoder inside it, ``clear``, ``sb``,
 ``meta``, ``ds``, ``axi``, ``cmd``, ``hiz`` and ``export``) are the unit runs
-of one ``make synth``, read through ``POWER_SYN_BUILD``. The chip run
-synthesizes ``join`` and ``pwr`` inside the top, so their netlists come from
-``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same RTL, read
-through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``. Power is in mW
-at the slow corner and 450 MHz, with the gated clock. The run took 12
-minutes, and its largest process held 3.7 GB.
+of one ``make synth``, read through ``POWER_SYN_BUILD``, on an RTL that
+differs from the current one in the tag pipeline's victim choice, the command
+register file's overflow capture and the tile state history's fence. The
+chip run synthesizes ``join`` and ``pwr`` inside the top, so their netlists
+come from ``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same
+RTL, read through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``.
+Power is in mW at the slow corner and 450 MHz, with the gated clock. The
+power step took 6.7 minutes, and its largest process held 3.82 GB.
 
 .. list-table::
    :header-rows: 1
@@ -515,10 +517,10 @@ minutes, and its largest process held 3.7 GB.
      - 99.5 % of 6,322
      - 100.0 %
    * - ``meta`` (``u_meta_cache``)
-     - 89.154
-     - 1.248
-     - 4.631
-     - 95.033
+     - 89.150
+     - 1.222
+     - 4.633
+     - 95.005
      - 100.0 % of 18,788
      - 98.9 %
    * - ``hiz`` (``u_hiz``)
@@ -529,11 +531,11 @@ minutes, and its largest process held 3.7 GB.
      - 100.0 % of 3,632
      - 95.3 %
    * - ``tile`` (``u_tile_cache``)
-     - 131.780
-     - 12.247
-     - 8.246
-     - 152.273
-     - 99.9 % of 136,517
+     - 131.154
+     - 11.601
+     - 8.252
+     - 151.008
+     - 99.9 % of 136,509
      - 97.9 %
    * - ``join`` (``u_pkt_join``)
      - 3.681
@@ -543,10 +545,10 @@ minutes, and its largest process held 3.7 GB.
      - 99.1 % of 2,508
      - 95.7 %
    * - ``ds`` (``u_ds``)
-     - 10.273
-     - 1.173
+     - 10.294
+     - 1.178
      - 0.238
-     - 11.684
+     - 11.711
      - 100.0 % of 17,488
      - 95.6 %
    * - ``export`` (``u_ds_export``)
@@ -557,10 +559,10 @@ minutes, and its largest process held 3.7 GB.
      - 100.0 % of 3,290
      - 95.7 %
    * - ``sb`` (``u_sb``)
-     - 66.791
-     - 0.800
+     - 66.822
+     - 0.808
      - 3.446
-     - 71.037
+     - 71.076
      - 100.0 % of 26,729
      - 95.7 %
    * - ``clear`` (``u_clear``)
@@ -585,14 +587,14 @@ minutes, and its largest process held 3.7 GB.
      - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 317.099
-     - 16.317
-     - 18.401
-     - 351.817
+     - 316.522
+     - 15.656
+     - 18.410
+     - 350.588
      -
      -
 
-With the clock always on the units take 379.827 mW. Most of the difference
+With the clock always on the units take 378.600 mW. Most of the difference
 (21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data
