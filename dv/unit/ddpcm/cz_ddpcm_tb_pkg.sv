@@ -312,4 +312,20 @@ package cz_ddpcm_tb_pkg;
 
   endclass
 
+  // Verdict of a unit testbench over its full-size and reduced benches
+  function automatic void report_verdict(bit done, int unsigned failures_full,
+                                         int unsigned failures_small, longint unsigned checked_full,
+                                         longint unsigned checked_small);
+    if (!done) $display("TEST FAILED: time-out");
+    else if (failures_full + failures_small != 0 || checked_full == 0 || checked_small == 0)
+      $display(
+          "TEST FAILED: %0d and %0d failures, %0d and %0d blocks checked",
+          failures_full,
+          failures_small,
+          checked_full,
+          checked_small
+      );
+    else $display("TEST PASSED");
+  endfunction
+
 endpackage

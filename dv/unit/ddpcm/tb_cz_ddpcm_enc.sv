@@ -39,16 +39,8 @@ module tb_cz_ddpcm_enc;
       wait (done_full && done_small);
       #20_000_000;
     join_any
-    if (!(done_full && done_small)) $display("TEST FAILED: time-out");
-    else if (failures_full + failures_small != 0 || checked_full == 0 || checked_small == 0)
-      $display(
-          "TEST FAILED: %0d and %0d failures, %0d and %0d blocks checked",
-          failures_full,
-          failures_small,
-          checked_full,
-          checked_small
-      );
-    else $display("TEST PASSED");
+    cz_ddpcm_tb_pkg::report_verdict(done_full && done_small, failures_full, failures_small,
+                                    checked_full, checked_small);
     $finish;
   end
 endmodule

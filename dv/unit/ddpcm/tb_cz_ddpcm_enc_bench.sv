@@ -14,14 +14,14 @@ module tb_cz_ddpcm_enc_bench #(
   import cz_model_pkg::*;
   import cz_ddpcm_tb_pkg::*;
 
+  localparam string Unit = "enc";
   localparam int unsigned Samples = Side * Side;
   localparam int unsigned ImageBits = Samples * Width;
   localparam int unsigned UserWidth = 12;
-  localparam int unsigned Watchdog = 5000;
-  localparam int unsigned FillCycles = 96;
-  localparam int unsigned WindowCycles = 256;
+  localparam int unsigned HeldBits = 2 + ImageBits + UserWidth;
 
   typedef logic [Samples-1:0][Width-1:0] block_t;
+  typedef logic [HeldBits-1:0] held_t;
 
   typedef struct {
     logic [1:0] state;
@@ -65,23 +65,19 @@ module tb_cz_ddpcm_enc_bench #(
       .out_user_o (out_user)
   );
 
-  cz_ddpcm_model codec;
-  cz_ddpcm_stimulus stimulus;
   expect_t expected[$];
   value_t pending[];
-  int unsigned kind_count[KindCount];
-  int unsigned state_count[4];
   int unsigned pair_count[6];
-  int unsigned valid_pct;
-  int unsigned ready_pct;
-  int unsigned next_user;
-  int unsigned idle_cycles;
-  longint unsigned cycle;
-  logic in_ready_taken;
 
-  function automatic void fail(string message);
-    failures++;
-    if (failures <= 10) $display("ERROR enc %0dx%0d: %s", Side, Width, message);
+  `include "tb_cz_ddpcm_bench_flow.svh"
+
+  function automatic void clear_inputs();
+    in_block = '0;
+  endfunction
+
+  // Output fields that must hold while stalled
+  function automatic held_t held_output();
+    return {out_state, out_data, out_user};
   endfunction
 
   function automatic void load_block();
@@ -157,131 +153,9 @@ module tb_cz_ddpcm_enc_bench #(
     state_count[out_state]++;
   endfunction
 
-  // One clock: drive after the falling edge, then judge the handshakes the rising edge takes
-  task automatic step(input int unsigned remaining);
-    logic held_valid;
-    logic [1:0] held_state;
-    logic [ImageBits-1:0] held_data;
-    logic [UserWidth-1:0] held_user;
-    held_valid = out_valid && !out_ready;
-    held_state = out_state;
-    held_data  = out_data;
-    held_user  = out_user;
-    @(negedge clk);
-    cycle++;
-    if (held_valid && (!out_valid || out_state != held_state || out_data != held_data
-                       || out_user != held_user))
-      fail("output changed while stalled");
-    if (!in_valid || in_ready_taken) begin
-      in_valid = 0;
-      if (remaining > 0 && $urandom_range(1, 100) <= valid_pct) begin
-        load_block();
-        in_valid = 1;
-      end
-    end
-    out_ready = $urandom_range(1, 100) <= ready_pct;
-    #1;
-    in_ready_taken = in_valid && in_ready && rst_n;
-    if (out_valid && out_ready && rst_n) begin
-      check_output();
-      idle_cycles = 0;
-    end else idle_cycles++;
-    if (in_ready_taken) take_input();
-    if (idle_cycles > Watchdog && expected.size() != 0) begin
-      fail($sformatf("no output for %0d cycles with %0d blocks in flight", Watchdog, expected.size()
-           ));
-      expected.delete();
-    end
-  endtask
-
   initial begin
-    int unsigned sent;
-    longint unsigned window_start;
-    longint unsigned window_outputs;
-    done = 0;
-    failures = 0;
-    checked = 0;
-    cycle = 0;
-    next_user = 0;
-    idle_cycles = 0;
-    in_ready_taken = 0;
-    void'($urandom(Seed));
-    codec = new(Side, Width);
-    stimulus = new(codec);
-    rst_n = 0;
-    in_valid = 0;
-    in_block = '0;
-    in_user = '0;
-    out_ready = 0;
-    repeat (4) @(negedge clk);
-    if (out_valid) fail("output valid in reset");
-    if (in_ready) fail("input ready in reset");
-    rst_n = 1;
-
-    // RANDOM TRAFFIC WITH BACKPRESSURE
-    valid_pct = 70;
-    ready_pct = 60;
-    sent = 0;
-    while (sent < Blocks / 2) begin
-      step(1);
-      if (in_ready_taken) sent++;
-    end
-
-    // FULL RATE
-    valid_pct = 100;
-    ready_pct = 100;
-    repeat (FillCycles) begin
-      step(1);
-      if (in_ready_taken) sent++;
-    end
-    window_start = checked;
-    repeat (WindowCycles) begin
-      step(1);
-      if (in_ready_taken) sent++;
-    end
-    window_outputs = checked - window_start;
-    $display("METRIC enc_%0dx%0d_blocks_per_clock %0.3f", Side, Width,
-             real'(window_outputs) / real'(WindowCycles));
-    if (window_outputs != WindowCycles)
-      fail($sformatf("%0d blocks in %0d cycles at full rate", window_outputs, WindowCycles));
-
-    // RESET IN MID-TRAFFIC, INPUT IN THE FIRST CYCLE AFTER
-    valid_pct = 90;
-    ready_pct = 50;
-    repeat (20) step(1);
-    @(negedge clk);
-    rst_n = 0;
-    in_valid = 0;
-    repeat (3) begin
-      @(negedge clk);
-      #1;
-      if (out_valid) fail("output valid in reset");
-      if (in_ready) fail("input ready in reset");
-    end
-    expected.delete();
-    @(negedge clk);
-    rst_n = 1;
-    load_block();
-    in_valid  = 1;
-    out_ready = 1;
-    #1;
-    in_ready_taken = in_valid && in_ready;
-    if (in_ready_taken) begin
-      take_input();
-      sent++;
-    end
-
-    // RANDOM TRAFFIC AGAIN, THEN DRAIN
-    valid_pct = 60;
-    ready_pct = 75;
-    while (sent < Blocks) begin
-      step(1);
-      if (in_ready_taken) sent++;
-    end
-    ready_pct = 100;
-    while (expected.size() != 0 && idle_cycles <= Watchdog) step(0);
-    repeat (8) step(0);
-    if (expected.size() != 0) fail($sformatf("%0d blocks never came out", expected.size()));
+    start_bench();
+    run_traffic();
 
     $display("enc %0dx%0d: %0d blocks checked, QUARTER %0d, HALF %0d, RAW %0d", Side, Width,
              checked, state_count[1], state_count[2], state_count[3]);
