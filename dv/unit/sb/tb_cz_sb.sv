@@ -815,6 +815,37 @@ module tb_cz_sb;
     return_in_order = 1'b0;
   endfunction
 
+  function automatic void full_rate_knobs();
+    default_knobs();
+    in_pct  = 100;
+    out_pct = 100;
+    req_pct = 100;
+  endfunction
+
+  task automatic start_full_rate(msaa_e msaa);
+    full_rate_knobs();
+    @(negedge clk);
+    surface.msaa = msaa;
+  endtask
+
+  // Random visits from the next falling edge on
+  task automatic start_traffic(msaa_e msaa, int visits);
+    @(negedge clk);
+    surface.msaa = msaa;
+    visit_budget = visits_made + visits;
+    gen_enable   = 1'b1;
+  endtask
+
+  // Wait until the stalled shader holds every tag
+  task automatic wait_tags_held(int settle);
+    longint start;
+    visit_budget = visits_made;
+    start = cycle;
+    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
+    repeat (settle) @(posedge clk);
+    if (pool.size() != NumTags) fail("shader does not hold every tag");
+  endtask
+
   task automatic wait_drained(string name);
     longint start;
     start = cycle;
@@ -838,11 +869,8 @@ module tb_cz_sb;
   task automatic run_phase(string name, msaa_e msaa, fmt_e fmt, int visits);
     longint quads_before;
     quads_before = stat_quads;
-    @(negedge clk);
-    surface.msaa = msaa;
-    surface.fmt  = fmt;
-    visit_budget = visits_made + visits;
-    gen_enable   = 1'b1;
+    start_traffic(msaa, visits);
+    surface.fmt = fmt;
     wait_drained(name);
     gen_enable = 1'b0;
     $display("tb_cz_sb: %s done, %0d visits, %0d quads, cycle %0d", name, visits,
@@ -858,10 +886,7 @@ module tb_cz_sb;
 
   // Rate over a stream, from the first to the last counted output
   task automatic measure(string name, msaa_e msaa, bit quads, int visits, output real rate);
-    default_knobs();
-    in_pct = 100;
-    out_pct = 100;
-    req_pct = 100;
+    full_rate_knobs();
     lat_min = 0;
     lat_max = 0;
     zero_pct = 0;
@@ -880,13 +905,8 @@ module tb_cz_sb;
   // around the collision
   task automatic run_cases(msaa_e msaa);
     int a, b, c, d;
-    default_knobs();
-    in_pct  = 100;
-    out_pct = 100;
-    req_pct = 100;
-    @(negedge clk);
-    surface.msaa = msaa;
-    surface.fmt  = FMT_D32F;
+    start_full_rate(msaa);
+    surface.fmt = FMT_D32F;
     for (int sweep = 0; sweep <= 12; sweep++) begin
       // link-release: W links behind a tail that P releases in the same
       // cycle. Late packets on another slot hold S, so the link meets the
@@ -967,15 +987,10 @@ module tb_cz_sb;
     int plain[$];
     int last_late;
     longint start;
-    default_knobs();
-    in_pct  = 100;
-    out_pct = 100;
-    req_pct = 100;
-    @(negedge clk);
-    surface.msaa = MSAA_4X;
+    start_full_rate(MSAA_4X);
 
     // early not held
-    shader_hold  = 1'b1;
+    shader_hold = 1'b1;
     for (int k = 0; k < 20; k++) begin
       void'(case_packet(4, 0, random_coverage() | quad_lanes(0), 1'b1));
     end
@@ -1000,11 +1015,7 @@ module tb_cz_sb;
     void'(case_packet(5, 1, quad_lanes(1), 1'b1, 0));
     plain.delete();
     plain.push_back(case_packet(0, 3, '1, 1'b1, 1));
-    visit_budget = visits_made;
-    start = cycle;
-    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
-    repeat (300) @(posedge clk);
-    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    wait_tags_held(300);
     // Waiting here is allowed, passing would be better, so only report it.
     if (pk_done[plain[0]]) $display("tb_cz_sb: with every tag in use the early packet passed");
     else $display("tb_cz_sb: with every tag in use the early packet waits for a return");
@@ -1024,13 +1035,7 @@ module tb_cz_sb;
   // next quad on that position waits in S for a tag
   task automatic run_freed_tag();
     int tail;
-    longint start;
-    default_knobs();
-    in_pct  = 100;
-    out_pct = 100;
-    req_pct = 100;
-    @(negedge clk);
-    surface.msaa = MSAA_4X;
+    start_full_rate(MSAA_4X);
     shader_hold = 1'b1;
     tail = case_packet(4, 0, quad_lanes(1), 1'b1, 0);
     for (int k = 0; k < NumTags / 2 - 1; k++) begin
@@ -1038,11 +1043,7 @@ module tb_cz_sb;
     end
     void'(case_packet(4, 1, quad_lanes(0), 1'b1, 0));
     for (int k = 0; k < 3; k++) void'(case_packet(5, 0, quad_lanes(1), 1'b1, 0));
-    visit_budget = visits_made;
-    start = cycle;
-    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
-    repeat (100) @(posedge clk);
-    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    wait_tags_held(100);
     return_oldest = 1'b1;
     repeat (50) @(posedge clk);
     if (rv_done.exists(tail * 8 + 1) && !pk_done[tail]) fail("position tail not released");
@@ -1057,10 +1058,7 @@ module tb_cz_sb;
   task automatic run_chain_passes();
     int waiting;
     int stream_last;
-    default_knobs();
-    in_pct = 100;
-    out_pct = 100;
-    req_pct = 100;
+    full_rate_knobs();
     return_in_order = 1'b1;
     @(negedge clk);
     surface.msaa = MSAA_4X;
@@ -1083,26 +1081,16 @@ module tb_cz_sb;
   // One late quad per visit with the shader stalled, so every visit record is
   // in use, and more visits wait behind them for a record
   task automatic run_visit_records();
-    longint start;
     bit held_visit[int];
-    default_knobs();
-    in_pct  = 100;
-    out_pct = 100;
-    req_pct = 100;
-    @(negedge clk);
-    surface.msaa = MSAA_2X;
-    shader_hold  = 1'b1;
+    start_full_rate(MSAA_2X);
+    shader_hold = 1'b1;
     for (int k = 0; k < NumTags + 8; k++) begin
       smask_t lanes, cov;
       lanes = quad_lanes($urandom_range(0, quads_per_pkt() - 1));
       do cov = lanes & random_coverage(); while (cov == '0);
       void'(case_packet(4 + k % 2, $urandom_range(0, pkt_slots() - 1), cov, 1'b1, k % NumTiles));
     end
-    visit_budget = visits_made;
-    start = cycle;
-    while (pool.size() < NumTags && cycle - start < 5000) @(posedge clk);
-    repeat (300) @(posedge clk);
-    if (pool.size() != NumTags) fail("shader does not hold every tag");
+    wait_tags_held(300);
     foreach (pool[n]) held_visit[pk_visit[pool[n].qk/8]] = 1'b1;
     if (held_visit.num() != NumTags)
       fail($sformatf("held quads belong to %0d visits, not %0d", held_visit.num(), NumTags));
@@ -1208,11 +1196,8 @@ module tb_cz_sb;
     hot_tiles = NumTiles;
     shader_hold = 1'b1;
     max_pool = 0;
-    @(negedge clk);
-    surface.msaa = MSAA_4X;
-    visit_budget = visits_made + 400;
-    gen_enable   = 1'b1;
-    hold_cycles  = 0;
+    start_traffic(MSAA_4X, 400);
+    hold_cycles = 0;
     while (max_pool < NumTags && hold_cycles < 20_000) begin
       @(posedge clk);
       hold_cycles++;
@@ -1228,10 +1213,7 @@ module tb_cz_sb;
 
     // reset in mid-traffic, then traffic from the first cycle after it
     default_knobs();
-    @(negedge clk);
-    surface.msaa = MSAA_1X;
-    visit_budget = visits_made + 2000;
-    gen_enable   = 1'b1;
+    start_traffic(MSAA_1X, 2000);
     repeat ($urandom_range(300, 900)) @(posedge clk);
     if (pool.size() == 0 && incomplete == 0) fail("reset phase had no traffic in flight");
     $display("tb_cz_sb: reset with %0d packets and %0d quads outstanding", incomplete, pool.size());
