@@ -95,20 +95,7 @@ module tb_cz_ds;
     return value[31] ? -magnitude : magnitude;
   endfunction
 
-  function automatic logic ref_compare_real(cmp_e func, real a, real b);
-    case (func)
-      CMP_NEVER: return 1'b0;
-      CMP_LESS: return a < b;
-      CMP_EQUAL: return a == b;
-      CMP_LEQUAL: return a <= b;
-      CMP_GREATER: return a > b;
-      CMP_NOTEQUAL: return a != b;
-      CMP_GEQUAL: return a >= b;
-      default: return 1'b1;
-    endcase
-  endfunction
-
-  function automatic logic ref_compare_int(cmp_e func, int a, int b);
+  function automatic logic ref_compare(cmp_e func, real a, real b);
     case (func)
       CMP_NEVER: return 1'b0;
       CMP_LESS: return a < b;
@@ -448,6 +435,14 @@ module tb_cz_ds;
     end
   endfunction
 
+  function automatic void expect_release(ds_req_t r);
+    exp_release_t rl;
+    rl.seq = seq;
+    rl.info.slot = r.slot;
+    rl.info.ctx = r.ctx;
+    exp_releases.push_back(rl);
+  endfunction
+
   // REFERENCE MODEL OF ONE REQUEST
   function automatic void model_request(ds_req_t r);
     depth_state_t state = ctx[r.ctx].state;
@@ -455,7 +450,6 @@ module tb_cz_ds;
     int index = int'({r.slot, r.pkt_slot});
     exp_write_t wr;
     exp_result_t rs;
-    exp_release_t rl;
     smask_t pass = '0;
     logic bounds_ok, stencil_ok, depth_ok;
     logic [31:0] stored, incoming;
@@ -469,12 +463,7 @@ module tb_cz_ds;
 
     // A bubble tests nothing, writes nothing and has no result
     if (r.bubble) begin
-      if (r.release_tile) begin
-        rl.seq = seq;
-        rl.info.slot = r.slot;
-        rl.info.ctx = r.ctx;
-        exp_releases.push_back(rl);
-      end
+      if (r.release_tile) expect_release(r);
       total_bubbles++;
       return;
     end
@@ -490,14 +479,14 @@ module tb_cz_ds;
           masked_ref = face.ref_value & face.read_mask;
           masked_stored = stored_stencil & face.read_mask;
           stencil_ok = !r.use_stencil ||
-              ref_compare_int(face.func, int'(masked_ref), int'(masked_stored));
+              ref_compare(face.func, real'(masked_ref), real'(masked_stored));
           incoming = ref_canon(r.depth[i], fmt);
           if (state.clamp_enable) begin
             incoming = ref_clamp(incoming, ref_canon(state.clamp_min, fmt),
                                  ref_canon(state.clamp_max, fmt), fmt);
           end
-          depth_ok = r.force_pass || ref_compare_real(state.depth_func, ref_number(incoming, fmt),
-                                                      ref_number(stored, fmt));
+          depth_ok = r.force_pass ||
+              ref_compare(state.depth_func, ref_number(incoming, fmt), ref_number(stored, fmt));
           if (r.use_stencil) begin
             op = !stencil_ok ? face.fail_op : (!depth_ok ? face.zfail_op : face.pass_op);
             value = ref_stencil_op(op, stored_stencil, face.ref_value);
@@ -521,12 +510,7 @@ module tb_cz_ds;
     rs.result.pass_mask = pass;
     exp_results.push_back(rs);
 
-    if (r.release_tile) begin
-      rl.seq = seq;
-      rl.info.slot = r.slot;
-      rl.info.ctx = r.ctx;
-      exp_releases.push_back(rl);
-    end
+    if (r.release_tile) expect_release(r);
 
     model_count[r.ctx] += longint'(popcount(pass));
     model_tested += longint'(popcount(r.coverage));
@@ -757,15 +741,24 @@ module tb_cz_ds;
   task automatic load_memory();
     for (int w = 0; w < NumWords; w++) begin
       for (int i = 0; i < PktSamples; i++) begin
-        tc_depth[w][i] = pool_depth();
+        tc_depth[w][i]   = pool_depth();
         tc_stencil[w][i] = pool_stencil();
+      end
+    end
+    copy_memory();
+  endtask
+
+  // The visible and model words start from the tile cache's
+  function automatic void copy_memory();
+    for (int w = 0; w < NumWords; w++) begin
+      for (int i = 0; i < PktSamples; i++) begin
         visible_depth[w][i] = tc_depth[w][i];
         visible_stencil[w][i] = tc_stencil[w][i];
         model_depth[w][i] = tc_depth[w][i];
         model_stencil[w][i] = tc_stencil[w][i];
       end
     end
-  endtask
+  endfunction
 
   // Surface format and contexts change only with the datapath empty
   task automatic start_phase(fmt_e phase_fmt, msaa_e phase_msaa);
@@ -879,14 +872,7 @@ module tb_cz_ds;
     exp_releases.delete();
     read_schedule.delete();
     pending_visible.delete();
-    for (int w = 0; w < NumWords; w++) begin
-      for (int i = 0; i < PktSamples; i++) begin
-        visible_depth[w][i] = tc_depth[w][i];
-        visible_stencil[w][i] = tc_stencil[w][i];
-        model_depth[w][i] = tc_depth[w][i];
-        model_stencil[w][i] = tc_stencil[w][i];
-      end
-    end
+    copy_memory();
     for (int c = 0; c < NumCtx; c++) model_count[c] = 0;
     model_tested = seen_tested;
     model_passed = seen_passed;
