@@ -435,11 +435,10 @@ module tb_cz_ds;
     end
   endfunction
 
-  function automatic void expect_release(ds_req_t r);
+  function automatic void expect_release(tile_release_t info);
     exp_release_t rl;
-    rl.seq = seq;
-    rl.info.slot = r.slot;
-    rl.info.ctx = r.ctx;
+    rl.seq  = seq;
+    rl.info = info;
     exp_releases.push_back(rl);
   endfunction
 
@@ -463,7 +462,7 @@ module tb_cz_ds;
 
     // A bubble tests nothing, writes nothing and has no result
     if (r.bubble) begin
-      if (r.release_tile) expect_release(r);
+      if (r.release_tile) expect_release(tile_release_t'{slot: r.slot, ctx: r.ctx});
       total_bubbles++;
       return;
     end
@@ -510,7 +509,7 @@ module tb_cz_ds;
     rs.result.pass_mask = pass;
     exp_results.push_back(rs);
 
-    if (r.release_tile) expect_release(r);
+    if (r.release_tile) expect_release(tile_release_t'{slot: r.slot, ctx: r.ctx});
 
     model_count[r.ctx] += longint'(popcount(pass));
     model_tested += longint'(popcount(r.coverage));
