@@ -50,9 +50,12 @@ The timing report (``build/syn/<top>_timing.rpt``) holds the worst paths and
 endpoints, TNS and WNS, also per instance of the top module, and cuts no cell
 or net. ``syn/synth_summary.py`` writes the run time, cells, area, register
 bits (the flip-flop cells), macros and slack to
-``build/syn/<top>_summary.txt``. The target fails if synthesis fails or an
-output or report section is missing, and the flow itself stops on any
-inferred memory above 4,096 bits. Negative slack does not fail the target.
+``build/syn/<top>_summary.txt``. A kept submodule below a flattened instance
+or a generate block is timed under its dotted netlist name (``u_wr.u_cmd_fifo``,
+``g_lane[3].u_lane``), and the script folds it into the instance of the top
+it belongs to. The target fails if synthesis fails, an output or report
+section is missing or an instance has no timing line, and the flow itself
+stops on any inferred memory above 4,096 bits. Negative slack does not fail the target.
 
 Recovery and removal checks are off in the synthesis report, because before
 placement the synchronized reset is one unbuffered net to every flop. Layout

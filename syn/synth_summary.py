@@ -103,12 +103,31 @@ def parse_units(path, top):
 
 
 def parse_unit_timing(path):
+    """Merge the timing lines of each instance of the top, keyed as parse_units keys them."""
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
     result = {}
-    for match in re.finditer(r"^unit (\S+)\s+worst\s+(-?[\d.]+) tns\s+(-?[\d.]+) violating (\d+)",
-                             text, re.M):
-        result[match.group(1)] = (float(match.group(2)), float(match.group(3)), int(match.group(4)))
+    for line in text.splitlines():
+        if not line.startswith("unit "):
+            continue
+        match = re.match(r"^unit (\S+)\s+worst\s+(-?[\d.]+) tns\s+(-?[\d.]+) violating (\d+)$", line)
+        if not match:
+            fail(f"unparsed unit line in {path}: {line}")
+
+        # The report names an instance by its netlist path, which keeps the
+        # dots of a flattened parent or a generate block (u_wr.u_cmd_fifo,
+        # g_lane[3].u_lane). Fold it into the unit its cells are counted under.
+        name = match.group(1)
+        if name != "(top)":
+            unit_match = re.match(r"\w+", name)
+            if not unit_match:
+                fail(f"no instance name in unit line of {path}: {line}")
+            name = unit_match.group(0)
+        worst, tns, count = float(match.group(2)), float(match.group(3)), int(match.group(4))
+        if name in result:
+            old_worst, old_tns, old_count = result[name]
+            worst, tns, count = min(worst, old_worst), tns + old_tns, count + old_count
+        result[name] = (worst, tns, count)
     if not result:
         fail(f"no per-unit timing in {path}")
     return result
@@ -169,6 +188,14 @@ def main():
                            "macros": sum(unit_macros.values())}
     wns, tns, violating, worst, recovery = parse_timing(args.timing)
     minutes = parse_runtime(args.time)
+    timing = parse_unit_timing(args.timing)
+    missing = sorted(set(units) - set(timing))
+    if missing:
+        fail(f"no timing for {', '.join(missing)} in {args.timing}")
+    unknown = sorted(set(timing) - set(units))
+    if unknown:
+        fail(f"timing for {', '.join(unknown)} has no cells in {args.stat}")
+
     macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
     print(f"top              {args.top}")
     print(f"run time         {minutes} min")
@@ -185,14 +212,13 @@ def main():
     else:
         print("recovery         recovery and removal checks on")
 
-    timing = parse_unit_timing(args.timing)
     if len(units) > 1:
         print()
         print(f"{'instance':16} {'cells':>8} {'area um2':>10} {'reg bits':>9} {'macros':>6}"
               f" {'worst ps':>9} {'tns ps':>10} {'violating':>9}")
         for unit in sorted(units):
             figures = units[unit]
-            worst, tns_unit, count = timing.get(unit, (float("nan"), 0.0, 0))
+            worst, tns_unit, count = timing[unit]
             print(f"{unit:16} {figures['cells']:8d} {figures['area']:10.1f} {figures['flops']:9d}"
                   f" {figures['macros']:6d} {worst:9.1f} {tns_unit:10.1f} {count:9d}")
 
