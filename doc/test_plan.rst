@@ -1103,16 +1103,16 @@ number of pushes, may drop the ring, and ends when every update is accepted.
      - every reservation compare finds the ring holding every record from its
        lookup's stamp on, and no lookup is taken between a maintenance accept
        and its end
-     - smtbmc bitwuzla, full proof by k-induction (depth 2), 7 s
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 1 s
    * - ``refill``
      - at every reservation compare, the lookup's entry with the history
        applied equals the metadata entry after the tile's last write-back, in
        every block state and in the stencil flag
-     - smtbmc bitwuzla, full proof by k-induction (depth 2), 181 s
+     - smtbmc bitwuzla, full proof by k-induction (depth 2), 22 s
    * - ``cover``
      - a lookup held by the limit with lookups and jobs in flight, and a
        compare whose lookup entry was stale and which the history corrected
-     - smtbmc yices, both reached (depth 24), 14 s
+     - smtbmc yices, both reached (depth 24), 1 s
 
 Both proofs rest on invariants stated as further assertions in the harness:
 the counts agree with the environment, every lookup in flight has room for
@@ -1125,8 +1125,8 @@ the slot table, fills and the write-back datapath, clean victims, which
 write no record, and the same-clock ordering of a lookup and an update in
 the metadata cache, which the stamp covers by taking the count before the
 clock's update. The tile index is one bit wide in the environment. The
-times are wall clock of one ``make formal`` run of the three tasks side by
-side on a machine loaded with other runs. The simulation counterparts at full
+times are wall clock of one ``make formal FORMAL_JOBS=2`` run, two tasks at a
+time on a machine loaded with other runs. The simulation counterparts at full
 size are ``history_covers_lookup`` (the ``limit`` rule) in the unit and
 top-level benches, the metadata cache unit bench's check that no lookup is
 taken beyond the limit, and, for ``refill``, the reference images of the
@@ -1303,9 +1303,10 @@ Tasks
 Every proof task in ``make formal`` is bounded (``abc bmc3``). ``responses``
 went from depth 10 to 11 in its own configuration. The tasks named ``small``
 and ``four`` run deeper in smaller configurations and are added beside the
-shallow ones, which stay. The times are wall clock of one ``make formal`` run
-of the nine AXI tasks, three at a time, on a loaded machine, and include the
-AIG conversion. The nine took 5 minutes of wall clock and 662 s summed.
+shallow ones, which stay. The times are wall clock of one
+``make formal FORMAL_JOBS=2`` run, two tasks at a time on a machine loaded
+with two layout runs and other jobs, and include the AIG conversion. The nine
+AXI tasks ran first and took 2.6 minutes of wall clock and 248 s summed.
 
 .. list-table::
    :header-rows: 1
@@ -1317,39 +1318,39 @@ AIG conversion. The nine took 5 minutes of wall clock and 662 s summed.
    * - ``responses``
      - streams 0 and 1, lengths up to 3, two pages
      - 11
-     - 148 s
+     - 30 s
    * - ``responses_small``
      - streams 0 and 1, one beat, one page, two lines, one data bit
      - 12
-     - 39 s
+     - 16 s
    * - ``responses_four``
      - as ``responses_small``, with four writes
      - 13
-     - 150 s
+     - 85 s
    * - ``guard``
      - streams 0 and 1, lengths up to 3, two pages, no data
      - 8
-     - 45 s
+     - 13 s
    * - ``guard_small``
      - stream 0, one beat, one page, two lines, no data
      - 12
-     - 64 s
+     - 43 s
    * - ``coalesce``
      - streams 0 and 1, lengths up to 3, two pages
      - 9
-     - 29 s
+     - 9 s
    * - ``handshake``
      - four streams, full lengths, two pages
      - 12
-     - 109 s
+     - 29 s
    * - ``cover``
      - stream 0, one beat, one page, two lines, no data
      - 12
-     - 26 s
+     - 6 s
    * - ``cover_four``
      - as ``cover``, with four writes and streams 0 and 1
      - 13
-     - 52 s
+     - 17 s
 
 ``responses`` at depth 11 and ``responses_small`` at depth 12 reach a write
 answered after a W or response stall, and ``responses_four`` at depth 13
