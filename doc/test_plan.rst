@@ -940,6 +940,21 @@ All 41 runs passed, with no data mismatch, assertion or watchdog. Seeds 3 to
 6 of ``random_draws`` and 4 to 6 of the other three took at most 21 s of
 processor time each, so they are in ``dv/regress.list``.
 
+With the RTL and testbench of commit c00b4e6 the top-level tests were run at
+further seeds on one build with coverage, two at a time, with the command
+lines of ``scripts/regress.py``: ``random_draws``, ``random_late_mix``,
+``tile_random_ops``, ``qchannel_random``, ``meta_thrash``, ``backpressure``,
+``reset_mid_traffic`` and ``scene_small`` at seeds 11 to 20, and every other
+top-level test of ``dv/regress.list`` at seeds 11 to 16. All 410 runs passed,
+with no data mismatch, assertion or watchdog. Three of those seeds reach cover
+points more often than the fixed seeds, so they are in ``dv/regress.list``.
+``axi_errors`` seed 12 takes four tile fills answered with SLVERR
+(``tile_fill_slverr``, hit once by the fixed seeds, in ``fill_error``).
+``qchannel_random`` seed 13 has three denies that only an open draw could
+cause (``q_deny_open_draw``, at most two in any fixed seed). ``bounds_clamp``
+seed 12 retires two contexts in one clock (``ctx_cover_two_done``), which no
+fixed top-level seed does. The three runs take 15 s of processor time.
+
 Protocol model counterexamples
 ------------------------------
 
