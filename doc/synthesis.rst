@@ -403,14 +403,26 @@ Every macro type of the chip is placed by some row: ``fakeram7_64x256`` by
 
 Submodule and reduced rows are kept below 45,000 cells in synthesis, because
 routing memory grows quickly with size (12.64 GB for the 37,836 cells of
-``ds_fwd``, ``make pnr RUN=ds_fwd``). The scoreboard whole (80,958 cells at 32
-entries and 32 visit records) and the clear engine's tile engine (59,634
-cells), both from the flow's ``synth`` target with the variables of ``make
-pnr``, are above it, and so are the metadata cache's execute pipeline (61,256
-cells, ``make synth UNIT=meta``) and the tile cache's fill engine, whose
-decoder alone has 170,882 cells (``make synth UNIT=codec``). The design has no
-module for a group of depth stage lanes with the forward stage, and the
-scoreboard's visit records and the metadata miss queue have no row.
+``ds_fwd``, ``make pnr RUN=ds_fwd``). The clear engine's tile engine (59,634
+cells, the flow's ``synth`` target with the variables of ``make pnr``) is
+above it, and so are the metadata cache's execute pipeline (61,256 cells,
+``make synth UNIT=meta``) and the tile cache's fill engine, whose decoder
+alone has 170,882 cells (``make synth UNIT=codec``). The design has no module
+for a group of depth stage lanes with the forward stage, and the scoreboard's
+visit records and the metadata miss queue have no row.
+
+The scoreboard whole has no reduced row, because no size of its parameters
+brings it below the limit. Its four FIFOs (early packets, output, shader
+requests, release queue) hold packets and quads, whose widths do not depend
+on the parameters, and have 44,600 cells at every size we ran. The lookup
+pipeline's stage registers hold whole packets too, and it keeps about 20,000
+cells at 32 entries or fewer. With the flow's ``synth`` target and the
+variables of ``make pnr``, ``cz_sb`` has these cell counts:
+
+- 77,925 cells (15,056 um2) at 32 entries and 2 visit records.
+- 81,135 cells at 32 entries and 32 visit records.
+- 88,056 cells at 4 entries and 2 visit records, where the release return
+  RAM is below the register files' 16 words and is built from flops.
 
 Gate-level checks and power
 ---------------------------
