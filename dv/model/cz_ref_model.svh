@@ -56,6 +56,17 @@ class cz_tile_record;
   hiz_out_t answer;
 endclass
 
+// Exact image of a surface that a SET_DEPTH_SURFACE left behind
+class cz_surface_image;
+  surface_t surface;
+  bit depth_known;
+  bit stencil_known;
+  depth_t depth_store[longint];
+  stencil_t stencil_store[longint];
+  bit depth_undefined[longint];
+  bit stencil_undefined[longint];
+endclass
+
 class cz_ref_model;
   typedef enum {
     WorkCommand,
@@ -89,6 +100,12 @@ class cz_ref_model;
   stencil_t stencil_store[longint];
   bit depth_undefined[longint];
   bit stencil_undefined[longint];
+
+  // The block flushes the old surface before it switches, so a surface set
+  // again with the same fields finds the image it was left with. Only a test
+  // that keeps surfaces apart in memory may turn this on.
+  bit keep_left_surfaces;
+  cz_surface_image left_surfaces[addr_t];  // by depth base
 
   // STATE
   depth_state_t pending;
@@ -160,6 +177,7 @@ class cz_ref_model;
     stencil_store.delete();
     depth_undefined.delete();
     stencil_undefined.delete();
+    left_surfaces.delete();
     pending = default_state(FMT_D24);
     pending_from_reset = 1;
     contexts.delete();
@@ -1205,7 +1223,6 @@ class cz_ref_model;
       OP_RESUMMARIZE: begin
         if (!surface.valid) command_error(CERR_NO_SURFACE);
         else if (fields[7:0] >= surface.layers) command_error(CERR_FIELD);
-        else command_error(CERR_UNSUPPORTED);
       end
       OP_QUERY_BEGIN: begin
         slot = fields[2:0];
@@ -1235,6 +1252,19 @@ class cz_ref_model;
   endfunction
 
   function void set_surface(bit [31:0] words[$]);
+    cz_surface_image image;
+    if (keep_left_surfaces && surface.valid) begin
+      image = new();
+      image.surface = surface;
+      image.depth_known = depth_known;
+      image.stencil_known = stencil_known;
+      image.depth_store = depth_store;
+      image.stencil_store = stencil_store;
+      image.depth_undefined = depth_undefined;
+      image.stencil_undefined = stencil_undefined;
+      left_surfaces[surface.depth_base] = image;
+    end
+
     surface = '0;
     surface.valid = 1'b1;
     surface.layers = words[0][7:0] + 1;
@@ -1255,6 +1285,19 @@ class cz_ref_model;
     stencil_store.delete();
     depth_undefined.delete();
     stencil_undefined.delete();
+
+    // Memory as the old surface left it, read with the same fields and clear values
+    if (keep_left_surfaces && left_surfaces.exists(surface.depth_base)) begin
+      image = left_surfaces[surface.depth_base];
+      if (image.surface == surface) begin
+        depth_known = image.depth_known;
+        stencil_known = image.stencil_known;
+        depth_store = image.depth_store;
+        stencil_store = image.stencil_store;
+        depth_undefined = image.depth_undefined;
+        stencil_undefined = image.stencil_undefined;
+      end
+    end
   endfunction
 
   // Software initialized the new surface to its clear values

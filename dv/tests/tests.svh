@@ -69,3 +69,4 @@
 `include "test_writeback_reset.svh"
 `include "test_reset_first_cycle.svh"
 `include "test_decompress_read_error.svh"
+`include "test_surface_switch_inflight.svh"
