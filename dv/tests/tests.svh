@@ -70,3 +70,4 @@
 `include "test_reset_first_cycle.svh"
 `include "test_decompress_read_error.svh"
 `include "test_surface_switch_inflight.svh"
+`include "test_qchannel_drain_write_error.svh"
