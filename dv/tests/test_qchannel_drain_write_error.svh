@@ -7,7 +7,7 @@ class cz_drain_error_check extends cz_quiesce_check;
   int unsigned accepts;
 
   function new(cz_model_flow flow, cz_axi_error_check errors);
-    this.flow = flow;
+    this.flow   = flow;
     this.errors = errors;
   endfunction
 
@@ -16,16 +16,21 @@ class cz_drain_error_check extends cz_quiesce_check;
     cz_env env;
     bit [31:0] status;
     string where;
-    env = flow.env;
+    env   = flow.env;
     where = $sformatf("drain with a failed %s write-back", plane);
     accepts++;
     env.wait_cycles(2);
     env.check(env.mem.quiet(), $sformatf(
-              "%s: accepted with %0d reads and %0d writes outstanding", where,
-              env.mem.outstanding_reads(), env.mem.outstanding_writes()));
+              "%s: accepted with %0d reads and %0d writes outstanding",
+              where,
+              env.mem.outstanding_reads(),
+              env.mem.outstanding_writes()
+              ));
     env.check(env.mem.write_errors_injected == injected_before + 1, $sformatf(
-              "%s: %0d write faults fired during the drain, expected 1", where,
-              env.mem.write_errors_injected - injected_before));
+              "%s: %0d write faults fired during the drain, expected 1",
+              where,
+              env.mem.write_errors_injected - injected_before
+              ));
     env.read_reg(RegStatus, status);
     env.check(status[3], $sformatf("%s: STATUS 0x%08h has bit 3 clear", where, status));
     env.check(env.irq.level, $sformatf("%s: irq_o low with IRQ_STATUS[1] enabled", where));
@@ -84,8 +89,7 @@ task automatic test_qchannel_drain_write_error(cz_env env);
     endcase
     drain_check.plane = planes[round%3];
     drain_check.injected_before = env.mem.write_errors_injected;
-    env.mem.fail_next_write(low, low + 40'h1000_0000,
-                            round < 3 ? AxiRespSlverr : AxiRespDecerr);
+    env.mem.fail_next_write(low, low + 40'h1000_0000, round < 3 ? AxiRespSlverr : AxiRespDecerr);
     qchannel_expect(env, 1, {"drain with a failed ", planes[round%3], " write-back"});
   end
   env.check(drain_check.accepts == 6, $sformatf(

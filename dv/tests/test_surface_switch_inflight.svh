@@ -33,8 +33,8 @@ endclass
 task automatic switch_surface(cz_model_flow flow, cz_switch_surface target);
   bit [31:0] words[$];
   cz_ref_model::encode_surface(words, target.layers, target.msaa, target.fmt, target.depth_base,
-                               target.stencil_base, target.meta_base, target.width,
-                               target.height, target.depth_clear, target.stencil_clear);
+                               target.stencil_base, target.meta_base, target.width, target.height,
+                               target.depth_clear, target.stencil_clear);
   flow.raster.set_surface(target.fmt, target.msaa, target.width, target.height);
   flow.command(words);
 endtask
@@ -60,8 +60,11 @@ function automatic int unsigned reads_close_behind_writes(cz_env env, longint un
     for (longint unsigned line = first_line; line <= last_line; line++) begin
       if (entry.write) begin
         if (entry.done) last_response[line] = entry.end_cycle;
-      end else if (last_response.exists(line) && last_response[line] <= entry.start_cycle
-                   && entry.start_cycle - last_response[line] <= window) begin
+        continue;
+      end
+      if (!last_response.exists(line)) continue;
+      if (last_response[line] > entry.start_cycle) continue;
+      if (entry.start_cycle - last_response[line] <= window) begin
         close++;
         break;
       end
@@ -92,10 +95,18 @@ task automatic test_surface_switch_inflight(cz_env env);
   flow.start_checker();
 
   // Two surfaces far apart in memory
-  surfaces[0] = new(cz_model_flow::DepthBase, cz_model_flow::StencilBase, cz_model_flow::MetaBase,
-                    64, 48, 2, MSAA_2X, FMT_D24);
-  surfaces[1] = new(40'h06_0000_0000, 40'h07_0000_0000, 40'h08_0000_0000, 72, 40, 2, MSAA_4X,
-                    FMT_D32F);
+  surfaces[0] = new(
+      cz_model_flow::DepthBase,
+      cz_model_flow::StencilBase,
+      cz_model_flow::MetaBase,
+      64,
+      48,
+      2,
+      MSAA_2X,
+      FMT_D24
+  );
+  surfaces[1] =
+      new(40'h06_0000_0000, 40'h07_0000_0000, 40'h08_0000_0000, 72, 40, 2, MSAA_4X, FMT_D32F);
   surfaces[0].depth_clear = 32'h00FF_FFFF;
   surfaces[0].stencil_clear = 8'h21;
   surfaces[1].depth_clear = 32'h3F80_0000;
@@ -133,15 +144,19 @@ task automatic test_surface_switch_inflight(cz_env env);
 
   env.check(switched_in_flight >= Rounds / 2, $sformatf(
             "surface_switch_inflight: only %0d of %0d switches were pushed with results owed",
-            switched_in_flight, Rounds));
+            switched_in_flight,
+            Rounds
+            ));
   env.check(set_again != 0 && surfaces[1].cleared, $sformatf(
             "surface_switch_inflight: %0d switches to the same surface, second surface used %0d",
-            set_again, surfaces[1].cleared));
+            set_again,
+            surfaces[1].cleared
+            ));
 
   // IMAGES
   // Each surface is set once more, decompressed and compared, the current one last
   for (int unsigned step = 0; step < 2; step++) begin
-    target = surfaces[step == 0 ? 1 - current : current];
+    target = surfaces[step==0?1-current : current];
     switch_surface(flow, target);
     flow.decompress_and_check(0, target.layers);
   end
