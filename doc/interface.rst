@@ -594,6 +594,10 @@ SET_DEPTH_SURFACE
     the new one. The new surface's memory is taken as it stands. Software that
     switches to a surface it has not cleared must have initialized its
     metadata.
+    Because the old surface is written back first, a SET_DEPTH_SURFACE that
+    repeats the fields and clear values of the current surface, or of a
+    surface left earlier whose memory nothing else has written since, finds
+    every sample as the earlier draws left it.
 
 CLEAR_DEPTH, DECOMPRESS, RESUMMARIZE, FLUSH and SET_DEPTH_SURFACE wait until
 every earlier draw has retired. Commands behind them wait too. DRAW_BEGIN and

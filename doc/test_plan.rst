@@ -46,6 +46,11 @@ clamp and the fine test like any incoming depth. A depth-exporting draw must be
 answered FINE, and the HiZ safety check of other late draws uses the packets'
 own coverage and depths. Query counts include the late quads.
 
+A test that keeps its surfaces apart in memory can have the model keep the
+image of every surface it leaves. A SET_DEPTH_SURFACE with the same fields and
+clear values as a surface left earlier then brings that image back, because
+the block flushes a surface before it switches and takes memory as it stands.
+
 Samples of a block whose fill returned an error are undefined. The model marks
 them, masks their lanes in the pass masks and in the image, and defines them
 again once a lane overwrites them with a known outcome.
@@ -483,6 +488,30 @@ Tests
        and the rest of the layer must be the exact image. The tile is then
        drawn over with ALWAYS and both layers are checked after DECOMPRESS
      - Failed reads of the layer walk's tile worker (``tw_failed_read``)
+   * - ``surface_switch_inflight``
+     - Two surfaces far apart in memory, 64 x 48 (2x D24) and 72 x 40 (4x
+       D32F), two layers each, memory latency 40 to 160 cycles. 24 rounds of a
+       random draw with stencil on, each followed at once by SET_DEPTH_SURFACE,
+       to the same surface with its clear values in about one round in three
+       and to the other surface otherwise, and the next draw behind it. The
+       test fails unless at least half of the switches are pushed while the
+       model still owes results of the draw ahead. At the end each surface is
+       set once more, decompressed and compared with the model, which keeps the
+       image of a surface it leaves
+     - SET_DEPTH_SURFACE behind draws in flight with dirty lines, a surface
+       set again, memory taken as it stands
+   * - ``qchannel_drain_write_error``
+     - Six rounds of three random draws on 64 x 48 (2x D24, two layers), then a
+       quiescence request with the next depth, stencil or metadata write armed
+       to fail (SLVERR, then DECERR) once the AXI port has been quiet. At each
+       accept exactly one write fault must have fired, no transaction may be
+       outstanding, STATUS[3] must be set, ``irq_o`` must be high with
+       IRQ_ENABLE[1] set, the AXI error registers must name the failed burst,
+       and clearing IRQ_STATUS[1] while quiesced must clear them and
+       ``irq_o``. A draw follows the last exit, and both layers are compared
+       after DECOMPRESS with the failed tiles masked
+     - AXI error of a drain write-back, registers and ``irq_o`` while
+       quiesced
 
 The arbitration between fill blocks and clear-engine requests at the tile
 cache's decoder cannot be reached at the top level. DECOMPRESS and
@@ -507,6 +536,131 @@ Both keep every check of the unit test, that is every read word, update and
 clear-engine result against the reference, and the image after maintenance.
 The clear engine unit test also fails one tile read in a RESUMMARIZE and one
 in a DECOMPRESS of every surface (``tw_failed_read``).
+
+Requests that meet
+------------------
+
+The interface specification must give the outcome, or say that the order is
+free, wherever two requests can meet on one address or resource. The table
+maps each such meeting to the section that gives its outcome and to the
+top-level tests that drive it with checks from the reference model. The last
+column gives what shows that the meeting is reached, from the cover points and
+RTL cover properties of the last ``make coverage`` data (84 top-level runs),
+or from the test's own checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Interface section
+     - Tests
+     - Reached
+   * - Two tiles of one tile address in flight, the second seeing the first's
+       widening
+     - Ordering and conflicts, Hierarchical Z test
+     - ``random_draws``, ``tile_random_ops``, ``meta_thrash``, HiZ safety
+       check in every test
+     - ``fwd_prev_used`` in 30 runs, ``fwd_snoop`` in 50. ``fwd_table_full``
+       only in the HiZ unit test
+   * - Two early packets on the same samples
+     - Ordering and conflicts
+     - Every draw test (pass masks and image)
+     - ``fwd_back_to_back`` in 29 runs, ``fwd_from_history`` in 43
+   * - Late quads at one quad position returned out of order
+     - Ordering and conflicts, Result port
+     - ``shader_req_fields``, ``random_late_mix``, ``late_discard_then_early``
+     - Quad order checked on every late result. ``link_meets_release`` in 4
+       runs, ``return_meets_release`` in 2
+   * - Early packet behind late quads of its tile and slot (conversion), and
+       early results passing held late quads
+     - Result port, Ordering and conflicts
+     - ``converted_behind_late``, ``late_discard_then_early``, ``depth_export``,
+       ``random_late_mix``
+     - ``packet_converted`` 520, ``early_past_held_late`` 172
+   * - Depth export followed by writes and HiZ tests on the same tiles
+     - Hierarchical Z test, Depth values
+     - ``depth_export``, ``random_late_mix``
+     - ``export_*`` cover points, ``packet_converted`` in ``depth_export``
+   * - HiZ commit, eviction update and lookup on one metadata entry
+     - Ordering and conflicts
+     - ``tile_history_window``, ``tile_history_interlock``, ``meta_thrash``
+     - ``lookup_and_update`` in 78 runs, ``tile_history_lookup_held``
+   * - Evicted tile and a new use of it
+     - Ordering and conflicts
+     - ``tile_history_window``, ``tile_history_interlock``,
+       ``cleared_partial_evict``
+     - ``rsv_wait_evicting`` in 31 runs, refills within 64 cycles of their
+       write-back required by both history tests
+   * - CLEAR_DEPTH behind draws with fills in flight and dirty lines
+     - Command effects, Ordering and conflicts
+     - ``clear_inflight``, ``compress_clear_inflight``,
+       ``dr3_one_plane_clear``
+     - ``clear_depth_only``, ``clear_stencil_only``, ``clear_both``
+   * - DECOMPRESS and RESUMMARIZE between draws
+     - Command effects, Ordering and conflicts
+     - ``decompress_interleaved``, ``tile_random_ops``, ``decompress_reset``
+     - Burst order checked from the AXI log in ``decompress_interleaved``
+   * - SET_DEPTH_SURFACE behind draws in flight
+     - Command effects, Ordering and conflicts
+     - ``surface_switch_inflight``
+     - 24 of 24 switches pushed with results owed (seed 1)
+   * - SET_DEPTH_STATE and DRAW_BEGIN while earlier draws run
+     - Command effects
+     - ``random_draws``, ``queries``, ``random_late_mix``
+     - ``ctx_cover_all_busy`` in 26 runs. A state change ahead of an earlier
+       draw's last tile is not measured
+   * - QUERY_BEGIN on a slot whose result is not written, QUERY_END with
+       draws in flight
+     - Command effects
+     - ``queries``
+     - ``dec_cover_query_wait`` 2,274
+   * - AXI read to a line with a write outstanding, writes to one line from
+       two streams
+     - AXI4 manager port, Ordering and conflicts
+     - Hazard check of the testbench AXI memory in every test
+     - Not reached at the top level. ``rd_hazard_wait`` and
+       ``wr_hazard_wait`` are hit only in the AXI manager unit test, and
+       ``surface_switch_inflight`` did not reach them either
+   * - Quiescence request against queued commands, open draws and
+       whole-surface commands
+     - Deny or drain
+     - ``qchannel_deny``, ``qchannel_during_ops``, ``qchannel_random``
+     - ``q_deny_queued_command``, ``q_deny_open_draw``,
+       ``q_request_during_*``
+   * - Drain against tiles ahead of their packets and quads at the shader
+     - Deny or drain
+     - ``qchannel_tile_ahead``, ``qchannel_accept_late``,
+       ``qchannel_lookup_miss``
+     - Checked by each test (no accept while work is owed)
+   * - Traffic while quiesced and at exit
+     - Quiesced, Exit
+     - ``qchannel_exit_traffic``, ``pwr_drain``
+     - ``pwr_cover_push_quiesced`` in 3 runs
+   * - AXI error of a drain write-back
+     - Quiesced, Errors
+     - ``qchannel_drain_write_error``
+     - One failed write in each of six drains (seed 1)
+   * - Reset against traffic on every port and in every Q-channel state
+     - Reset
+     - ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
+       ``reset_first_cycle``, ``qchannel_reset``
+     - ``reset_with_traffic_all_ports``, ``q_reset_*``
+
+The specification leaves the outcome of these meetings open, so no test
+checks them.
+
+- A write of 1 to an IRQ_STATUS bit in the cycle in which its source sets it.
+- Two AXI errors, or two command errors, in one cycle, and an error in the
+  cycle in which IRQ_STATUS[1] or IRQ_STATUS[2] is cleared. ``axi_errors``
+  accepts either of two failures seen in one cycle as the first.
+- PERF_CLEAR in a cycle in which a counter adds.
+- A CMD_PUSH into a full FIFO in the cycle in which a word leaves it.
+- A CMD_PUSH in the cycle in which the block decides between deny and drain.
+  The power controller model keeps pushes and requests apart.
+- Whether FENCE and IRQ_STATUS[0] of a FLUSH imply that the results of
+  queries ended before it have been written.
+- Two query slots with one result address, a query result inside a surface,
+  and surfaces that overlap in memory.
 
 Metrics
 -------
@@ -939,6 +1093,15 @@ one at a time: ``random_draws`` 3 to 10, ``qchannel_random``,
 All 41 runs passed, with no data mismatch, assertion or watchdog. Seeds 3 to
 6 of ``random_draws`` and 4 to 6 of the other three took at most 21 s of
 processor time each, so they are in ``dv/regress.list``.
+
+``surface_switch_inflight`` and ``qchannel_drain_write_error`` passed with
+``scripts/regress.py`` (seed 1, build without coverage) at the commit that
+added them, in 2.5 s and 0.7 s, and again on a coverage build run by hand,
+whose cover property counts appear under "Requests that meet". After the model
+change of that commit, ``smoke``, ``tile_random_ops`` (seed 1),
+``decompress_interleaved``, ``axi_errors``, ``queries``, ``cmd_errors``,
+``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
+No other entry was run at that commit, and the model self-test was not run.
 
 Protocol model counterexamples
 ------------------------------
