@@ -500,6 +500,16 @@ Tests
        image of a surface it leaves
      - SET_DEPTH_SURFACE behind draws in flight with dirty lines, a surface
        set again, memory taken as it stands
+   * - ``hiz_same_tile_stream``
+     - 1,024 x 64 at 1x D24, cleared and flushed. Four rounds of one draw (LESS,
+       then GREATER, with depth writes) over 24 fresh tile addresses, each
+       visited 12 times in turn at full speed with memory latency 250 to 400
+       cycles, so the first visits miss in both caches. Visits are uniform
+       tiles or 40 % covered tiles at random depths, so an answer that missed
+       an earlier widening of its tile would be unsafe. HiZ safety, pass masks
+       and the image after DECOMPRESS are checked
+     - Consecutive HiZ commits on one tile while its metadata line is filled
+       (protocol model case C9)
    * - ``qchannel_drain_write_error``
      - Six rounds of three random draws on 64 x 48 (2x D24, two layers), then a
        quiescence request with the next depth, stencil or metadata write armed
@@ -558,10 +568,11 @@ or from the test's own checks.
    * - Two tiles of one tile address in flight, the second seeing the first's
        widening
      - Ordering and conflicts, Hierarchical Z test
-     - ``random_draws``, ``tile_random_ops``, ``meta_thrash``, HiZ safety
-       check in every test
-     - ``fwd_prev_used`` in 30 runs, ``fwd_snoop`` in 50. ``fwd_table_full``
-       only in the HiZ unit test
+     - ``hiz_same_tile_stream``, ``random_draws``, ``tile_random_ops``,
+       ``meta_thrash``, HiZ safety check in every test
+     - ``fwd_prev_used`` in 30 runs, ``fwd_snoop`` in 50.
+       ``hiz_same_tile_stream`` hits ``forward_from_previous`` 476 times but
+       neither of those. ``fwd_table_full`` is hit only in the HiZ unit test
    * - Two early packets on the same samples
      - Ordering and conflicts
      - Every draw test (pass masks and image)
@@ -1094,14 +1105,15 @@ All 41 runs passed, with no data mismatch, assertion or watchdog. Seeds 3 to
 6 of ``random_draws`` and 4 to 6 of the other three took at most 21 s of
 processor time each, so they are in ``dv/regress.list``.
 
-``surface_switch_inflight`` and ``qchannel_drain_write_error`` passed with
-``scripts/regress.py`` (seed 1, build without coverage) at the commit that
-added them, in 2.5 s and 0.7 s, and again on a coverage build run by hand,
-whose cover property counts appear under "Requests that meet". After the model
-change of that commit, ``smoke``, ``tile_random_ops`` (seed 1),
+``surface_switch_inflight``, ``qchannel_drain_write_error`` and
+``hiz_same_tile_stream`` passed with ``scripts/regress.py`` (seed 1, build
+without coverage) at the commits that added them, in 2.5 s, 0.7 s and 0.9 s,
+and again on a coverage build, whose cover property counts appear under
+"Requests that meet". After the model change that came with
+``surface_switch_inflight``, ``smoke``, ``tile_random_ops`` (seed 1),
 ``decompress_interleaved``, ``axi_errors``, ``queries``, ``cmd_errors``,
 ``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
-No other entry was run at that commit, and the model self-test was not run.
+No other entry was run at those commits, and the model self-test was not run.
 
 Protocol model counterexamples
 ------------------------------
@@ -1140,7 +1152,7 @@ directed top-level test exists yet, the table says so.
    * - C9 widening lost between consecutive commits
      - HiZ and metadata cache unit tests (forwarding, atomic merge),
        ``random_draws``
-     - not written yet
+     - ``hiz_same_tile_stream``
    * - C10 clamped write outside unclamped bounds
      - ``dr5_clamp_direction``
      - ``dr5_clamp_direction``
