@@ -69,3 +69,6 @@
 `include "test_writeback_reset.svh"
 `include "test_reset_first_cycle.svh"
 `include "test_decompress_read_error.svh"
+`include "test_surface_switch_inflight.svh"
+`include "test_qchannel_drain_write_error.svh"
+`include "test_hiz_same_tile_stream.svh"
