@@ -490,14 +490,12 @@ The figures below were measured by ``make power`` with every unit. The
 netlists of the nine units that the chip run synthesizes on their own
 (``tile`` with the encoder and decoder inside it, ``clear``, ``sb``,
 ``meta``, ``ds``, ``axi``, ``cmd``, ``hiz`` and ``export``) are the unit runs
-of one ``make synth``, read through ``POWER_SYN_BUILD``, on an RTL that
-differs from the current one in the tag pipeline's victim choice, the command
-register file's overflow capture and the tile state history's fence. The
-chip run synthesizes ``join`` and ``pwr`` inside the top, so their netlists
+of one ``make synth`` on the current RTL, read through ``POWER_SYN_BUILD``.
+The chip run synthesizes ``join`` and ``pwr`` inside the top, so their netlists
 come from ``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same
 RTL, read through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``.
 Power is in mW at the slow corner and 450 MHz, with the gated clock. The
-power step took 6.7 minutes, and its largest process held 3.82 GB.
+power step took about 6 minutes after the activity run.
 
 .. list-table::
    :header-rows: 1
@@ -513,15 +511,15 @@ power step took 6.7 minutes, and its largest process held 3.82 GB.
      - 4.235
      - 0.088
      - 0.197
-     - 4.519
+     - 4.520
      - 99.5 % of 6,322
      - 100.0 %
    * - ``meta`` (``u_meta_cache``)
-     - 89.150
-     - 1.222
+     - 89.109
+     - 1.159
      - 4.633
-     - 95.005
-     - 100.0 % of 18,788
+     - 94.901
+     - 100.0 % of 18,822
      - 98.9 %
    * - ``hiz`` (``u_hiz``)
      - 1.539
@@ -531,10 +529,10 @@ power step took 6.7 minutes, and its largest process held 3.82 GB.
      - 100.0 % of 3,632
      - 95.3 %
    * - ``tile`` (``u_tile_cache``)
-     - 131.154
-     - 11.601
-     - 8.252
-     - 151.008
+     - 131.150
+     - 11.595
+     - 8.251
+     - 150.996
      - 99.9 % of 136,509
      - 97.9 %
    * - ``join`` (``u_pkt_join``)
@@ -587,14 +585,14 @@ power step took 6.7 minutes, and its largest process held 3.82 GB.
      - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 316.522
-     - 15.656
-     - 18.410
-     - 350.588
+     - 316.476
+     - 15.589
+     - 18.408
+     - 350.473
      -
      -
 
-With the clock always on the units take 378.600 mW. Most of the difference
+With the clock always on the units take 378.484 mW. Most of the difference
 (21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data
@@ -607,7 +605,7 @@ enum has, and the bank register of a two-bank RAM wrapper in ``tile``, which
 the flop model of the simulation does not have. The bits that such a
 register has in both take the RTL bits' counts, which is only an
 approximation. The same five
-units that the earlier ``scene_small`` run reported take 96.7 mW here against
+units that the earlier ``scene_small`` run reported take 96.8 mW here against
 its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
 
 Not run

@@ -491,6 +491,8 @@ Run             Cells   Util.   Macros  Pins   Uncertainty ps   Registers WC ps 
 ``hiz``         24,918  47.3 %  0       342    44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
 ``export``      29,374  28.3 %  0       6      87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
 ``axi_rd``      19,522  38.1 %  2       176    55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
+``axi_wr``      36,099  37.9 %  0       534    25.0 per dir.    219.7 to 251.5   121.4 to 146.2   35,641  65 min   12.30 GB
+``meta_tag``    28,804  48.0 %  2       3,912  62.3 per dir.    191.8 to 250.9   104.7 to 149.9   27,920  82 min   9.05 GB
 ==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
 
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
@@ -513,6 +515,8 @@ Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery
 ``hiz``         +458.5    +27.6   +1,738.8   +17.7    +638.6    +35.6   +1,826.8   +39.0
 ``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
 ``axi_rd``      +120.5    +30.7   +1,858.0   +26.0    +653.9    +18.8   +1,866.0   +57.0
+``axi_wr``      +78.2     +27.7   +1,480.4   +25.4    +715.6    +12.3   +1,678.8   +59.0
+``meta_tag``    +53.3     +20.2   +1,279.2   +20.9    +681.1    +1.1    +1,558.6   +47.1
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -524,22 +528,16 @@ and ran without ``-no_insertion_delay``. It has no macro or clock gate, so
 both give the same register clock pins and the option has nothing to act on,
 but its CTS step was not run again.
 
-These rows have not passed. Each is given with its best run of ``make pnr
-RUN=<run>``, in which the uncertainty was both ways.
+The ``meta_tag`` row registers each operation's first and second victim
+choice a stage before the tag check, so only the choice between the two
+victims and the allocating operation follow the compare (metadata cache
+notes). Its detailed routing was ended once for lack of memory while a
+larger run routed beside it, and ``make pnr RUN=meta_tag`` then went on from
+the saved global routing result.
 
-- ``meta_tag`` missed setup at WC by 45.7 ps at 17 endpoints (``alloc_o`` the
-  worst, TNS -607.3 ps) and hold at BC by 0.9 ps at 2 (33,498 cells,
-  9.48 GB), with both-ways uncertainty and the victim pick after the tag
-  compare. The tag pipeline now registers the line state of the check
-  stage's sets and each operation's first and second victim choice a stage
-  earlier, so only the choice between the two victims and the choice of the
-  allocating operation follow the compare. Synthesis of the module alone
-  (``make synth-one SYN_TOP=cz_meta_tag``) moved the slack at ``alloc_o``
-  from +420.7 to +717.8 ps. The run on this RTL, with the uncertainty per
-  direction and a 10 ps hold margin, came through global routing with
-  28,804 cells, WC setup +96.2 ps and hold +10.2 ps (the flow's global
-  routing metrics), and the kernel ended its detailed routing for lack of
-  memory while the tile bank routed beside it, so it has no final result.
+These rows have not passed. Each is given with its best run of ``make pnr
+RUN=<run>``, with the uncertainty both ways unless stated.
+
 - ``tile_bank`` misses hold after two runs with the uncertainty per
   direction. The first, with the platform's 2 um macro halo, placed the four
   depth RAMs in one row along the top edge, 4 um apart, and stopped in global
@@ -559,8 +557,8 @@ RUN=<run>``, in which the uncertainty was both ways.
 - ``axi`` came through CTS and global routing with no setup or hold
   violation (915 hold buffers, WC setup +210.9 ps) and was stopped in detailed
   routing for memory, so it has no result.
-- ``axi_wr``, ``cmd`` and ``sb_table`` came through CTS and global routing and
-  were stopped unfinished in detailed routing, so they have no result.
+- ``cmd`` and ``sb_table`` came through CTS and global routing and were
+  stopped unfinished in detailed routing, so they have no result.
 
 Chip synthesis
 ~~~~~~~~~~~~~~

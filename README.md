@@ -105,7 +105,7 @@ collected in `build/metrics.txt`).
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the earlier `make synth` run (see Known issues; `join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.6 mW (tile cache 151.0, metadata cache 95.0, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` on the current RTL (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.5 mW (tile cache 151.0, metadata cache 94.9, scoreboard 71.1); 378.5 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
@@ -181,6 +181,8 @@ were not laid out again.
 | `hiz` | `cz_hiz`, hold margin 20 ps | nothing | per direction | +458.5 | +27.6 | +1,738.8 | +17.7 | +638.6 | +35.6 | +1,826.8 | +39.0 | 0 | 0 |
 | `export` | `cz_ds_export`, 25 % utilization, hold margin 20 ps | nothing | per direction | +457.3 | +1.2 | +1,846.1 | +31.7 | +634.5 | +12.1 | +1,858.4 | +28.7 | 0 | 0 |
 | `axi_rd` | `cz_axi_rd` with 2 register files, 35 % utilization, hold margin 20 ps | the write side and the rest of the AXI manager | per direction | +120.5 | +30.7 | +1,858.0 | +26.0 | +653.9 | +18.8 | +1,866.0 | +57.0 | 0 | 0 |
+| `axi_wr` | `cz_axi_wr`, 35 % utilization | the read side and the rest of the AXI manager | per direction | +78.2 | +27.7 | +1,480.4 | +25.4 | +715.6 | +12.3 | +1,678.8 | +59.0 | 0 | 0 |
+| `meta_tag` | `cz_meta_tag` with 2 register files, hold margin 10 ps | the maintenance side, the execute pipeline and the miss handling | per direction | +53.3 | +20.2 | +1,279.2 | +20.9 | +681.1 | +1.1 | +1,558.6 | +47.1 | 0 | 0 |
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
 check. The rows that have not passed are listed under Known issues.
@@ -240,7 +242,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
-- Release 1.0 is not declared, because layout has passed for the 17 rows of
+- Release 1.0 is not declared, because layout has passed for the 19 rows of
   the Layout table and not for the rows below. OpenSTA takes the port clock's
   early latency from BC and its late latency from WC, which is pessimistic by
   the corners' difference in four checks (synthesis notes, "Port clock").
@@ -255,13 +257,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
   (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
   and, both ways, the 211.2 ps skew of its wide die.
-- `meta_tag` has no final layout on the current RTL, which registers the
-  victim choices a stage before the tag check. Its run came through global
-  routing at WC setup +96.2 ps and hold +10.2 ps, and the kernel ended its
-  detailed routing for lack of memory (`make pnr RUN=meta_tag`). The run
-  before the change missed setup at WC by 45.7 ps at `alloc_o`.
-- `axi`, `axi_wr`, `cmd` and `sb_table` came through CTS and global routing
-  and were stopped in detailed routing, so they have no layout result.
+- `axi`, `cmd` and `sb_table` came through CTS and global routing and were
+  stopped in detailed routing, so they have no layout result. The AXI
+  manager is laid out as its two halves, `axi_rd` and `axi_wr`.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
   it needed one (register file clock pins up to 320 ps after its last
   register, `make pnr RUN=sb_release`). The other macro rows would need
