@@ -1,15 +1,12 @@
-Design review
-=============
+Design cases
+============
 
-Before design work we checked the plan against failing cases drawn from the
-requirements and the plan alone, and a second set of cases was raised later
-against the same plan. Rows 19 to 23 are cases against the compressed block
-formats, drawn from the requirements and the format section of the
-specification only. Row 24 was found by the scoreboard proofs. Every case of
-rows 1 to 23 was worked through on the plan and held there. The table gives
-the fix we adopted and the test or run that covers it. Every test named in the
-table passed in the last run of ``make test``, and the test plan describes
-each one. Rows whose part is not built yet say so.
+We worked the failing cases below through the design before and during
+implementation. Rows 1 to 18 are drawn from the requirements, and rows 19 to
+23 from the compressed block formats of the interface specification. Row 24
+was found by the scoreboard proofs. The table gives the fix we adopted and the
+test or run that covers it. Every test named in the table passed in the last
+run of ``make test``, and the test plan describes each top-level one.
 
 .. list-table::
    :header-rows: 1
@@ -95,8 +92,8 @@ each one. Rows whose part is not built yet say so.
        written once at return and read once at release.
      - ``late_rate_zero_latency`` (``METRIC late_quads_per_clock_zero_latency``),
        measured 1.000 by the ``make test`` runner, and ``late_rate``
-       (``METRIC late_quads_per_clock``), measured 0.998 with a shader that
-       returned 0.999 quads per clock in the same window
+       (``METRIC late_quads_per_clock``), measured 0.997 with a shader that
+       returned 0.998 quads per clock in the same window
    * - 10
      - A fully covered cleared or accepted 4x tile costs exactly 1.0 byte per
        sample written as QUARTER, and a random-order scene gets little reuse
@@ -156,10 +153,10 @@ each one. Rows whose part is not built yet say so.
      - high
      - A block moves with all its slices in parallel across the banks, with
        separate fill and eviction staging.
-     - ``dr8_miss_stream``, unit test of the tile cache (miss rate). The
-       unit streams misses at the full AXI read rate, but the top level
-       reaches only 0.076 packets per clock at 135 cycles of latency, which is
-       in the known-issues list
+     - ``miss_stream_4x`` (30.10 samples per clock on compressed 4x misses at
+       135 cycles of latency), ``dr8_miss_stream`` (0.133 packets per clock on
+       1x RAW misses with dirty victims, the rate of their write data) and the
+       unit test of the tile cache (miss rate)
    * - 17
      - A D24 block crossed by an edge between two flat surfaces needs 24-bit
        second differences in every field, which overflows HALF, so edge blocks

@@ -163,7 +163,7 @@ cases:
 Rules for the specification
 ---------------------------
 
-The plan was silent on the following points. The models pass with these rules,
+These rules decide points that the design left open. The models pass with them,
 and the counterexamples below show why most of them are needed.
 
 1. A tile fill whose depth read returns an error installs the clear value
@@ -242,7 +242,7 @@ slot is evicted dirty. The write-back and the update (stored, bounds [0, 0])
 are queued, and the tag is freed at once. A GREATER tile with depth 1 on A
 reserves before the update is applied, reads the state CLEARED, and fills the
 clear value 2, so the slot holds 2 where the reference holds 0 (invariant
-"resident tile matches reference"). Rule 4 and the plan's rule that the
+"resident tile matches reference"). Rule 4 and the design's rule that the
 evicted tag stays visible until the update is applied fix it. In the model
 the cleared state came from a failed metadata fill. The directed test uses a
 tile cleared by CLEAR.
@@ -254,7 +254,7 @@ has landed, so it gets the old stored entry of tile 0 ("metadata fill returned
 data older than the last write"). Rule 9 fixes it.
 
 **C3. Failed fill installs the clear value outside the bounds.** Choice
-``FILL_ERROR_VALUE`` 0, the plan as written. Tile 0 is stored 1 with bounds
+``FILL_ERROR_VALUE`` 0, the design as first written. Tile 0 is stored 1 with bounds
 [1, 1] and the clear value is 2. A LESS tile with depth 0 is
 answered ACCEPT and reserves, and its fill returns SLVERR. The slot now holds
 2, outside the bounds [0, 1] that include the pending widening (invariant
@@ -287,7 +287,7 @@ the bounds are [0, 2] after its widening. A GREATER tile with depth 2 (FINE)
 allocates the slot, and its fill returns SLVERR and installs 2. The packet
 fails 2 > 2, so the slot stays clean. The clean eviction reports stored with
 bounds [2, 2] while memory still holds 0 (invariant "memory and metadata match
-reference"). The plan's rule that a failed fill marks the line dirty fixes it.
+reference"). The design's rule that a failed fill marks the line dirty fixes it.
 
 **C7. Failed metadata fill left clean.** Choice ``META_ERROR_DIRTY`` false.
 A lookup of tile 0 misses and the line fill returns SLVERR. The entries become
@@ -306,7 +306,7 @@ unusable range [1, 1], answered FINE, whose samples can store 0. Rule 3 fixes
 it.
 
 **C9. Widening lost between consecutive commits.** Choice ``SNOOP_WRITES``
-false, the plan's forwarding only. The tile is cleared with bounds [2, 2].
+false, the design's forwarding only. The tile is cleared with bounds [2, 2].
 Tile A (unusable range, FINE) enters lookup in cycle 1 and tile B (LESS, range
 [1, 1]) in cycle 2, where B reads [2, 2]. In cycle 4 B is tested with A's
 widening forwarded from the reservation stage, which is correct. In cycle 5 A
@@ -320,13 +320,13 @@ data.
 ``CLAMP_BEFORE_TEST`` false. The tile holds 0 with bounds [0, 0]. An EQUAL
 tile with clamp on and range [0, 0] is answered FINE and widens by [0, 0],
 but the datapath stores the clamped value 1 (invariant "bounds bracket
-contents and pending writes"). The plan's rule to clamp before test and widen
+contents and pending writes"). The design's rule to clamp before test and widen
 fixes it.
 
 **C11. Rejected tile that changes stencil.** Choice ``STENCIL_NO_REJECT``
 false. A NEVER tile whose stencil fail operation writes stencil is rejected,
 so its stencil writes are lost ("rejected a tile whose failing samples change
-stencil"). The plan's stencil rule fixes it.
+stencil"). The design's stencil rule fixes it.
 
 Protocol choices
 ----------------

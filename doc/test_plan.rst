@@ -76,6 +76,10 @@ testbench notes give the handshake rules the model checks.
 Tests
 -----
 
+A design case is a row of the Design cases table. The register test
+``regs`` and the command error test ``cmd_errors`` are described in the
+Top-level testbench notes, section "Tests".
+
 .. list-table::
    :header-rows: 1
 
@@ -122,32 +126,39 @@ Tests
    * - ``dr1_accept_writeoff``
      - Varied contents on one tile, eviction, a write-off LESS draw in front of
        every sample, then a fine draw and an eviction
-     - Design review row 1
+     - Design case 1
    * - ``dr2_empty_draws``
      - Nine draws with only their end-of-draw beats, then FLUSH, whose fence
        must arrive within 2,000 cycles, then a normal draw
-     - Design review row 2
+     - Design case 2
    * - ``dr3_one_plane_clear``
      - Dirty depth and stencil over twice the cache, stencil-only clear and
        image, then stencil-only draws and a depth-only clear and image
-     - Design review row 3
+     - Design case 3
    * - ``dr5_clamp_direction``
      - Clamped LESS write above the clamp range followed by GREATER, and a
        clamped GREATER write below the range followed by LESS
-     - Design review row 5
+     - Design case 5
    * - ``dr6_hiz_rate``
      - Mixed stream under backpressure, then all-reject and alternating
        reject and pass streams at full speed, at 1x and 4x
-     - Design review row 6, one tile rejected per clock
+     - Design case 6, one tile rejected per clock
    * - ``dr7_fine_rate``
      - 32 resident 4x tiles, full packets spread over every tile with unusable
        ranges, stencil off and on
-     - Design review row 7, 32 samples per clock
+     - Design case 7, 32 samples per clock
    * - ``dr8_miss_stream``
      - One partial packet per tile over 2,048 written tiles at full speed with
        a fixed 135-cycle (300 ns) memory latency, outstanding reads and writes
        sampled every cycle
-     - Design review row 8, AXI outstanding limits
+     - Design case 8, AXI outstanding limits
+   * - ``miss_stream_4x``
+     - 1,024 tiles at 4x D24 (16 times the cache's 4x slots) drawn as one
+       plane each and flushed, so every block is stored QUARTER, then full
+       packets over every tile once with depth writes off (every tile FINE
+       and a miss, every victim clean) at full speed with a fixed 135-cycle
+       memory latency, and the image after DECOMPRESS
+     - Fine test rate on compressed misses
    * - ``reset_mid_traffic``
      - Reset 1,500 cycles into a draw over 512 tiles, APB read in the first
        cycle after reset, then a new frame checked by the model
@@ -159,7 +170,7 @@ Tests
    * - ``fill_error``
      - SLVERR on the next depth fill of a clean, evicted 4x tile, eviction and
        read back, image with the failed blocks masked, AXI error registers
-     - Read errors, design review row 12
+     - Read errors, design case 12
    * - ``scene_small``
      - Two 256 x 256 layers at 4x in D32F, cleared to 1.0, LESS with depth
        write, triangles of side 8 to 128 pixels until three times the layer's
@@ -239,7 +250,7 @@ Tests
        while the rasterizer holds all or half of the packets. The request must
        not be denied and must not be accepted while packets are missing, and
        must be accepted once they are sent (64 x 48, 4x D32F, four rounds)
-     - Design review row 14, quiesce with the tile channel ahead of the packet
+     - Design case 14, quiesce with the tile channel ahead of the packet
        channel
    * - ``qchannel_lookup_miss``
      - Rounds that start with a CLEAR of both planes and 300 to 400 cycles of
@@ -338,7 +349,7 @@ Tests
    * - ``late_rate_zero_latency``
      - As ``late_rate`` with a shader that returns in the cycle after the
        request
-     - Design review row 9, late Z throughput with a return buffer written
+     - Design case 9, late Z throughput with a return buffer written
        once and read once
    * - ``shader_req_fields``
      - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
@@ -347,7 +358,44 @@ Tests
        lane, and two overlapping late Z triangles of draws 17 and 18 on one
        quad. Every request field is checked, and the request count must equal
        the covered late quads
-     - Design review row 15, shader request fields, results of late quads
+     - Design case 15, shader request fields, results of late quads
+   * - ``compress_formats``
+     - One 64 x 64 layer at 1x D24 and at 4x D32F with tiles of one plane,
+       an edge between two planes, a plane with an edge over it, noise, no
+       draw and a plane across 0.5, FLUSH. Every block's state and chunks in
+       memory must equal the codec model's encoding of the exact contents, a
+       CLEARED block must hold the clear value, every block state must occur,
+       and the image is checked after DECOMPRESS
+     - Compressed image of every block state
+   * - ``compress_occluders``
+     - 128 x 64 at 4x D24 (twice the cache). Four draws each cover one
+       quarter of one tile at 0.3 and then evict it by drawing every other
+       tile. A tile at 0.5 on it must then be rejected exactly once, its
+       ``zmax`` after FLUSH must be the exact maximum, and the compressed
+       image and the image after DECOMPRESS are checked
+     - Bounds tightened to the exact contents at eviction
+   * - ``compress_clear_inflight``
+     - 128 x 64 at 4x D32F (twice the cache) with AXI latency 80 to 200
+       cycles, three rounds of planes over every tile and FLUSH, then partial
+       draws that fill every tile with a CLEAR (both planes, depth only,
+       stencil only) pushed right behind them and edge tiles drawn after it.
+       The compressed image is checked after every round and at the end, and
+       the image after DECOMPRESS
+     - CLEAR while fills of compressed blocks are in flight
+   * - ``compress_errors``
+     - Two layers of 128 x 64 at 2x D32F, four rounds of random triangles with
+       AXI errors injected on write-backs and fills, then a quiet port for
+       the AXI error registers, the compressed image of the blocks whose
+       metadata is defined, DECOMPRESS and the image with failed tiles
+       undefined in the model
+     - AXI errors on compressed write-backs and fills
+   * - ``compress_resummarize``
+     - Two layers of 128 x 64 at 2x, D24 and then D32F, twelve draws of
+       random triangles (every third GREATER, so the bounds widen), then
+       RESUMMARIZE of both layers and FLUSH. The bounds of every tile must be
+       those of its exact contents, and the compressed image and the image
+       after DECOMPRESS are checked
+     - RESUMMARIZE bounds on compressed tiles
    * - ``pwr_drain``
      - A quiescence request with a draw open (denied within four cycles), then
        requests during the draw until one is accepted with tiles, packets and
@@ -530,6 +578,9 @@ still applies.
    * - ``miss_packets_per_clock``
      - ``dr8_miss_stream``
      - none stated (recorded)
+   * - ``miss_samples_per_clock_4x``
+     - ``miss_stream_4x``
+     - at least 14
    * - ``clock_enable_off_cycles_<unit>``
      - ``clock_enable_idle``, worst of twelve bursts for ``cmd``, ``meta``,
        ``hiz``, ``tile``, ``join``, ``ds``, ``clear`` and ``axi``, and
@@ -704,8 +755,10 @@ maintenance safe, so it was removed with the property, and the assertion
 Status
 ------
 
-The model and rasterizer have a self-test (``tb_model_selftest``), which
-passes. In the last run of ``.ci/run`` on a clean clone every entry of
+The model and rasterizer have a self-test (``tb_model_selftest``), which no
+make target runs. Built by hand with ``verilator --binary -Wno-fatal`` from
+``rtl/pkg/cz_pkg.sv``, ``dv/model/model.f`` and the test (75 width
+warnings), it printed ``PASS tb_model_selftest``. In the last run of ``.ci/run`` on a clean clone every entry of
 ``dv/regress.list`` passed (108 of 108, 1,365 s for ``make test``), every proof
 of ``make formal`` passed, and ``make mutants`` printed 37 killed, 4 proved
 equivalent and 2 waived of 43 rows. The whole run took 1,905 s, beside
@@ -768,6 +821,12 @@ layout runs on the same machine.
    * - unit ``ds_join`` (``tb_cz_pkt_join``)
      - 1
      - Pass
+   * - unit ``ds_export`` (``tb_cz_ds_export``)
+     - 1
+     - Pass
+   * - unit ``sb`` (``tb_cz_sb``)
+     - 1
+     - Pass
    * - ``regs``
      - 1
      - Pass
@@ -794,6 +853,18 @@ layout runs on the same machine.
      - Pass
    * - ``random_draws``
      - 2
+     - Pass
+   * - ``random_draws``
+     - 3
+     - Pass
+   * - ``random_draws``
+     - 4
+     - Pass
+   * - ``random_draws``
+     - 5
+     - Pass
+   * - ``random_draws``
+     - 6
      - Pass
    * - ``cleared_partial_evict``
      - 1
@@ -822,6 +893,9 @@ layout runs on the same machine.
    * - ``dr8_miss_stream``
      - 1
      - Pass
+   * - ``miss_stream_4x``
+     - 1
+     - Pass
    * - ``reset_mid_traffic``
      - 1
      - Pass
@@ -835,6 +909,51 @@ layout runs on the same machine.
      - 1
      - Pass
    * - ``scene_window``
+     - 1
+     - Pass
+   * - ``qchannel_accept_dirty``
+     - 1
+     - Pass
+   * - ``qchannel_accept_late``
+     - 1
+     - Pass
+   * - ``qchannel_deny``
+     - 1
+     - Pass
+   * - ``qchannel_during_ops``
+     - 1
+     - Pass
+   * - ``qchannel_reset``
+     - 1
+     - Pass
+   * - ``qchannel_exit_traffic``
+     - 1
+     - Pass
+   * - ``qchannel_random``
+     - 1
+     - Pass
+   * - ``qchannel_random``
+     - 2
+     - Pass
+   * - ``qchannel_random``
+     - 3
+     - Pass
+   * - ``qchannel_random``
+     - 4
+     - Pass
+   * - ``qchannel_random``
+     - 5
+     - Pass
+   * - ``qchannel_random``
+     - 6
+     - Pass
+   * - ``qchannel_tile_ahead``
+     - 1
+     - Pass
+   * - ``qchannel_lookup_miss``
+     - 1
+     - Pass
+   * - ``clock_enable_idle``
      - 1
      - Pass
    * - ``queries``
@@ -864,9 +983,6 @@ layout runs on the same machine.
    * - ``sb_visit_records``
      - 1
      - Pass
-   * - ``decompress_read_error``
-     - 1
-     - Pass
    * - ``reset_with_quads``
      - 1
      - Pass
@@ -879,6 +995,15 @@ layout runs on the same machine.
    * - ``random_late_mix``
      - 3
      - Pass
+   * - ``random_late_mix``
+     - 4
+     - Pass
+   * - ``random_late_mix``
+     - 5
+     - Pass
+   * - ``random_late_mix``
+     - 6
+     - Pass
    * - ``late_rate``
      - 1
      - Pass
@@ -888,10 +1013,46 @@ layout runs on the same machine.
    * - ``shader_req_fields``
      - 1
      - Pass
+   * - unit ``ddpcm_study`` (``tb_cz_ddpcm_study``)
+     - 1
+     - Pass
+   * - unit ``ddpcm_enc`` (``tb_cz_ddpcm_enc``)
+     - 1
+     - Pass
+   * - unit ``ddpcm_dec`` (``tb_cz_ddpcm_dec``)
+     - 1
+     - Pass
+   * - ``compress_formats``
+     - 1
+     - Pass
+   * - ``compress_occluders``
+     - 1
+     - Pass
+   * - ``compress_clear_inflight``
+     - 1
+     - Pass
+   * - ``compress_resummarize``
+     - 1
+     - Pass
+   * - ``compress_errors``
+     - 1
+     - Pass
+   * - ``pwr_drain``
+     - 1
+     - Pass
+   * - ``pwr_drain``
+     - 2
+     - Pass
    * - ``tile_history_window``
      - 1
      - Pass
    * - ``tile_history_window``
+     - 2
+     - Pass
+   * - ``tile_history_interlock``
+     - 1
+     - Pass
+   * - ``tile_history_interlock``
      - 2
      - Pass
    * - ``tile_random_ops``
@@ -902,6 +1063,36 @@ layout runs on the same machine.
      - Pass
    * - ``tile_random_ops``
      - 3
+     - Pass
+   * - ``tile_random_ops``
+     - 4
+     - Pass
+   * - ``tile_random_ops``
+     - 5
+     - Pass
+   * - ``tile_random_ops``
+     - 6
+     - Pass
+   * - ``decompress_interleaved``
+     - 1
+     - Pass
+   * - ``decompress_read_error``
+     - 1
+     - Pass
+   * - ``meta_thrash``
+     - 1
+     - Pass
+   * - ``writeback_backpressure``
+     - 1
+     - Pass
+   * - ``decompress_reset``
+     - 1
+     - Pass
+   * - ``writeback_reset``
+     - 1
+     - Pass
+   * - ``reset_first_cycle``
+     - 1
      - Pass
 
 At commit 7fbe809 ``tile_history_window`` (seeds 1 and 2) passed with
@@ -985,10 +1176,10 @@ directed top-level test exists yet, the table says so.
      - HiZ unit test (stencil guard), REJECT safety check in ``stencil_ops``
      - ``stencil_ops``
 
-Design review cases now built
------------------------------
+Design cases with a built part
+------------------------------
 
-Two cases of the design review waited for their parts and now have tests.
+Two design cases needed a built part before they could be tested.
 
 - Quiescence drain: a draw's end-of-draw beat taken, its last tile answered
   FINE, its packets not yet sent, the command FIFO empty. A quiescence request
@@ -1617,7 +1808,7 @@ keeps its fault (the depth RAM's enable on a datapath read set to zero) on
 the line that does that job now, in the port selection of ``cz_tile_bank``,
 and ``scripts/mutants.py run --only M25`` killed it in 70 s. No row was
 redrawn. The scoreboard, codec and power controller rows (M31 to M42)
-were drawn in the landing where their own tests first passed.
+were drawn when their own tests first passed.
 
 Rows M14 and M17 were rewritten in place when the tag pipeline's victim choice
 moved to one candidate per operation. M14 keeps its fault (``&&`` to ``||`` in
