@@ -38,11 +38,11 @@ a query over it, retires only after its late quads.
    cz_pwr -> one gated clock per unit, Q-channel, drain flush through cz_clear
 
 Every unit runs on its own gated clock from ``cz_pwr``, which stays on the
-free-running clock with the reset synchronizer. Unit notes are in
-``uarch_cmd.rst``, ``uarch_meta.rst``, ``uarch_hiz.rst``, ``uarch_tile.rst``,
-``uarch_codec.rst``, ``uarch_sb.rst``, ``uarch_ds.rst`` (with the packet join
-and the export stage), ``uarch_axi.rst``, ``uarch_clear.rst`` and
-``uarch_pwr.rst``.
+free-running clock with the reset synchronizer. Each unit has a
+microarchitecture note of its own: the command front end, the metadata cache,
+the hierarchical-Z tester, the tile cache, the DDPCM codec, the ordering
+scoreboard, the depth-stencil datapath (with the packet join and the export
+stage), the AXI manager, the clear engine and the power controller.
 
 Interfaces between units
 ------------------------

@@ -198,7 +198,7 @@ seed are unchanged. Its rate is low because every port sees random
 backpressure.
 
 The traffic target is missed at every size. At full size the frame moves
-131,323,904 bytes for 54,802,401 fine-tested samples, 2.40 bytes per sample.
+131,323,904 bytes for 54,802,401 fine-tested samples, 2.396 bytes per sample.
 A fully covered 4x tile written once as four QUARTER blocks costs exactly 1.0
 byte per sample, so the excess comes from partial visits, edge blocks, fills
 and metadata, as split below. Both layers of the full scene

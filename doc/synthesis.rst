@@ -283,7 +283,7 @@ Run             Top module              Parameters (chip value)                 
 ==============  ======================  ======================================  ======  ===========  ======
 ``hiz``         ``cz_hiz``              defaults                                23,253  45 %         20 ps
 ``export``      ``cz_ds_export``        defaults                                24,036  25 %         20 ps
-``cmd``         ``cz_cmd``              defaults                                36,745  45 %         0
+``cmd``         ``cz_cmd``              defaults                                36,755  45 %         0
 ``axi``         ``cz_axi_mst``          defaults                                48,500  45 %         0
 ``join``        ``cz_pkt_join``         defaults                                11,474  45 %         20 ps
 ``pwr``         ``cz_pwr``              defaults                                213     45 %         0

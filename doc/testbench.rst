@@ -401,7 +401,7 @@ and a test run one, and a build that waits goes ahead of runs. Builds start long
 starts as soon as its own build is done, longest first among the tests that
 are ready, from the processor times in ``dv/regress.times``. That file is
 written by ``scripts/regress.py --save-times`` from a full run and only sets
-the order. It is not in the repository yet, and without it the top build
+the order. It is not in the repository, and without it the top build
 starts first and tests start in list order.
 
 Every build carries line and user coverage (``--coverage-line

@@ -230,8 +230,8 @@ the surface's last metadata entry.
 
 On a free-running memory and decoder (latency up to 60 clocks, ``make test``,
 unit ``clear``) the decompress of a cleared 256x256 4x layer wrote 41,216
-beats in 41,332 clocks, and the clear of 2,048 entries took 603 clocks
+beats in 41,326 clocks, and the clear of 2,048 entries took 551 clocks
 including maintenance. The resummarize of that layer with random block states
-read 16,574 tile beats in 92,116 clocks, about one read latency and one
+read 16,392 tile beats in 77,145 clocks, about one read latency and one
 decoder latency per tile, as expected from a worker that takes one tile at a
 time and two blocks in the decoder at a time.

@@ -39,7 +39,7 @@ The unit is split into nine modules.
    * - ``cz_tile_bank``
      - one depth bank and one stencil bank, with the bank's write buffer, forwarding match, port selection and chip enables (eight instances)
    * - ``cz_tile_pkg``
-     - job types, slot placement, lane order and burst planning helpers
+     - job types, slot placement, lane order and burst planning functions
 
 Lane order in the depth banks
 -----------------------------
@@ -591,7 +591,7 @@ have two buffers of their own taken at encoder entry.
 
 On a stream of compressed 4x tiles (``miss_stream_4x``, 1,024 QUARTER tiles,
 full packets, depth writes off so every victim is clean) the cache reaches
-30.09 fine-tested samples per clock against the target of 14. A tile there is
+30.10 fine-tested samples per clock against the target of 14. A tile there is
 one read burst of eight beats and eight packets, so the packet port (one
 packet per clock) and the read data (one beat per clock) bound it at 32.
 

@@ -59,17 +59,20 @@ one 450 MHz clock on ASAP7.
 
 ## Documents
 
-- `doc/interface.rst`: the specification at the ports, registers and memory.
-- `doc/microarchitecture.rst` and `doc/uarch_*.rst`: unit structure.
-- `doc/design_review.rst`: cases found against the plan and their tests.
-- `doc/test_plan.rst`, `doc/testbench.rst`: verification.
-- `doc/protocol_models.rst`: the Murphi models of the bounds protocol and the
+The notes in `doc/` are:
+
+- Cangzhou-HiZ interface specification: the ports, registers and memory.
+- Microarchitecture, and one microarchitecture note per unit.
+- Design cases: failing cases worked through the design, and their tests.
+- Top-level test plan and Top-level testbench: verification.
+- Protocol models: the Murphi models of the bounds protocol and the
   scoreboard pipeline.
-- `doc/codec_study.rst`: the share of each block format on the generated scene.
-- `doc/synthesis.rst`: the ASAP7 synthesis and layout flows and RAM macro mapping.
-- `doc/performance.rst`: DRAM traffic of the generated scene, its floor, and
-  the power figure.
-- `include/cz_regs.h`: register and command header for software.
+- DDPCM format study: the share of each block format on the generated scene.
+- Synthesis: the ASAP7 synthesis and layout flows and RAM macro mapping.
+- Performance: DRAM traffic of the generated scene, its floor, and the power
+  figure.
+
+`include/cz_regs.h` is the register and command header for software.
 
 ## Running
 
@@ -82,7 +85,7 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | Runs every planted fault in `dv/mutants.tsv` (deliberate test bugs, applied to copies) against its test |
-| `make formal` | SymbiYosys proofs at reduced size of the DDPCM codec, the scoreboard, the tile cache's slot table, fill engine and state history, the AXI manager and the HiZ test (see Proofs below) |
+| `make formal` | SymbiYosys proofs at reduced size of the DDPCM codec, the scoreboard, the tile cache's slot table, fill engine and state history, the AXI manager and the HiZ test, and at full size of the command front end's FIFO overflow against decoder errors (see Proofs below) |
 | `make model` | Runs the Murphi protocol models (needs the `rumur` package, outside CI) |
 | `make synth` | Synthesizes the chip from its units (`SYN_JOBS` unit runs at a time), or one unit with `UNIT=<unit>`, on ASAP7 with the OpenROAD flow and reports timing (outside CI) |
 | `make pnr` | Lays out units through the OpenROAD flow on ASAP7 (`RUN=<run>` for one) and checks routing, router DRC and setup, hold, recovery and removal slack at WC and BC (outside CI) |
@@ -103,7 +106,7 @@ collected in `build/metrics.txt`).
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
 | DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.314 (floor of the formats and cache on the run's visits: 2.266) | `make test`, floor by `make perf PERF_SCENE=window` |
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
-| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see `doc/performance.rst`) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
+| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
 | Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of the earlier `make synth` run (see Known issues; `join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.6 mW (tile cache 151.0, metadata cache 95.0, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
@@ -200,6 +203,7 @@ notes give each property and what its harness leaves out.
 | Tile cache state history | 4 records, 4-bit stamps | every reservation finds every record from its lookup's stamp, and installs the states of the tile's last write-back | unbounded (k-induction) |
 | AXI manager | 2 reads and 2 writes outstanding (4 writes in one task), 1 or 2 streams | one response per request in order per ID, read-after-write guard, coalescing keeps every byte and strobe, handshake rules | bounded (depths 8 to 13) |
 | HiZ test | one tile, full width, 2 forwarding entries | the answer table for all eight functions, D24 and D32F, clamp, signed zeros and NaN, REJECT only if no depth in range passes and ACCEPT only if all do | bounded (depth 12) |
+| Command front end errors | register file, 64-word FIFO and decoder, free APB requester with setup before access | the FIFO never holds more than 64 words, and no push into a full FIFO falls in the clock of a decoder error | unbounded (k-induction) |
 
 Every property but the state history's refill rule also runs as a concurrent
 assertion or a bound checker at full size in `make test`, where the refill
@@ -209,7 +213,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 ## Known issues
 
 - Bytes per sample misses its target of 1.0 (2.314 on `scene_window` and
-  11.28 on `scene_small` in `make test`, 2.40 at full size in `make perf`),
+  11.28 on `scene_small` in `make test`, 2.396 at full size in `make perf`),
   because nearly every tile visit that is not rejected ends in its own
   write-back, and the formats and cache allow no less than 2.266 on the
   window's visits (`make perf PERF_SCENE=window`).
@@ -220,10 +224,12 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   is bounded, so a stream of blocks with stalls rests on `flow` and `order`.
   The single-task `encode_half` is not decided, and staged tasks prove it.
 - The scoreboard and AXI proofs are bounded, because abc pdr found no
-  invariant (about 5 minutes on the AXI rules in
+  invariant (`guard_pdr` and `responses_pdr`, about 5 minutes each in
   `make formal FORMAL_RUNS=axi/cz_axi.sby:guard_pdr`). With two streams the
   AXI guard stops at depth 8, before a read waits for a B, which only the
-  one-stream `guard_small` reaches.
+  one-stream `guard_small` reaches, because `guard_deep` did not pass depth 9
+  in 4 minutes. `responses_deep` passed depth 12 once in 492 s, over the
+  per-task budget, so `make formal` runs `responses` at depth 11.
 - Scoreboard progress is proved as a bound on the releases that pass a
   returned head quad, not in cycles, because the wait in cycles also depends
   on release credit, which the proof does not bound.
