@@ -15,7 +15,8 @@ chunks is set.
 Method
 ------
 
-The scene is the one of the traffic target: 256 x 256 pixels, two layers of
+The scene comes from the generator of the traffic target's scene (``cz_scene``)
+at 256 x 256 pixels: two layers of
 random planar triangles at overdraw 3, drawn in one shuffled order (seed
 1313). We generate it four times, in D24 and D32F and at 1x and 4x MSAA. The
 rasterizer model draws every triangle with LESS into the reference model's
@@ -115,7 +116,9 @@ in D32F.
 Not measured
 ------------
 
-- The DRAM traffic per fine-tested sample with compression on, which needs the
-  codec in the tile path. The mean bytes per written block above are the size
-  of one write-back of each block, not a traffic figure.
-- The area of the encoder and decoder under either rule.
+- The DRAM traffic per fine-tested sample. The mean bytes per written block
+  above are the size of one write-back of each block, not a traffic figure.
+  The performance notes give the traffic of the block with the codec in its
+  tile path.
+- The area of the encoder and decoder under the rules that were not chosen.
+  The synthesis notes give the cells of the built encoder and decoder.

@@ -76,7 +76,7 @@ The notes in `doc/` are:
 
 ## Running
 
-Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
+Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, SymbiYosys with bitwuzla and yices, Python 3 and make. The targets outside CI also need the OpenROAD flow with the ASAP7 platform (`FLOW_HOME`), Icarus Verilog and OpenSTA.
 
 | Command | What it does |
 |---|---|
@@ -96,8 +96,10 @@ Needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3 and make.
 ## Measured results
 
 The last column names the make target that measured each figure. Figures of
-`make test` are printed by the test named in brackets (`METRIC` lines,
-collected in `build/metrics.txt`).
+`make test` are printed by the test named in brackets as `METRIC` lines,
+collected in `build/metrics.txt`. The AXI manager and metadata cache rates
+and the `cz_pwr` monitor line are plain lines of the test logs in
+`build/logs`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
