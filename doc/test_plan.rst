@@ -1135,23 +1135,24 @@ Protocol model counterexamples
 ------------------------------
 
 Each counterexample of the protocol models (see the protocol model notes) is
-tied to the tests that exercise the same sequence on the RTL. Where no
-directed top-level test exists yet, the table says so.
+tied to the tests that can exercise the same sequence on the RTL. Where no
+directed top-level test exists, the table says so, and the random tests named
+for that case are not shown to reach the sequence.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Covered by
+     - Tests that can reach it
      - Directed top-level test
    * - C1 eviction update overtaken by a new reservation
      - Tile cache unit test (reservations waiting on an evicting tag, refills
        with the written states), ``random_draws``, ``scene_small``
-     - not written yet
+     - none
    * - C2 metadata fill before the CLEAR write
      - AXI manager unit test (no read issued to a line with a write
        outstanding), hazard check of the testbench AXI memory in every test
-     - not written yet
+     - none
    * - C3, C4, C5 failed fill value outside the bounds
      - ``fill_error``, tile cache unit test (failed fills)
      - ``fill_error``
@@ -1161,14 +1162,14 @@ directed top-level test exists yet, the table says so.
    * - C7 failed metadata fill left clean
      - Metadata cache unit test (fills with errors, image after flush),
        ``axi_errors``
-     - not written yet for a metadata fill alone
+     - none for a metadata fill alone
    * - C8 unusable range merged into the bounds
      - ``unusable_range``, HiZ unit test
      - ``unusable_range``
    * - C9 widening lost between consecutive commits
      - HiZ and metadata cache unit tests (forwarding, atomic merge),
        ``random_draws``
-     - not written yet
+     - none
    * - C10 clamped write outside unclamped bounds
      - ``dr5_clamp_direction``
      - ``dr5_clamp_direction``
