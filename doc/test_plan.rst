@@ -204,8 +204,7 @@ Top-level testbench notes, section "Tests".
        (every other one exporting depth) whose quads the shader holds. The
        request must be neither denied nor accepted for 500 cycles while the
        shader holds quads, and must be accepted once they return. Memory is
-       checked at each accept and after DECOMPRESS. The test enters the build
-       when late Z and the shader model are in the testbench
+       checked at each accept and after DECOMPRESS
      - Corner case: a Q-channel request arriving with dirty lines and shader
        quads outstanding
    * - ``qchannel_deny``
