@@ -1,12 +1,15 @@
-Design cases
-============
+Design review
+=============
 
-We worked the failing cases below through the design before and during
-implementation. Rows 1 to 18 are drawn from the requirements, and rows 19 to
-23 from the compressed block formats of the interface specification. Row 24
-was found by the scoreboard proofs. The table gives the fix we adopted and the
-test or run that covers it. Every test named in the table passed in the last
-run of ``make test``, and the test plan describes each top-level one.
+Before design work we checked the plan against failing cases drawn from the
+requirements and the plan alone, and a second set of cases was raised later
+against the same plan. Rows 19 to 23 are cases against the compressed block
+formats, drawn from the requirements and the format section of the
+specification only. Row 24 was found by the scoreboard proofs. Every case of
+rows 1 to 23 was worked through on the plan and held there. The table gives
+the fix we adopted and the test or run that covers it. Every test named in the
+table passed in the last run of ``make test``, and the test plan describes
+each top-level one.
 
 .. list-table::
    :header-rows: 1

@@ -81,7 +81,7 @@ testbench notes give the handshake rules the model checks.
 Tests
 -----
 
-A design case is a row of the Design cases table. The register test
+The register test
 ``regs`` and the command error test ``cmd_errors`` are described in the
 Top-level testbench notes, section "Tests".
 
@@ -131,32 +131,32 @@ Top-level testbench notes, section "Tests".
    * - ``dr1_accept_writeoff``
      - Varied contents on one tile, eviction, a write-off LESS draw in front of
        every sample, then a fine draw and an eviction
-     - Design case 1
+     - Design review row 1
    * - ``dr2_empty_draws``
      - Nine draws with only their end-of-draw beats, then FLUSH, whose fence
        must arrive within 2,000 cycles, then a normal draw
-     - Design case 2
+     - Design review row 2
    * - ``dr3_one_plane_clear``
      - Dirty depth and stencil over twice the cache, stencil-only clear and
        image, then stencil-only draws and a depth-only clear and image
-     - Design case 3
+     - Design review row 3
    * - ``dr5_clamp_direction``
      - Clamped LESS write above the clamp range followed by GREATER, and a
        clamped GREATER write below the range followed by LESS
-     - Design case 5
+     - Design review row 5
    * - ``dr6_hiz_rate``
      - Mixed stream under backpressure, then all-reject and alternating
        reject and pass streams at full speed, at 1x and 4x
-     - Design case 6, one tile rejected per clock
+     - Design review row 6, one tile rejected per clock
    * - ``dr7_fine_rate``
      - 32 resident 4x tiles, full packets spread over every tile with unusable
        ranges, stencil off and on
-     - Design case 7, 32 samples per clock
+     - Design review row 7, 32 samples per clock
    * - ``dr8_miss_stream``
      - One partial packet per tile over 2,048 written tiles at full speed with
        a fixed 135-cycle (300 ns) memory latency, outstanding reads and writes
        sampled every cycle
-     - Design case 8, AXI outstanding limits
+     - Design review row 8, AXI outstanding limits
    * - ``miss_stream_4x``
      - 1,024 tiles at 4x D24 (16 times the cache's 4x slots) drawn as one
        plane each and flushed, so every block is stored QUARTER, then full
@@ -175,7 +175,7 @@ Top-level testbench notes, section "Tests".
    * - ``fill_error``
      - SLVERR on the next depth fill of a clean, evicted 4x tile, eviction and
        read back, image with the failed blocks masked, AXI error registers
-     - Read errors, design case 12
+     - Read errors, Design review row 12
    * - ``scene_small``
      - Two 256 x 256 layers at 4x in D32F, cleared to 1.0, LESS with depth
        write, triangles of side 8 to 128 pixels until three times the layer's
@@ -254,7 +254,7 @@ Top-level testbench notes, section "Tests".
        while the rasterizer holds all or half of the packets. The request must
        not be denied and must not be accepted while packets are missing, and
        must be accepted once they are sent (64 x 48, 4x D32F, four rounds)
-     - Design case 14, quiesce with the tile channel ahead of the packet
+     - Design review row 14, quiesce with the tile channel ahead of the packet
        channel
    * - ``qchannel_lookup_miss``
      - Rounds that start with a CLEAR of both planes and 300 to 400 cycles of
@@ -353,7 +353,7 @@ Top-level testbench notes, section "Tests".
    * - ``late_rate_zero_latency``
      - As ``late_rate`` with a shader that returns in the cycle after the
        request
-     - Design case 9, late Z throughput with a return buffer written
+     - Design review row 9, late Z throughput with a return buffer written
        once and read once
    * - ``shader_req_fields``
      - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
@@ -362,7 +362,7 @@ Top-level testbench notes, section "Tests".
        lane, and two overlapping late Z triangles of draws 17 and 18 on one
        quad. Every request field is checked, and the request count must equal
        the covered late quads
-     - Design case 15, shader request fields, results of late quads
+     - Design review row 15, shader request fields, results of late quads
    * - ``compress_formats``
      - One 64 x 64 layer at 1x D24 and at 4x D32F with tiles of one plane,
        an edge between two planes, a plane with an edge over it, noise, no
@@ -1366,10 +1366,10 @@ for that case are not shown to reach the sequence.
      - HiZ unit test (stencil guard), REJECT safety check in ``stencil_ops``
      - ``stencil_ops``
 
-Design cases with a built part
+Design review with a built part
 ------------------------------
 
-Two design cases needed a built part before they could be tested.
+Two Design review rows needed a built part before they could be tested.
 
 - Quiescence drain: a draw's end-of-draw beat taken, its last tile answered
   FINE, its packets not yet sent, the command FIFO empty. A quiescence request

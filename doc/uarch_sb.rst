@@ -563,7 +563,7 @@ the budget of a task.
 
 An earlier form of the ``progress`` check, which counted the cycles a tag
 spends in the head register with the output always ready, found the
-starvation of row 24 of the Design cases before the allocation hold existed. At 8
+starvation of row 24 of the Design review before the allocation hold existed. At 8
 tags a tag waited 14 cycles of a 24-cycle trace while 13 releases of recycled
 tags passed it. The pass count is the bound we prove. In cycles, the wait of a
 head entry with the output always ready is its passes plus the cycles in

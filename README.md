@@ -63,7 +63,7 @@ The notes in `doc/` are:
 
 - Cangzhou-HiZ interface specification: the ports, registers and memory.
 - Microarchitecture, and one microarchitecture note per unit.
-- Design cases: failing cases worked through the design, and their tests.
+- Design review: failing cases worked through the design, and their tests.
 - Top-level test plan and Top-level testbench: verification.
 - Protocol models: the Murphi models of the bounds protocol and the
   scoreboard pipeline.
