@@ -613,16 +613,15 @@ encoder     269,272    not recorded  20,383         0       +536.0              
 decoder     170,882    not recorded  22,132         0       +744.0                            19 min
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 
-The gate-level checks and ``make power`` ran on the chip netlist of an
-earlier ``make synth`` (1,697,827 cells, worst setup slack +66.6 ps), whose
-RTL differs from the current one in the metadata tag pipeline's victim
-choice, the command register file's overflow capture and the tile state
-history's fence. They were not run again on the current netlist.
+The gate-level checks and ``make power`` ran on the chip netlist of this
+``make synth`` run. ``gate-reset`` built in 2.3 minutes at 18.27 GB in
+Icarus and ran in 1.7 minutes. ``gate-smoke`` took 11.6 minutes in
+Verilator and 22.6 minutes to compile.
 
 =======================================  ===============================  ========================================
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
-``make gate-cells``                      76 cell types, 1,697,711 cells   every model matches the platform's
+``make gate-cells``                      76 cell types, 1,698,333 cells   every model matches the platform's
 ``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.25 GB)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================

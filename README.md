@@ -122,9 +122,9 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,698,449 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
-| Chip netlist of the earlier `make synth` run started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
+| Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist of the earlier `make synth` run (1,697,711 cells, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
+| Top-level test `smoke` on the whole chip netlist of `make synth` (1,698,333 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
@@ -276,10 +276,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   clear engine's tile engine, the scoreboard whole and a group of depth stage
   lanes have no layout row, because each is above the 45,000-cell routing
   budget or has no module. The codecs are laid out at a 4 x 4 block.
-- `make gate` and `make power` ran on the netlist of an earlier `make synth`,
-  whose RTL differs from the current one in the tag pipeline's victim choice,
-  the command register file's overflow capture and the tile state history's
-  fence, and were not run again on the current netlist.
 - The power figure (`make power`) has no clock tree, wire or macro power,
   because the synthesized netlists and the macros' liberty views have none.
 - The metadata cache sustains 0.985 lookups with widenings per clock
