@@ -266,7 +266,6 @@ module cz_clear_tile
           if (done_q && !raw_valid_q) state_q <= TW_FINISH;
         end
         TW_FINISH: state_q <= TW_IDLE;
-        default:   state_q <= TW_IDLE;
       endcase
     end
   end

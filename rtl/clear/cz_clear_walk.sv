@@ -430,7 +430,6 @@ module cz_clear_walk
         end
         if (proc_left_q == '0 && !work_valid_q) state_d = WALK_IDLE;
       end
-      default: state_d = WALK_IDLE;
     endcase
   end
 

@@ -75,20 +75,24 @@ module cz_cmd_decode
     DEC_WAIT
   } dec_state_e;
 
+  // Each arm assigns the result rather than returning, because Verilator
+  // counts no coverage for a case item that ends in a return.
   function automatic logic [WordIndexWidth-1:0] cmd_length(logic [7:0] opcode);
+    logic [WordIndexWidth-1:0] length;
     unique case (opcode)
-      OP_NOP: return WordIndexWidth'(LenNop);
-      OP_SET_DEPTH_SURFACE: return WordIndexWidth'(LenSetDepthSurface);
-      OP_CLEAR_DEPTH: return WordIndexWidth'(LenClearDepth);
-      OP_SET_DEPTH_STATE: return WordIndexWidth'(LenSetDepthState);
-      OP_DRAW_BEGIN: return WordIndexWidth'(LenDrawBegin);
-      OP_DECOMPRESS: return WordIndexWidth'(LenDecompress);
-      OP_RESUMMARIZE: return WordIndexWidth'(LenResummarize);
-      OP_QUERY_BEGIN: return WordIndexWidth'(LenQueryBegin);
-      OP_QUERY_END: return WordIndexWidth'(LenQueryEnd);
-      OP_FLUSH: return WordIndexWidth'(LenFlush);
-      default: return WordIndexWidth'(1);
+      OP_NOP: length = WordIndexWidth'(LenNop);
+      OP_SET_DEPTH_SURFACE: length = WordIndexWidth'(LenSetDepthSurface);
+      OP_CLEAR_DEPTH: length = WordIndexWidth'(LenClearDepth);
+      OP_SET_DEPTH_STATE: length = WordIndexWidth'(LenSetDepthState);
+      OP_DRAW_BEGIN: length = WordIndexWidth'(LenDrawBegin);
+      OP_DECOMPRESS: length = WordIndexWidth'(LenDecompress);
+      OP_RESUMMARIZE: length = WordIndexWidth'(LenResummarize);
+      OP_QUERY_BEGIN: length = WordIndexWidth'(LenQueryBegin);
+      OP_QUERY_END: length = WordIndexWidth'(LenQueryEnd);
+      OP_FLUSH: length = WordIndexWidth'(LenFlush);
+      default: length = WordIndexWidth'(1);
     endcase
+    return length;
   endfunction
 
   function automatic stencil_face_t face_of(logic [11:0] ops, stencil_t ref_value,
@@ -128,7 +132,6 @@ module cz_cmd_decode
   logic reserved;
   logic field;
   logic needs_surface;
-  logic unsupported;
   cmd_err_e check;
   logic same_draw_open;
   logic draw_ready;
@@ -153,7 +156,6 @@ module cz_cmd_decode
     reserved = 1'b0;
     field = 1'b0;
     needs_surface = 1'b0;
-    unsupported = 1'b0;
     unique case (opcode)
       OP_NOP:   reserved = |words_q[0][23:0];
       OP_SET_DEPTH_SURFACE: begin
@@ -207,8 +209,6 @@ module cz_cmd_decode
       check = CERR_NO_SURFACE;
     end else if (field) begin
       check = CERR_FIELD;
-    end else if (unsupported) begin
-      check = CERR_UNSUPPORTED;
     end
   end
 
@@ -389,8 +389,6 @@ module cz_cmd_decode
       DEC_WAIT: begin
         if (alloc_valid_o || query_begin_valid_o) state_d = DEC_IDLE;
       end
-
-      default: state_d = DEC_IDLE;
     endcase
   end
 

@@ -82,9 +82,13 @@ module cz_ds
     stencil_face_t face;
   } test_state_t;
 
+  // The result is assigned in both arms, because Verilator counts no
+  // coverage for a branch that ends in a return.
   function automatic depth_t depth_unorder(depth_t order, fmt_e fmt);
-    if (fmt == FMT_D24) return {8'h00, order[23:0]};
-    return order[31] ? {1'b0, order[30:0]} : ~order;
+    depth_t depth;
+    if (fmt == FMT_D24) depth = {8'h00, order[23:0]};
+    else depth = order[31] ? {1'b0, order[30:0]} : ~order;
+    return depth;
   endfunction
 
   fmt_e fmt;

@@ -34,17 +34,21 @@ module cz_ds_lane
 
   localparam stencil_t StencilMax = '1;
 
+  // Each arm assigns the result rather than returning, because Verilator
+  // counts no coverage for a case item that ends in a return.
   function automatic logic compare(cmp_e func, logic less, logic equal);
+    logic pass;
     unique case (func)
-      CMP_NEVER:    return 1'b0;
-      CMP_LESS:     return less;
-      CMP_EQUAL:    return equal;
-      CMP_LEQUAL:   return less || equal;
-      CMP_GREATER:  return !less && !equal;
-      CMP_NOTEQUAL: return !equal;
-      CMP_GEQUAL:   return !less;
-      default:      return 1'b1;
+      CMP_NEVER:    pass = 1'b0;
+      CMP_LESS:     pass = less;
+      CMP_EQUAL:    pass = equal;
+      CMP_LEQUAL:   pass = less || equal;
+      CMP_GREATER:  pass = !less && !equal;
+      CMP_NOTEQUAL: pass = !equal;
+      CMP_GEQUAL:   pass = !less;
+      default:      pass = 1'b1;
     endcase
+    return pass;
   endfunction
 
   depth_t depth_d, depth_q;

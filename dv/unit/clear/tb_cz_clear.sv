@@ -183,6 +183,12 @@ module tb_cz_clear;
   meta_upd_t upd_log[$];
   int tc_done_in = -1;
   int mc_done_in = -1;
+  // Done in the clock of the maintenance handshake, every time
+  bit tc_done_at_once = 1'b0;
+  bit mc_done_at_once = 1'b0;
+  int tc_at_once_count = 0;
+  int mc_at_once_count = 0;
+  longint run_limit = 0;  // clocks from a command to its done, when set
 
   // ===========================================================================
   // REFERENCE HELPERS
@@ -350,14 +356,24 @@ module tb_cz_clear;
     if (tc_valid && tc_ready) begin
       if (tc_done_in >= 0) $fatal(1, "tile cache maintenance overlaps the previous one");
       tc_log.push_back(int'({tc_op.op, tc_op.plane}));
-      tc_done_in = $urandom_range(20, 1);
+      if (tc_done_at_once) begin
+        tc_done = 1'b1;
+        tc_at_once_count++;
+      end else begin
+        tc_done_in = $urandom_range(20, 1);
+      end
     end
     mc_ready = chance(ready_pct);
     if (mc_valid && mc_ready) begin
       if (mc_done_in >= 0) $fatal(1, "metadata cache maintenance overlaps the previous one");
       if (tc_done_in >= 0) $fatal(1, "metadata maintenance before the tile cache finished");
       mc_log.push_back(int'(mc_op));
-      mc_done_in = $urandom_range(20, 1);
+      if (mc_done_at_once) begin
+        mc_done = 1'b1;
+        mc_at_once_count++;
+      end else begin
+        mc_done_in = $urandom_range(20, 1);
+      end
     end
     upd_ready = chance(ready_pct);
     if (upd_valid && upd_ready) upd_log.push_back(upd);
@@ -404,6 +420,12 @@ module tb_cz_clear;
     while (!done) begin
       @(negedge clk);
       if (cmd_valid) $fatal(1, "command still offered");
+      // A hang ends with $finish, so the run still writes its coverage
+      if (run_limit > 0 && cyc - start > run_limit) begin
+        $display("TEST FAILED: command %s, no done after %0d cycles", command.op.name(),
+                 run_limit);
+        $finish;
+      end
     end
     cycles = cyc - start;
     if (wr_responses != wr_requests || rsp_due.size() != 0 || wr_pend.size() != 0) begin
@@ -695,6 +717,29 @@ module tb_cz_clear;
     end
   endtask
 
+  // One phase alone, chosen by +PHASE. Each runs every command on a small
+  // surface with a cache that pulses done in the clock of the handshake.
+  task automatic focus_phase(string name);
+    ready_pct = 70;
+    lat_max = 40;
+    run_limit = 20000;
+    case (name)
+      "tile_done_at_once": begin
+        tc_done_at_once = 1'b1;
+        run_config(37, 21, 3, MSAA_4X, 1'b1);
+        if (tc_at_once_count == 0) $fatal(1, "no tile cache done in the handshake clock");
+      end
+      "meta_done_at_once": begin
+        mc_done_at_once = 1'b1;
+        run_config(37, 21, 3, MSAA_4X, 1'b1);
+        if (mc_at_once_count == 0) $fatal(1, "no metadata cache done in the handshake clock");
+      end
+      default: $fatal(1, "unknown phase %s", name);
+    endcase
+  endtask
+
+  string phase;
+
   initial begin
     void'($urandom(Seed));
     cmd_valid = 1'b0;
@@ -714,6 +759,13 @@ module tb_cz_clear;
     rsp = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    if ($value$plusargs("PHASE=%s", phase)) begin
+      focus_phase(phase);
+      $display("%0d cycles in all", cyc);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Backpressure and latency on every port
     ready_pct = 70;

@@ -1321,6 +1321,40 @@ module tb_cz_cmd;
     sync_and_check();
   endtask
 
+  // Quiesce raised at every clock of a long command's load. The words left in
+  // the FIFO must stay there until quiesce falls, and the command must then
+  // complete as the model expects.
+  task automatic directed_quiesce_load();
+    logic [31:0] words[$];
+    logic [31:0] space;
+    logic [31:0] space_later;
+    int inside_load;
+    inside_load = 0;
+    for (int delay = 0; delay < 10; delay++) begin
+      forever begin
+        gen_command(words);
+        cmds_sent++;
+        if (words.size() >= 7) break;
+        push_words(words);
+        sync_and_check();
+      end
+      push_now(words);
+      repeat (delay) @(posedge clk_i);
+      quiesce_i <= 1'b1;
+      repeat (8) @(posedge clk_i);
+      read_reg(RegCmdSpace, space);
+      repeat (8) @(posedge clk_i);
+      read_reg(RegCmdSpace, space_later);
+      if (space_later != space)
+        fail($sformatf("CMD_SPACE %0d then %0d while quiesced", space, space_later));
+      if (space > CmdFifoDepth - words.size() && space < CmdFifoDepth) inside_load++;
+      quiesce_i <= 1'b0;
+      sync_and_check();
+    end
+    $display("quiesce inside a command load: %0d of 10", inside_load);
+    if (inside_load == 0) fail("quiesce never fell inside a command load");
+  endtask
+
   // Reset with traffic in flight, then an access in the first clock after it.
   task automatic reset_in_traffic();
     logic [31:0] data;
@@ -1424,6 +1458,7 @@ module tb_cz_cmd;
       sync_and_check();
       if (b == 3) directed_tile_wait();
       if (b == 6) directed_overflow();
+      if (b == 7) directed_quiesce_load();
       if (b == 8) directed_all_contexts();
       if (b == 12) directed_paired_retire();
       if (b == 10 || b == 17) begin
