@@ -175,6 +175,10 @@ Decisions
   request of its tile still in the datapath. ``cz_ds`` also takes a bubble
   request that carries only a release, which the scoreboard does not need in
   this release.
+- ``cz_fifo`` has a flush input, and every instance in the block ties it
+  low. ``cz_reset_sync`` has a scan bypass on ``test_mode_i``, which
+  ``cz_top`` ties low. Their arms never run in simulation and are waived in
+  coverage.
 - Exported depths are converted in a stage of their own in front of the
   datapath, not in the scoreboard's return buffer, so the buffer stores the
   shader's values as returned and the datapath sees only surface-format

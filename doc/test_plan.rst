@@ -729,6 +729,12 @@ layout runs on the same machine.
    * - unit ``clear`` (``tb_cz_clear``)
      - 1
      - Pass
+   * - unit ``clear_tile_done_at_once`` (``tb_cz_clear``)
+     - 1 (``+PHASE=tile_done_at_once``)
+     - Pass
+   * - unit ``clear_meta_done_at_once`` (``tb_cz_clear``)
+     - 1 (``+PHASE=meta_done_at_once``)
+     - Fail, in the known-issues list
    * - unit ``meta`` (``tb_cz_meta_cache``)
      - 1
      - Pass

@@ -411,6 +411,11 @@ counters, because ``dv/coverage.vlt`` turns coverage off for every file under
 ``dv/``. The code that runs once
 at construction is compiled with ``-O0`` and the rest with ``-O1``.
 
+With Verilator 5.052 a ``case`` item or ``if`` arm that ends in ``return``
+keeps a count of zero however often it runs, as the decoder's command lengths
+and the lane's compare function did. RTL functions therefore assign their
+result in each arm and return it once at the end.
+
 Verilator rewrites every generated file, even one whose content did not
 change. The script therefore gives each unchanged file its old time back
 before it calls make, and only the files that a change touched are compiled

@@ -228,6 +228,24 @@ stencil are not compared.
 It also checks that every write beat has full strobes except the one holding
 the surface's last metadata entry.
 
+Neither cache pulses done in the clock of the maintenance handshake (the
+metadata cache is one clock later at the earliest, the tile cache several), so
+two entries of ``dv/regress.list`` run the first surface above (37x21, three
+layers, 4x, D32F) alone by ``+PHASE`` with a cache model that does.
+``clear_tile_done_at_once`` gives every tile cache done in the handshake clock
+and ``clear_meta_done_at_once`` every metadata cache done. A command without
+done_o within 20,000 clocks fails the run. The tile cache phase passes. The
+metadata cache phase fails at its first FLUSH, because ``CLR_MC_REQ`` moves to
+``CLR_MC_WAIT`` on the handshake and drops a done of the same clock, so the
+engine waits for a pulse that never comes. It is in the known-issues list.
+Which of the two is changed, the metadata request state or the sentence on
+done pulses under Commands, is still open.
+
+The layer walk and the tile worker have four states in two bits, so their case
+statements have no default arm. The sequencer keeps its default for an
+operation outside ``clr_op_e``, which goes straight to done, and that arm is
+waived in coverage because the decoder builds only the five named operations.
+
 On a free-running memory and decoder (latency up to 60 clocks, ``make test``,
 unit ``clear``) the decompress of a cleared 256x256 4x layer wrote 41,216
 beats in 41,332 clocks, and the clear of 2,048 entries took 603 clocks

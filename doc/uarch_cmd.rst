@@ -99,8 +99,9 @@ Decisions
 Where the contract leaves a choice we took the following.
 
 - Error priority is unknown opcode, then reserved bits, then missing surface,
-  then field ranges, then unsupported (RESUMMARIZE only). A range check against
-  no surface has no meaning, so the missing surface is reported first.
+  then field ranges. A range check against no surface has no meaning, so the
+  missing surface is reported first. CERR_UNSUPPORTED is reserved and no
+  command is refused with it, so the decoder has no check for it.
 - An overflow records opcode 0. A decoder error comes two clocks after the
   pop of its command's last word and APB pushes are two clocks apart, so an
   overflow never falls in the clock of a decoder error (``apb_errors_apart``,
@@ -166,14 +167,22 @@ response delay and errors) surround the unit, and the same models drive
        FLUSH behind them waits for both
    * - 65 pushes with the decoder quiesced
      - CMD_SPACE, STATUS full, PSLVERR, CERR_OVERFLOW, no tile taken
+   * - quiesce raised 0 to 9 clocks after the last word of a 7- or 9-word
+       command, ten times
+     - two reads of CMD_SPACE while quiesced agree, the command completes
+       after the release, and at least one quiesce falls inside the load
    * - reset in mid-traffic, twice
      - ID read in the first clock after reset, reset values
    * - another unit busy for 40 clocks while the front end is idle
      - STATUS[0] set, then clear, and PERF_BUSY_CYCLES advances by exactly 40
 
 With the fixed seed the test (``unit/cmd`` of ``make test-unit``) runs about
-73,000 clocks and passes. It sends 1,325 random commands, of which 288 are
-malformed, 1,599 tiles, 267 clear requests and 69 query writes, with two
-resets, and performs 13,891 checks. Two contexts become free to retire in the
-same clock four times, and its coverage file counts four hits of
-``ctx_cover_two_done``. It was run with Verilator 5.052 only.
+79,000 clocks and passes. It sends 1,431 random commands, of which 289 are
+malformed, 1,758 tiles, 300 clear requests and 81 query writes, with two
+resets, and performs 15,669 checks. Eight of the ten quiesces fall inside a
+command's load. Two contexts become free to retire in the same clock four
+times, and its coverage file counts four hits of ``ctx_cover_two_done``. It
+was run with Verilator 5.052 only.
+
+The decoder's state register has eight states in three bits, so its case
+statement has no default arm.

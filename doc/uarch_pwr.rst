@@ -161,6 +161,13 @@ onto the clear engine's command port, and routes ``done`` to the drain while
 command in the clear engine then, so the two never meet (``top_flush_alone``).
 The decoder's FENCE and IRQ are untouched because it never sees the done.
 
+The clear engine is always idle when the flush is offered. The drain offers
+it only after the command front end reports idle, and the decoder leaves its
+wait for a clear in the clock that the clear engine returns to idle. So
+``Q_FLUSH`` never waits for ``flush_ready_i``, and that arm is waived in
+coverage. The state type has seven states in three bits, and the default arm
+that recovers from the unused encoding is waived too.
+
 After the flush the drain waits for every unit to report idle. The AXI
 manager is idle only when every burst has had its last response, so the
 accept follows the last write response of the write-backs.

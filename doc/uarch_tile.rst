@@ -498,6 +498,12 @@ one. A write presented in the same cycle as a read of the same word is seen
 by that read. Because a read blocks the drain of its bank, a read is accepted
 only when its bank could still take one more write after this cycle.
 
+It follows that a bank never holds two entries in a clock with a read, and
+without a read the oldest entry drains. A write therefore never meets two
+entries without a drain, and the merge into the second entry in
+``cz_tile_bank`` is never taken. We keep it, because without it such a write
+would replace the entry and lose its stencil, and it is waived in coverage.
+
 The per-bank part of this is kept in ``cz_tile_bank``: the two RAMs, the
 write buffer with its drain, the forwarding match of the buffer against the
 read row, the priority above and the owner register that marks gather data.
@@ -531,6 +537,10 @@ plane, none for an INVALIDATE of both. FLUSH clears the dirty bits and keeps
 the lines. The other operations then drop every line, the replacement queue
 and the history. ``maint_done_o`` pulses once the write-back table is empty,
 that is after every write response and every metadata update.
+
+The walk's slot count is clamped to the size of the slot table. Only the
+reduced tables of the proofs are smaller than a mode's slot count, so the
+clamp is waived in coverage of the simulations, which run the full 256 slots.
 
 Miss streaming
 --------------
