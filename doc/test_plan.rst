@@ -951,7 +951,7 @@ layout runs on the same machine.
      - Pass
    * - unit ``clear_meta_done_at_once`` (``tb_cz_clear``)
      - 1 (``+PHASE=meta_done_at_once``)
-     - Fail, in the known-issues list
+     - Pass
    * - unit ``meta`` (``tb_cz_meta_cache``)
      - 1
      - Pass

@@ -234,12 +234,9 @@ two entries of ``dv/regress.list`` run the first surface above (37x21, three
 layers, 4x, D32F) alone by ``+PHASE`` with a cache model that does.
 ``clear_tile_done_at_once`` gives every tile cache done in the handshake clock
 and ``clear_meta_done_at_once`` every metadata cache done. A command without
-done_o within 20,000 clocks fails the run. The tile cache phase passes. The
-metadata cache phase fails at its first FLUSH, because ``CLR_MC_REQ`` moves to
-``CLR_MC_WAIT`` on the handshake and drops a done of the same clock, so the
-engine waits for a pulse that never comes. It is in the known-issues list.
-Which of the two is changed, the metadata request state or the sentence on
-done pulses under Commands, is still open.
+done_o within 20,000 clocks fails the run. Both phases pass. The metadata
+request states share one arm, so a done in the handshake clock of
+``CLR_MC_REQ`` ends the wait as one in ``CLR_MC_WAIT`` does.
 
 The layer walk and the tile worker have four states in two bits, so their case
 statements have no default arm. The sequencer keeps its default for an

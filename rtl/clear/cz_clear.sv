@@ -396,11 +396,9 @@ module cz_clear
           state_d = (cmd_q.op == CLR_OP_CLEAR && !clear_both) ? CLR_UPDATE : CLR_MC_REQ;
         end
       end
-      CLR_MC_REQ: begin
-        if (mc_maint_ready_i) state_d = CLR_MC_WAIT;
-      end
-      CLR_MC_WAIT: begin
-        if (mc_maint_done_i) begin
+      CLR_MC_REQ, CLR_MC_WAIT: begin
+        if (state_q == CLR_MC_REQ && mc_maint_ready_i) state_d = CLR_MC_WAIT;
+        if ((state_q == CLR_MC_WAIT || mc_maint_ready_i) && mc_maint_done_i) begin
           unique case (cmd_q.op)
             CLR_OP_CLEAR: state_d = CLR_FILL;
             CLR_OP_DECOMPRESS, CLR_OP_RESUMMARIZE: state_d = CLR_WALK_START;
