@@ -336,6 +336,10 @@ PNR_HOLD_MARGIN_hiz := 20
 # The tag pipeline's earlier layout missed hold at BC by 0.9 ps at two
 # endpoints after extraction with no margin.
 PNR_HOLD_MARGIN_meta_tag := 10
+# With no margin the command front end missed hold at BC by 1.3 ps at one
+# endpoint, the register that defines the port clock, on a path from the
+# decoder.
+PNR_HOLD_MARGIN_cmd := 10
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
