@@ -492,6 +492,7 @@ Run             Cells   Util.   Macros  Pins   Uncertainty ps   Registers WC ps 
 ``export``      29,374  28.3 %  0       6      87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
 ``axi_rd``      19,522  38.1 %  2       176    55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
 ``axi_wr``      36,099  37.9 %  0       534    25.0 per dir.    219.7 to 251.5   121.4 to 146.2   35,641  65 min   12.30 GB
+``sb_table``    13,942  48.9 %  8       832    71.3 per dir.    171.7 to 247.9   88.7 to 140.9    13,161  25 min   5.23 GB
 ``meta_tag``    28,804  48.0 %  2       3,912  62.3 per dir.    191.8 to 250.9   104.7 to 149.9   27,920  82 min   9.05 GB
 ==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
 
@@ -516,6 +517,7 @@ Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery
 ``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
 ``axi_rd``      +120.5    +30.7   +1,858.0   +26.0    +653.9    +18.8   +1,866.0   +57.0
 ``axi_wr``      +78.2     +27.7   +1,480.4   +25.4    +715.6    +12.3   +1,678.8   +59.0
+``sb_table``    +411.4    +11.8   +1,317.3   +6.3     +653.2    +0.4    +1,588.0   +26.0
 ``meta_tag``    +53.3     +20.2   +1,279.2   +20.9    +681.1    +1.1    +1,558.6   +47.1
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 
@@ -557,8 +559,10 @@ RUN=<run>``, with the uncertainty both ways unless stated.
 - ``axi`` came through CTS and global routing with no setup or hold
   violation (915 hold buffers, WC setup +210.9 ps) and was stopped in detailed
   routing for memory, so it has no result.
-- ``cmd`` and ``sb_table`` came through CTS and global routing and were
-  stopped unfinished in detailed routing, so they have no result.
+- ``cmd`` missed hold at BC by 1.3 ps at one endpoint (45,201 cells,
+  12.20 GB, uncertainty per direction, no hold margin), on a path from the
+  decoder to the register that defines the port clock, and met every other
+  check (WC setup +88.0 ps). Its second run has a 10 ps hold margin.
 
 Chip synthesis
 ~~~~~~~~~~~~~~
