@@ -112,7 +112,7 @@ Top-level testbench notes, section "Tests".
        writes off
    * - ``bounds_clamp``
      - Random depth bounds and clamp ranges per draw, D24 at 1x and D32F at 4x,
-       negative zero and infinity as range ends
+       negative zero and infinity as range ends, seeds 1 and 12
      - Bounds test, clamp
    * - ``random_draws``
      - Random triangles and random state per draw on 4,096 x 8 (1x, D24, two
@@ -246,8 +246,8 @@ Top-level testbench notes, section "Tests".
      - Random draws, clears, FLUSH and DECOMPRESS on 96 x 40 (2x D24) and
        72 x 56 (4x D32F), two layers each, with requests from the power
        controller model every 10 to 900 cycles, answers held 1 to 80 cycles,
-       and gaps of every length between 40 pushes per surface, seeds 1, 2
-       and 3. Both accepts and denies must occur, and every accept is checked
+       and gaps of every length between 40 pushes per surface, seeds 1 to 6
+       and 13. Both accepts and denies must occur, and every accept is checked
      - Random requests during random traffic
    * - ``qchannel_tile_ahead``
      - Every tile and end-of-draw beat of one or two draws taken and answered
@@ -280,7 +280,7 @@ Top-level testbench notes, section "Tests".
        bursts are taken from the AXI port, and the tiles they touch are marked
        undefined in the model. AXI_ERR_INFO, the address and AXI_ERR_COUNT are
        checked against the first failure and the burst count at each quiet
-       point, and the image is checked after DECOMPRESS
+       point, and the image is checked after DECOMPRESS. Seeds 1 and 12
      - AXI errors on every stream, corner case: errors never hang the block
    * - ``backpressure``
      - Random draws on two 96 x 40 layers at 4x in D32F, alternating phases
@@ -344,7 +344,7 @@ Top-level testbench notes, section "Tests".
      - Random draws (40 % early, 30 % late Z, 15 % export, 15 % both) with
        random state, shader latency, discards, readiness and special values,
        two query slots, on 160 x 48 (2x D24, two layers) and 96 x 40 (4x
-       D32F), seeds 1, 2 and 3
+       D32F), seeds 1 to 6
      - Late and early traffic mixed, query counts with late quads
    * - ``late_rate``
      - 32 resident 4x D32F tiles, eight rounds of full late Z packets at full
@@ -451,7 +451,7 @@ Top-level testbench notes, section "Tests".
        three in four followed by FLUSH and the bounds of every tile of the
        layer against the exact buffer) and FLUSH with the compressed image
        (8 %). Pass masks throughout, the compressed image and the image after
-       DECOMPRESS at the end. Seeds 1, 2 and 3
+       DECOMPRESS at the end. Seeds 1 to 6
      - Commands between draws on cached, compressed tiles, RESUMMARIZE bounds
    * - ``decompress_interleaved``
      - Three layers at 2x D24 (128 x 64) and 4x D32F (96 x 48), every tile
@@ -919,14 +919,31 @@ maintenance safe, so it was removed with the property, and the assertion
 Status
 ------
 
+In the last run of ``.ci/run`` on a clean clone every entry that
+``dv/regress.list`` then held passed (108 of 108, 1,365 s for ``make test``),
+every proof of ``make formal`` passed, and ``make mutants`` printed 37 killed,
+4 proved equivalent and 2 waived of 43 rows. The whole run took 1,905 s,
+beside layout runs on the same machine.
+
+The list has since gained six entries, which that run did not include:
+``bounds_clamp`` seed 12, ``qchannel_random`` seed 13, ``axi_errors`` seed 12,
+``surface_switch_inflight``, ``qchannel_drain_write_error`` and
+``hiz_same_tile_stream``. Their rows in the table come from runs at commit
+7e42279, one entry at a time on one build without coverage, with
+``scripts/regress.py --only <entry> --jobs 2 --build build dv/regress.list``.
+All six passed, in 0.4 s to 4.6 s each.
+
 The model and rasterizer have a self-test (``tb_model_selftest``), which no
-make target runs. Built by hand with ``verilator --binary -Wno-fatal`` from
-``rtl/pkg/cz_pkg.sv``, ``dv/model/model.f`` and the test (75 width
-warnings), it printed ``PASS tb_model_selftest``. In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (108 of 108, 1,365 s for ``make test``), every proof
-of ``make formal`` passed, and ``make mutants`` printed 37 killed, 4 proved
-equivalent and 2 waived of 43 rows. The whole run took 1,905 s, beside
-layout runs on the same machine.
+make target runs and which is not in ``dv/regress.list``. Built by hand with
+``verilator --binary -Wno-fatal`` from ``rtl/pkg/cz_pkg.sv``,
+``dv/model/model.f`` and the test (75 width warnings), it printed
+``PASS tb_model_selftest`` at commit 7e42279. Built and run as
+``scripts/regress.py`` builds and runs a unit bench, with X values
+randomized, it fails its late-quad check. The test expects packet tags 0 to 3,
+and the rasterizer's tag counter has no initial value. With
+``+verilator+rand+reset+0`` it passes, but ``scripts/regress.py`` still counts
+it as failed, because it prints ``PASS tb_model_selftest`` and not
+``TEST PASSED``.
 
 .. list-table::
    :header-rows: 1
@@ -1011,6 +1028,9 @@ layout runs on the same machine.
      - Pass
    * - ``bounds_clamp``
      - 1
+     - Pass
+   * - ``bounds_clamp``
+     - 12
      - Pass
    * - ``random_draws``
      - 1
@@ -1111,6 +1131,9 @@ layout runs on the same machine.
    * - ``qchannel_random``
      - 6
      - Pass
+   * - ``qchannel_random``
+     - 13
+     - Pass
    * - ``qchannel_tile_ahead``
      - 1
      - Pass
@@ -1125,6 +1148,9 @@ layout runs on the same machine.
      - Pass
    * - ``axi_errors``
      - 1
+     - Pass
+   * - ``axi_errors``
+     - 12
      - Pass
    * - ``backpressure``
      - 1
@@ -1256,6 +1282,15 @@ layout runs on the same machine.
      - 1
      - Pass
    * - ``reset_first_cycle``
+     - 1
+     - Pass
+   * - ``surface_switch_inflight``
+     - 1
+     - Pass
+   * - ``qchannel_drain_write_error``
+     - 1
+     - Pass
+   * - ``hiz_same_tile_stream``
      - 1
      - Pass
 
