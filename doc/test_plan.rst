@@ -1635,9 +1635,10 @@ the pages (``PageBits``) and the lines within a page (``LineBits``) that
 addresses may use, and the free data bits (``DataBits``, or none with
 ``ZeroData``). The bits outside a configuration are tied to zero in the
 harness instead of being assumed zero, so they become constants before the
-solver runs. This admits the same traces, and ``guard`` and ``coalesce`` now
-take 45 s and 29 s at the depths that took 114 s and 75 s with the bits
-assumed zero.
+solver runs. This admits the same traces. In one run of
+``make formal FORMAL_JOBS=2 FORMAL_RUNS="axi/cz_axi.sby:guard axi/cz_axi.sby:coalesce hiz/cz_hiz.sby:answer hiz/cz_hiz.sby:cover"``,
+``guard`` and ``coalesce`` took 13 s and 9 s of process time as sby reports
+it (12 s and 8 s of wall clock).
 
 .. list-table::
    :header-rows: 1
@@ -1716,8 +1717,9 @@ margin.
 Tasks
 ^^^^^
 
-Every proof task in ``make formal`` is bounded (``abc bmc3``). ``responses``
-went from depth 10 to 11 in its own configuration. The tasks named ``small``
+Every AXI task in ``make formal`` is bounded. The rule tasks run on
+``abc bmc3``, and the ``cover`` and ``cover_four`` tasks run on ``smtbmc``
+with yices. ``responses`` went from depth 10 to 11 in its own configuration. The tasks named ``small``
 and ``four`` run deeper in smaller configurations and are added beside the
 shallow ones, which stay. The times are wall clock of one
 ``make formal FORMAL_JOBS=2`` run, two tasks at a time on a machine loaded
@@ -1832,10 +1834,12 @@ specification (``cz_hiz_spec.svh``), and checks the answer when it leaves.
 * The answer leaves within 9 clocks of reset.
 
 The tile goes in at the first clock after reset and its answer leaves at step
-8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla`` (59 s), and
+8, so ``answer`` is bounded at depth 12 with ``smtbmc bitwuzla``, and
 ``cover`` reaches REJECT and ACCEPT in both formats, with clamp, with a
 negative zero and a NaN in the range, and under an inverted clamp (depth 12,
-13 s). Forwarding, the widening of earlier tiles of the same index and the
+every cover at step 8). In the run of the four tasks named under "AXI manager
+proofs", ``answer`` took 14 s and ``cover`` 3 s, both as process time and as
+wall clock reported by sby. Forwarding, the widening of earlier tiles of the same index and the
 merge are not in this proof.
 
 The simulation twin ``dv/unit/hiz/cz_hiz_test_sva.sv`` is bound into every
