@@ -438,26 +438,37 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-.. list-table:: One run of ``.ci/run`` on a clean clone, 8 cores, with one synthesis run beside it
+The step times of a complete run are not recorded, because ``.ci/run``
+prints them to its console only. The Top-level test plan, section "Status",
+gives the length of the last complete run as a whole.
+
+The per-test logs of one complete ``.ci/run`` at commit 0431559, whose RTL
+is the same as at 7e42279, give the simulation times. All 108 entries that
+the list then held passed, every one with coverage except the two scene
+tests. Each log ends with the time of its simulation as Verilator reports it
+at ``$finish``, and the 108 runs took 877 processor seconds in all. The
+longest are listed below. The Verilator step of each top build took 54 s and
+55 s of wall clock, and the time of the C++ compile that follows it is not
+recorded.
+
+.. list-table::
    :header-rows: 1
 
-   * - Step
+   * - Test
      - Wall clock
-   * - ``make lint``
-     - 27 s
-   * - ``make elab``
-     - 113 s
-   * - ``make test`` (with ``make formal`` running beside it)
-     - 1,632 s
-   * - ``make coverage``
-     - 5 s
-   * - ``make mutants``
-     - 389 s
-   * - Whole script
-     - 2,166 s
-
-The top builds took 712 processor seconds with coverage and 528 without. In
-that run ``scene_small`` reached its 900 s limit, which the reference model
-has since fixed (it now takes 76 s), so a passing run is shorter by roughly
-800 s of one processor. The script stays above the ten-minute aim, mostly
-because of the Verilator builds and the proofs.
+     - Processor
+   * - ``scene_window``
+     - 152 s
+     - 69 s
+   * - ``scene_small``
+     - 134 s
+     - 40 s
+   * - ``meta_thrash``
+     - 78 s
+     - 45 s
+   * - ``tile_history_interlock`` (seed 2)
+     - 75 s
+     - 37 s
+   * - ``tile_history_interlock`` (seed 1)
+     - 70 s
+     - 36 s
