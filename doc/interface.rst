@@ -739,7 +739,7 @@ Bits (formula)            Bits (N=8, W=32)   Field     Value
 ``[3W-1:2W]``             [95:64]            ``DY``    ``z(0,1) - z(0,0)``
 ``[3W + kQ x p +: kQ]``   ``[96 + 6p +: 6]`` ``e[p]``  Residual of sample ``p``, zero for
                                                        ``p = 0, 1, N``
-``[N^2 W/4-1:3W+kQ N^2]``  [511:480]                    Zero, present only when
+``[N^2 W/4-1:3W+kQ N^2]``  [511:480]                   Zero, present only when
                                                        ``3W + kQ N^2 < N^2 W/4``
 ========================= ================== ========= ========================================
 

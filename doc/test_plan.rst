@@ -1408,7 +1408,7 @@ for that case are not shown to reach the sequence.
      - ``stencil_ops``
 
 Design review with a built part
-------------------------------
+-------------------------------
 
 Two Design review rows needed a built part before they could be tested.
 
