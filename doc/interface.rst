@@ -426,6 +426,17 @@ register returns zero without error. Offsets are in bytes.
      - n/a
      - Any write clears every performance counter
 
+A write to IRQ_STATUS clears the bits written with 1 at the end of its access
+phase.
+An event that sets a bit in that same cycle wins, so the bit reads 1 afterwards.
+For an AXI or command error the info registers then hold that error as the
+first since the clear, and its counter counts it.
+
+A PERF_CLEAR zeroes every counter at the end of its access phase. A counter
+adds an event one cycle after the event, so an event in the cycle before the
+access phase is dropped with the old value, and an event in the access phase or
+later is counted.
+
 A C header with these offsets and fields is in ``include/cz_regs.h``.
 
 Commands
@@ -437,6 +448,10 @@ executes when all its words are in the FIFO, and commands execute in FIFO
 order. Reserved bits must be zero. Depth values are in the surface format, a
 D24 value's bits [31:24] are ignored, and every depth value is canonicalized
 (see `Depth values`_) before use.
+
+A push finds the FIFO full when it holds 64 words at the start of the access
+phase. The push is then refused as an overflow even when a word leaves the FIFO
+in that cycle.
 
 .. list-table:: Command encoding
    :header-rows: 1
@@ -503,6 +518,11 @@ A malformed command is dropped whole, with all its words. Its opcode and code
 go to CMD_ERR_INFO if no earlier error is held there, CMD_ERR_COUNT increments
 and IRQ_STATUS[2] is set. An unknown opcode drops only its header word, so the
 words after it are decoded as new commands.
+
+Command errors are recorded one at a time, never two in one cycle. A malformed
+command is recorded when it is checked, once all its words are in the FIFO and
+the command before it has executed. An overflow is recorded in the access phase
+of the refused push.
 
 .. list-table:: Command errors
    :header-rows: 1
@@ -584,10 +604,16 @@ QUERY_BEGIN, QUERY_END
     written little-endian to the result address with one write of 8 bytes, and
     after its response QUERY_DONE bit and IRQ_STATUS[3] are set. A QUERY_BEGIN
     on a slot whose previous result is not yet written waits for it.
+    Results are written one at a time, each after the response of the one
+    before. When two slots share a result address, memory therefore holds the
+    result of the slot whose QUERY_DONE bit was set last.
 
 FLUSH
     Writes back every dirty tile and metadata line, waits for every write
     response, then writes the fence value to FENCE and sets IRQ_STATUS[0].
+    FENCE says nothing about query results. The result of a query ended
+    before the FLUSH can reach memory after FENCE is written, so software
+    waits for the slot's QUERY_DONE bit before it reads the result.
 
 SET_DEPTH_SURFACE
     Flushes and invalidates both caches under the old surface, then switches to
@@ -638,6 +664,11 @@ surface order,
 with ``tiles_x = ceil(width / 8)`` and ``tiles_y = ceil(height / 8)``. Partial
 tiles at the right and bottom edges are stored whole. Their pixels outside
 the surface are never covered and hold the clear value or whatever memory held.
+
+The depth, stencil and metadata surfaces must not overlap, and no query result
+address may lie inside any of them. The block does not check this. Where memory
+is shared, its contents, the result, and the samples, bounds, pass masks and
+HiZ answers of the tiles stored there are undefined.
 
 Depth surface
 ~~~~~~~~~~~~~
@@ -965,6 +996,10 @@ AXI_ERR_COUNT and sets IRQ_STATUS[1].
 - A failed write leaves that memory undefined.
 - A failed clear or decompress read leaves the tiles it covers undefined.
 
+Failed bursts are recorded one at a time, so none is lost when several fail
+close together. A read and a write whose last responses arrive in the same
+cycle are both recorded, and either can be recorded first.
+
 A malformed command is dropped and reported as described under `Commands`_.
 
 Reset
@@ -1081,6 +1116,11 @@ Otherwise it drains and then accepts. From the decision on, the block
 The drain has no time bound, because it waits for the rasterizer to send the
 packets of answered tiles and for the shader to return every late quad. A
 request that is neither denied nor accepted means a missing packet or return.
+
+A CMD_PUSH whose access phase falls in the decision cycle does not count toward
+a deny, because its word enters the FIFO at the end of that cycle. When the
+block then drains, the word is held like a word pushed during the drain and
+executes after exit.
 
 Quiesced
 ~~~~~~~~

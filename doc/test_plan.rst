@@ -703,22 +703,65 @@ or from the test's own checks.
      - ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
        ``reset_first_cycle``, ``qchannel_reset``
      - ``reset_with_traffic_all_ports``, ``q_reset_*``
-
-The specification leaves the outcome of these meetings open, so no test
-checks them.
-
-- A write of 1 to an IRQ_STATUS bit in the cycle in which its source sets it.
-- Two AXI errors, or two command errors, in one cycle, and an error in the
-  cycle in which IRQ_STATUS[1] or IRQ_STATUS[2] is cleared. ``axi_errors``
-  accepts either of two failures seen in one cycle as the first.
-- PERF_CLEAR in a cycle in which a counter adds.
-- A CMD_PUSH into a full FIFO in the cycle in which a word leaves it.
-- A CMD_PUSH in the cycle in which the block decides between deny and drain.
-  The power controller model keeps pushes and requests apart.
-- Whether FENCE and IRQ_STATUS[0] of a FLUSH imply that the results of
-  queries ended before it have been written.
-- Two query slots with one result address, a query result inside a surface,
-  and surfaces that overlap in memory.
+   * - Write of 1 to an IRQ_STATUS bit in the clock in which its source sets
+       it. The set wins
+     - Registers
+     - Unit ``cmd``, with an AXI error and with a FLUSH fence in the access
+       phase of the write
+     - Placed by the bench, which checks IRQ_STATUS, AXI_ERR_INFO, the address,
+       AXI_ERR_COUNT and FENCE. Query done and command error sources are not
+       driven into the clear
+   * - AXI error in the clock in which IRQ_STATUS[1] is cleared. The new error
+       is kept as the first
+     - Registers
+     - Unit ``cmd``
+     - Same step as the row above
+   * - Command error in the clock in which IRQ_STATUS[2] is cleared. The new
+       error is kept as the first
+     - Registers
+     - None
+     - An overflow cannot meet the clear, which is an APB write itself. A
+       decoder error in that clock is not placed by any test
+   * - Two failed bursts in one clock, a read and a write. Both are recorded,
+       either can be first
+     - Errors
+     - ``axi_errors`` accepts either as the first
+     - Not measured
+   * - Two command errors in one clock. Cannot occur
+     - Commands
+     - ``errors`` task of the command error proofs
+     - The proof shows that an overflow never falls in the clock of a decoder
+       error, and the decoder reports one error at a time
+   * - PERF_CLEAR in a clock in which a counter adds. Events before the access
+       phase are dropped, events from it on are counted
+     - Registers
+     - Unit ``cmd``, eight clears with random events on every counter in
+       every clock
+     - Placed by the bench, which reads all counters except the busy counter
+   * - CMD_PUSH into a full FIFO in the clock in which a word leaves it. The
+       push is refused as an overflow
+     - Commands
+     - Unit ``cmd``
+     - The bench checks that the decoder took a word in the clock of the push
+   * - CMD_PUSH in the clock of the deny or drain decision. The word does not
+       cause a deny and is held through the drain
+     - Deny or drain
+     - None
+     - Not reached. The power controller model keeps pushes and requests apart
+   * - FLUSH after QUERY_END. FENCE does not imply that the result is written
+     - Command effects
+     - None
+     - The order is free, so there is nothing to check
+   * - Two query slots with one result address. Memory holds the result whose
+       QUERY_DONE bit was set last
+     - Command effects
+     - None
+     - Not reached
+   * - Query result inside a surface, and surfaces that overlap. Undefined,
+       software must avoid it
+     - Memory layout
+     - None
+     - Not applicable
 
 Metrics
 -------

@@ -170,6 +170,13 @@ module tb_cz_cmd;
   int unsigned pair_releases;
   int unsigned two_ready;  // clocks in which two contexts became free to retire
   int unsigned others_hold;  // extra busy cycles of those units
+  longint unsigned last_step[NumPerf];  // events driven in the last clock
+  logic err_at_irq_clear;  // AXI error in the access phase of the next IRQ_STATUS write
+  logic done_at_irq_clear;  // clear done in the access phase of the next IRQ_STATUS write
+  logic open_at_push;  // quiesce drops in the access phase of the next CMD_PUSH
+  logic pop_at_push;  // a word left the FIFO in that access phase
+  axi_err_t meet_err;
+  int unsigned meets_reached;
 
   // Rest of the block: the clear engine, tiles between commit and release,
   // query writes and a forced busy window.
@@ -184,6 +191,15 @@ module tb_cz_cmd;
   end
 
   assign block_idle_i = idle_o && !others_busy;
+
+  // APB phase of the clock that starts at this edge, as driven at the last edge
+  function automatic logic apb_setup(logic [ApbAddrWidth-1:0] addr);
+    return apb_psel_i && !apb_penable_i && apb_pwrite_i && (apb_paddr_i == addr);
+  endfunction
+
+  function automatic logic apb_ended(logic [ApbAddrWidth-1:0] addr);
+    return apb_psel_i && apb_penable_i && apb_pwrite_i && (apb_paddr_i == addr);
+  endfunction
 
   // CHECK HELPERS
   function automatic void fail(string msg);
@@ -807,10 +823,18 @@ module tb_cz_cmd;
       clr_done_i <= 1'b0;
       if (clr_busy) begin
         if (clr_cmd_valid_o) fail("clear command before done of the previous one");
-        clr_timer--;
-        if (clr_timer == 0) begin
-          clr_done_i <= 1'b1;
-          clr_busy = 1'b0;
+        if (done_at_irq_clear) begin
+          if (apb_setup(RegIrqStatus)) begin
+            clr_done_i <= 1'b1;
+            clr_busy = 1'b0;
+            done_at_irq_clear = 1'b0;
+          end
+        end else begin
+          clr_timer--;
+          if (clr_timer == 0) begin
+            clr_done_i <= 1'b1;
+            clr_busy = 1'b0;
+          end
         end
       end else if (clr_cmd_valid_o && clr_cmd_ready_i) begin
         check_ev(EV_CLR, ev);
@@ -975,6 +999,12 @@ module tb_cz_cmd;
       qry_wr_req_ready_i <= ($urandom_range(0, 2) != 0);
       qry_wr_ready_i <= ($urandom_range(0, 2) != 0);
 
+      // PERF_CLEAR keeps only the events of its access phase
+      if (apb_ended(RegPerfClear)) begin
+        for (int i = 0; i < NumPerf; i++) m_perf[i] = last_step[i];
+      end
+      for (int i = 0; i < NumPerf; i++) last_step[i] = 0;
+
       // AXI errors and performance events
       axi_err_valid_i <= 1'b0;
       perf_evt_i <= '0;
@@ -1007,6 +1037,22 @@ module tb_cz_cmd;
         m_perf[PERF_RD_BYTES_CLR] += 32 * rd[2];
         m_perf[PERF_WR_BYTES_CLR] += 32 * wr[2];
         m_perf[PERF_WR_BYTES_QRY] += 32 * wr[3];
+        last_step[PERF_TILES_IN] = e.tile_in;
+        last_step[PERF_TILES_REJECT] = e.tile_reject;
+        last_step[PERF_TILES_ACCEPT] = e.tile_accept;
+        last_step[PERF_TILES_FINE] = e.tile_fine;
+        last_step[PERF_PACKETS] = e.packet;
+        last_step[PERF_SAMPLES_TEST] = e.samples_tested;
+        last_step[PERF_SAMPLES_PASS] = e.samples_passed;
+        last_step[PERF_QUADS_LATE] = e.quad_late;
+        last_step[PERF_STALL_CYCLES] = e.stall;
+        last_step[PERF_RD_BYTES_TILE] = 32 * rd[0];
+        last_step[PERF_WR_BYTES_TILE] = 32 * wr[0];
+        last_step[PERF_RD_BYTES_META] = 32 * rd[1];
+        last_step[PERF_WR_BYTES_META] = 32 * wr[1];
+        last_step[PERF_RD_BYTES_CLR] = 32 * rd[2];
+        last_step[PERF_WR_BYTES_CLR] = 32 * wr[2];
+        last_step[PERF_WR_BYTES_QRY] = 32 * wr[3];
         if ($urandom_range(0, 199) == 0) begin
           axi_err_t a;
           a = '{
@@ -1024,6 +1070,29 @@ module tb_cz_cmd;
             m_axi_first = a;
           end
         end
+      end
+
+      // Requests that meet a register write
+      if (err_at_irq_clear && apb_setup(RegIrqStatus)) begin
+        meet_err = '{
+            stream: axi_stream_e'($urandom_range(0, 3)),
+            is_write: 1'($urandom),
+            resp: 2'($urandom_range(2, 3)),
+            addr: {8'($urandom), 32'($urandom)}
+        };
+        axi_err_valid_i <= 1'b1;
+        axi_err_i <= meet_err;
+        err_at_irq_clear = 1'b0;
+      end
+      if (pop_at_push) begin
+        if (!(dut.pop_valid && dut.pop_ready)) fail("no word left the FIFO in the push clock");
+        pop_at_push = 1'b0;
+        meets_reached++;
+      end
+      if (open_at_push && apb_setup(RegCmdPush)) begin
+        quiesce_i <= 1'b0;
+        open_at_push = 1'b0;
+        pop_at_push  = 1'b1;
       end
     end
   end
@@ -1112,7 +1181,6 @@ module tb_cz_cmd;
     end
     if ($urandom_range(0, 2) == 0) begin
       check_write(RegPerfClear, $urandom, 1'b0, "PERF_CLEAR");
-      for (int i = 0; i < NumPerf; i++) m_perf[i] = 0;
       for (int i = 0; i < NumPerf; i++) begin
         if (i == PERF_BUSY_CYCLES) continue;
         check_read(RegPerfBase + 12'(4 * i), 32'h0, "PERF after clear");
@@ -1321,6 +1389,94 @@ module tb_cz_cmd;
     sync_and_check();
   endtask
 
+  // A push into the full FIFO in the clock in which the decoder takes a word.
+  // The refused word is a DRAW_BEGIN, so taking it would show as a context.
+  task automatic directed_push_meets_pop();
+    add_draw(8'd202);
+    quiesce_i <= 1'b1;
+    @(posedge clk_i);
+    for (int i = 0; i < CmdFifoDepth; i++) begin
+      check_write(RegCmdPush, (i == 0) ? {OP_DRAW_BEGIN, 24'd202} : {OP_NOP, 24'h0}, 1'b0,
+                  "CMD_PUSH before full");
+    end
+    check_read(RegCmdSpace, 0, "CMD_SPACE with a full FIFO");
+    open_at_push = 1'b1;
+    check_write(RegCmdPush, {OP_DRAW_BEGIN, 24'd203}, 1'b1,
+                "CMD_PUSH as a word leaves a full FIFO");
+    expect_error(8'h00, CERR_OVERFLOW);
+    err_cmds--;
+    @(posedge clk_i);
+    if (open_at_push || pop_at_push) fail("push did not meet the pop");
+    sync_and_check();
+  endtask
+
+  // Write-one-to-clear of IRQ_STATUS in the clock in which an AXI error, and
+  // then a FLUSH fence, sets the bit again.
+  task automatic directed_irq_clear_meets_set();
+    clr_cmd_t clr;
+    int waited;
+    perf_on = 1'b0;
+    repeat (2) @(posedge clk_i);
+    err_at_irq_clear = 1'b1;
+    check_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS with an AXI error");
+    if (err_at_irq_clear) fail("AXI error did not meet the clear");
+    m_irq = '0;
+    m_err_valid = 1'b0;
+    m_err_opcode = '0;
+    m_err_code = CERR_NONE;
+    m_irq[IrqAxiErr] = 1'b1;
+    m_axi_valid = 1'b1;
+    m_axi_first = meet_err;
+    m_axi_count++;
+    meets_reached++;
+    check_read(RegIrqStatus, {28'h0, m_irq}, "IRQ_STATUS after clear with an AXI error");
+    check_read(RegAxiErrInfo, {
+               m_axi_valid, 24'h0, m_axi_first.resp, m_axi_first.is_write, m_axi_first.stream},
+               "AXI_ERR_INFO after clear with an AXI error");
+    check_read(RegAxiErrAddrLo, m_axi_first.addr[31:0], "AXI_ERR_ADDR_LO after the meeting");
+    check_read(RegAxiErrCount, m_axi_count, "AXI_ERR_COUNT after the meeting");
+
+    clr = '0;
+    clr.op = CLR_OP_FLUSH;
+    expect_clr(clr);
+    m_fence = 32'hF00D_0003;
+    done_at_irq_clear = 1'b1;
+    push_now('{{OP_FLUSH, 24'h0}, 32'hF00D_0003});
+    waited = 0;
+    while (!clr_busy) begin
+      @(posedge clk_i);
+      waited++;
+      if (waited > SyncTimeout) fail("FLUSH never reached the clear engine");
+    end
+    check_write(RegIrqStatus, 32'hF, 1'b0, "IRQ_STATUS with a fence");
+    if (done_at_irq_clear) fail("fence did not meet the clear");
+    m_irq = '0;
+    m_axi_valid = 1'b0;
+    m_axi_first = '0;
+    m_irq[IrqFence] = 1'b1;
+    meets_reached++;
+    check_read(RegIrqStatus, {28'h0, m_irq}, "IRQ_STATUS after clear with a fence");
+    check_read(RegFence, m_fence, "FENCE after the meeting");
+    sync_and_check();
+  endtask
+
+  // PERF_CLEAR with random events on every counter in every clock
+  task automatic directed_perf_clear_meets_add();
+    for (int n = 0; n < 8; n++) begin
+      perf_on = 1'b1;
+      repeat ($urandom_range(3, 12)) @(posedge clk_i);
+      check_write(RegPerfClear, $urandom, 1'b0, "PERF_CLEAR while counting");
+      repeat ($urandom_range(0, 3)) @(posedge clk_i);
+      perf_on = 1'b0;
+      repeat (4) @(posedge clk_i);
+      for (int i = 0; i < NumPerf; i++) begin
+        if (i == PERF_BUSY_CYCLES) continue;
+        check_read(RegPerfBase + 12'(4 * i), m_perf[i][31:0], "PERF after a clear while counting");
+      end
+    end
+    meets_reached++;
+  endtask
+
   // Reset with traffic in flight, then an access in the first clock after it.
   task automatic reset_in_traffic();
     logic [31:0] data;
@@ -1380,6 +1536,12 @@ module tb_cz_cmd;
     pair_releases = 0;
     two_ready = 0;
     perf_on = 1'b0;
+    err_at_irq_clear = 1'b0;
+    done_at_irq_clear = 1'b0;
+    open_at_push = 1'b0;
+    pop_at_push = 1'b0;
+    meets_reached = 0;
+    for (int i = 0; i < NumPerf; i++) last_step[i] = 0;
     m_pwr = 16'($urandom);
     pwr_status_i = m_pwr;
     quiesce_i = 1'b0;
@@ -1434,12 +1596,17 @@ module tb_cz_cmd;
       end
     end
 
+    // Requests that meet. They run last, so the random batches keep their stimulus.
+    directed_push_meets_pop();
+    directed_irq_clear_meets_set();
+    directed_perf_clear_meets_add();
+
     $display(
         "max contexts in use %0d, wait cycles: free context %0d, same draw id %0d, query slot %0d, tile %0d",
         max_live, wait_free_ctx, wait_same_draw, wait_query_slot, tile_wait_cycles);
     if (err_cmds == 0 || queries_written == 0 || clr_count == 0 || resets_done == 0
         || max_live != NumCtx || wait_free_ctx == 0 || wait_query_slot == 0 || wait_same_draw == 0
-        || draw_flags_seen != 4'b1111)
+        || draw_flags_seen != 4'b1111 || meets_reached != 4)
       fail("scenario not reached");
     $display(
         "commands %0d, command errors %0d, tiles %0d, clears %0d, query writes %0d, resets %0d, checks %0d, cycles %0d",
