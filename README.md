@@ -278,7 +278,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - The tile cache's fill engine, the metadata cache's execute pipeline, the
   clear engine's tile engine, the scoreboard whole and a group of depth stage
   lanes have no layout row, because each is above the 45,000-cell routing
-  budget or has no module. The codecs are laid out at a 4 x 4 block.
+  budget or has no module. The scoreboard stays above it at every parameter
+  size, because its four FIFOs alone take 44,600 cells (synthesis notes,
+  "What each run leaves out"). The codecs are laid out at a 4 x 4 block.
 - The power figure (`make power`) has no clock tree, wire or macro power,
   because the synthesized netlists and the macros' liberty views have none.
 - The metadata cache sustains 0.985 lookups with widenings per clock
