@@ -7,7 +7,7 @@ module tb_model_selftest;
   task automatic expect_true(bit condition, string message);
     if (!condition) begin
       failures++;
-      $error("%s", message);
+      $display("ERROR %s", message);
     end
   endtask
 
@@ -143,6 +143,7 @@ module tb_model_selftest;
     depth_state_t state;
     hiz_out_t answer;
     result_t result;
+    pkt_tag_t tags[$];
     model  = new("selftest");
     raster = new(FMT_D32F, MSAA_1X, 16, 8);
     cz_ref_model::encode_surface(words, 1, MSAA_1X, FMT_D32F, 40'h1000_0000, 40'h1100_0000,
@@ -159,7 +160,11 @@ module tb_model_selftest;
     raster.uniform_tile(3, 0, 0, 0, 32'h3F40_0000);
     raster.end_draw(3);
     foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
-    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+    foreach (raster.packets[i]) begin
+      model.add_packet(raster.packets[i]);
+      tags.push_back(raster.packets[i].tag);
+    end
+    expect_true(tags.size() == 4, "two packets per tile");
 
     answer = '0;
     answer.draw_id = 3;
@@ -167,10 +172,10 @@ module tb_model_selftest;
     model.take_answer(answer);
     expect_true(model.errors == 0, "safe ACCEPT flagged");
     result = '0;
-    result.tag = 0;
+    result.tag = tags[0];
     result.pass_mask = '1;
     model.take_result(result);
-    result.tag = 1;
+    result.tag = tags[1];
     model.take_result(result);
     expect_true(model.errors == 0, "pass masks of the first tile");
     answer.answer = HIZ_ACCEPT;
@@ -191,6 +196,7 @@ module tb_model_selftest;
     hiz_out_t answer;
     result_t result;
     quad_depth_t depth;
+    pkt_tag_t tags[$];
     model  = new("late");
     raster = new(FMT_D32F, MSAA_1X, 16, 8);
     cz_ref_model::encode_surface(words, 1, MSAA_1X, FMT_D32F, 40'h1000_0000, 40'h1100_0000,
@@ -205,14 +211,21 @@ module tb_model_selftest;
     raster.uniform_tile(3, 0, 0, 0, 32'h3E80_0000);
     raster.end_draw(3);
     foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
-    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+    foreach (raster.packets[i]) begin
+      model.add_packet(raster.packets[i]);
+      tags.push_back(raster.packets[i].tag);
+    end
     raster.clear_output();
     cz_ref_model::encode_draw_begin(words, 4);
     model.add_command(words);
     raster.uniform_tile(4, 0, 0, 0, 32'h3EC0_0000);
     raster.end_draw(4);
     foreach (raster.tiles[i]) model.add_tile(raster.tiles[i]);
-    foreach (raster.packets[i]) model.add_packet(raster.packets[i]);
+    foreach (raster.packets[i]) begin
+      model.add_packet(raster.packets[i]);
+      tags.push_back(raster.packets[i].tag);
+    end
+    expect_true(tags.size() == 4, "two packets per draw");
 
     answer = '0;
     answer.draw_id = 3;
@@ -223,8 +236,8 @@ module tb_model_selftest;
     expect_true(model.outstanding() == 8, "late tile waits for its returns");
     depth = '0;
     for (int q = 0; q < 8; q++) begin
-      model.take_return(0, q, (q == 0) ? 16'h0 : 16'hFFFF, depth);
-      model.take_return(1, q, 16'hFFFF, depth);
+      model.take_return(tags[0], q, (q == 0) ? 16'h0 : 16'hFFFF, depth);
+      model.take_return(tags[1], q, 16'hFFFF, depth);
     end
     expect_true(model.outstanding() == 4, "late tile applied after its returns");
 
@@ -232,21 +245,21 @@ module tb_model_selftest;
     result = '0;
     result.is_quad = 1;
     for (int q = 0; q < 8; q++) begin
-      result.tag = 0;
+      result.tag = tags[0];
       result.quad_index = 3'(q);
       result.pass_mask = (q == 0) ? 32'h0 : 32'hF << (4 * q);
       model.take_result(result);
-      result.tag = 1;
+      result.tag = tags[1];
       result.pass_mask = 32'hF << (4 * q);
       model.take_result(result);
     end
     result = '0;
-    result.tag = 3;
+    result.tag = tags[3];
     model.take_result(result);
     result.is_quad = 1;
-    result.tag = 2;
+    result.tag = tags[2];
     for (int q = 0; q < 8; q++) begin
-      model.take_return(2, q, 16'h000F, depth);
+      model.take_return(tags[2], q, 16'h000F, depth);
       result.quad_index = 3'(q);
       result.pass_mask  = (q == 0) ? 32'hF : 32'h0;
       model.take_result(result);
@@ -302,8 +315,8 @@ module tb_model_selftest;
     check_late();
     check_shared_edges();
     check_model();
-    if (failures == 0) $display("PASS tb_model_selftest");
-    else $display("FAIL tb_model_selftest: %0d failures", failures);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d failures", failures);
     $finish;
   end
 endmodule

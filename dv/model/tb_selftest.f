@@ -1,0 +1,2 @@
+-f dv/model/model.f
+dv/model/tb_model_selftest.sv
