@@ -569,6 +569,14 @@ Top-level testbench notes, section "Tests".
        after DECOMPRESS with the failed tiles masked
      - AXI error of a drain write-back, registers and ``irq_o`` while
        quiesced
+   * - unit ``model_selftest`` (``tb_model_selftest``)
+     - Lane numbering at 1x, 2x and 4x, float and D24 export encodings, two
+       4x triangles that share an edge, and a 256 x 256 two-layer scene at 4x
+       recounted and checked tile by tile. The reference model is fed a safe
+       and an unsafe ACCEPT, and a late draw with one discarded quad followed
+       by an early draw with one converted packet and a repeated quad result
+     - Rasterizer sample positions and fill rule, HiZ safety check, late and
+       converted results in the model
 
 The arbitration between fill blocks and clear-engine requests at the tile
 cache's decoder cannot be reached at the top level. DECOMPRESS and
@@ -933,17 +941,16 @@ The list has since gained six entries, which that run did not include:
 ``scripts/regress.py --only <entry> --jobs 2 --build build dv/regress.list``.
 All six passed, in 0.4 s to 4.6 s each.
 
-The model and rasterizer have a self-test (``tb_model_selftest``), which no
-make target runs and which is not in ``dv/regress.list``. Built by hand with
-``verilator --binary -Wno-fatal`` from ``rtl/pkg/cz_pkg.sv``,
-``dv/model/model.f`` and the test (75 width warnings), it printed
-``PASS tb_model_selftest`` at commit 7e42279. Built and run as
-``scripts/regress.py`` builds and runs a unit bench, with X values
-randomized, it fails its late-quad check. The test expects packet tags 0 to 3,
-and the rasterizer's tag counter has no initial value. With
-``+verilator+rand+reset+0`` it passes, but ``scripts/regress.py`` still counts
-it as failed, because it prints ``PASS tb_model_selftest`` and not
-``TEST PASSED``.
+The model self-test (``tb_model_selftest``) has been added to the list since
+then as the unit entry ``model_selftest``. It instantiates no RTL module and
+takes only the package from the RTL. The tags of the shader returns and
+results it feeds the model are read from the packets it sent, because the
+rasterizer's tag counter has no initial value and is randomized under
+``+verilator+rand+reset+2``. At commit f1fbd08 it passed with
+``scripts/regress.py --only model_selftest --jobs 2 --build build dv/regress.list``
+in 0.7 s, after an 11 s build. It also passed on a coverage build. Two copies
+that were not committed, one with the pass mask of the converted quad changed
+and one with an expected D24 export value changed, printed ``TEST FAILED``.
 
 .. list-table::
    :header-rows: 1
@@ -1012,6 +1019,9 @@ it as failed, because it prints ``PASS tb_model_selftest`` and not
      - 1
      - Pass
    * - unit ``sb`` (``tb_cz_sb``)
+     - 1
+     - Pass
+   * - unit ``model_selftest`` (``tb_model_selftest``)
      - 1
      - Pass
    * - ``regs``
