@@ -286,7 +286,7 @@ Run             Top module              Parameters (chip value)                 
 ==============  ======================  ======================================  ======  ===========  ======
 ``hiz``         ``cz_hiz``              defaults                                23,253  45 %         20 ps
 ``export``      ``cz_ds_export``        defaults                                24,036  25 %         20 ps
-``cmd``         ``cz_cmd``              defaults                                36,755  45 %         0
+``cmd``         ``cz_cmd``              defaults                                37,222  45 %         10 ps
 ``axi``         ``cz_axi_mst``          defaults                                48,500  45 %         0
 ``join``        ``cz_pkt_join``         defaults                                11,474  45 %         20 ps
 ``pwr``         ``cz_pwr``              defaults                                213     45 %         0
@@ -568,7 +568,7 @@ Chip synthesis
 ~~~~~~~~~~~~~~
 
 These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
-the current RTL. The run took 34 minutes from the first unit to the top's
+the current RTL. The run took 43 minutes from the first unit to the top's
 netlist on a shared machine. In an earlier run of the same target the
 largest process (OpenSTA timing the chip) held 5.49 GB and the largest Yosys
 process (the tile cache) 2.74 GB.
@@ -576,8 +576,8 @@ process (the tile cache) 2.74 GB.
 =================================  ====================================================
 Figure (``make synth``)            Chip
 =================================  ====================================================
-Cells                              1,698,449
-Area (um2, macros included)        305,365
+Cells                              1,700,434
+Area (um2, macros included)        305,575
 Register bits                      222,159
 Macros                             40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``,
                                    8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
@@ -605,10 +605,10 @@ Unit        Cells      Area (um2)    Register bits  Macros  Unit slack (ps)  Chi
 ``tile``    1,077,090  203,008       125,793        48      +100.7           +171.8           33 min
 ``sb``      144,283    26,921        25,193         24      +422.0           +720.3           4 min
 ``meta``    133,097    25,899        16,646         34      +353.3           +267.6           3 min
-``ds``      104,600    15,105        17,488         0       +302.5           +302.5           2 min
-``clear``   95,528     13,537        16,169         6       +121.5           +817.3           2 min
+``ds``      106,104    15,269        17,488         0       +564.2           +781.8           2 min
+``clear``   95,542     13,537        16,169         6       +121.5           +790.4           2 min
 ``axi``     48,500     7,138         5,211          2       +656.7           +830.1           2 min
-``cmd``     36,755     5,338         6,258          1       +442.8           +942.4           1 min
+``cmd``     37,222     5,385         6,258          1       +442.8           +933.0           1 min
 ``export``  24,036     3,241         3,290          0       +694.1           +976.5           1 min
 ``hiz``     23,253     3,231         3,632          0       +585.1           +336.1           1 min
 ``join``    11,474     1,935         2,444          1       +1,191.9         +1,174.6         1 min

@@ -121,7 +121,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,698,449 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
+| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,434 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,698,333 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
@@ -150,7 +150,7 @@ metadata entry. The `scene_small` figure splits into 5.15 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
 percent of the written blocks in its final metadata RAW (`make test`).
 
-The block synthesizes to 1,698,449 cells and 222,159 register bits
+The block synthesizes to 1,700,434 cells and 222,159 register bits
 (`make synth`). The tile cache is 1,077,090 of them, of which the write-back
 engine with the DDPCM encoder is 427,637 and the fill engine with the shared
 decoder 341,554 (`make synth`), because both codecs take a whole 64-sample
