@@ -471,30 +471,31 @@ direction). It was set from the tree after CTS, and the registers' arrival
 ranges are those of the finished tree. Run times are a rough guide, because
 runs shared the machine.
 
-==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
-Run             Cells   Util.   Macros  Pins   Uncertainty ps   Registers WC ps  Registers BC ps  Nets    Time     Memory
-==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
-``join``        14,139  49.9 %  1       76     45.3 both ways   160.9 to 206.3   83.7 to 109.4    14,455  36 min   4.38 GB
-``pwr``         344     56.7 %  0       64     4.4 per dir.     93.2 to 99.1     38.4 to 39.4     308     2 min    0.99 GB
-``dec``         40,634  45.2 %  0       22     38.8 both ways   216.9 to 235.8   121.2 to 133.1   39,275  73 min   11.86 GB
-``enc``         36,478  45.9 %  0       18     36.8 both ways   195.2 to 213.5   110.9 to 125.0   35,294  63 min   10.39 GB
-``ds_lane``     1,197   52.6 %  0       0      1.4 both ways    83.3 to 85.3     39.7 to 40.8     1,264   3 min    1.20 GB
-``ds_fwd``      37,836  38.1 %  0       36     33.6 both ways   234.3 to 261.9   130.5 to 149.9   38,251  122 min  12.64 GB
-``ds_count``    3,341   53.6 %  0       670    5.4 both ways    129.8 to 134.7   60.3 to 63.8     3,163   6 min    1.65 GB
-``clear_mul``   704     51.4 %  0       130    1.4 both ways    89.5 to 90.9     41.2 to 42.2     647     3 min    1.12 GB
-``sb_release``  25,047  48.2 %  20      24     61.3 both ways   282.7 to 316.8   163.3 to 182.1   25,210  47 min   9.97 GB
-``clear_wr``    18,446  46.9 %  0       48     20.9 both ways   174.6 to 188.1   90.4 to 99.4     18,059  52 min   5.60 GB
-``clear_walk``  14,647  48.5 %  6       654    63.3 both ways   144.6 to 209.1   77.6 to 110.7    14,579  81 min   4.65 GB
-``tile_group``  14,809  46.8 %  0       1,484  17.9 both ways   167.9 to 182.5   87.3 to 97.1     14,163  44 min   4.52 GB
-``meta_maint``  4,032   11.0 %  0       46     0.8 both ways    52.1 to 53.1     27.4 to 27.9     5,086   8 min    2.78 GB
-``tile_hist``   12,049  46.5 %  0       176    16.6 both ways   170.7 to 187.7   88.5 to 98.2     11,341  27 min   4.31 GB
-``hiz``         24,918  47.3 %  0       342    44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
-``export``      29,374  28.3 %  0       6      87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
-``axi_rd``      19,522  38.1 %  2       176    55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
-``axi_wr``      36,099  37.9 %  0       534    25.0 per dir.    219.7 to 251.5   121.4 to 146.2   35,641  65 min   12.30 GB
-``sb_table``    13,942  48.9 %  8       832    71.3 per dir.    171.7 to 247.9   88.7 to 140.9    13,161  25 min   5.23 GB
-``meta_tag``    28,804  48.0 %  2       3,912  62.3 per dir.    191.8 to 250.9   104.7 to 149.9   27,920  82 min   9.05 GB
-==============  ======  ======  ======  =====  ===============  ===============  ===============  ======  =======  ========
+==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
+Run             Cells   Util.   Macros  Pins    Uncertainty ps   Registers WC ps  Registers BC ps  Nets    Time     Memory
+==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
+``join``        14,139  49.9 %  1       76      45.3 both ways   160.9 to 206.3   83.7 to 109.4    14,455  36 min   4.38 GB
+``pwr``         344     56.7 %  0       64      4.4 per dir.     93.2 to 99.1     38.4 to 39.4     308     2 min    0.99 GB
+``dec``         40,634  45.2 %  0       22      38.8 both ways   216.9 to 235.8   121.2 to 133.1   39,275  73 min   11.86 GB
+``enc``         36,478  45.9 %  0       18      36.8 both ways   195.2 to 213.5   110.9 to 125.0   35,294  63 min   10.39 GB
+``ds_lane``     1,197   52.6 %  0       0       1.4 both ways    83.3 to 85.3     39.7 to 40.8     1,264   3 min    1.20 GB
+``ds_fwd``      37,836  38.1 %  0       36      33.6 both ways   234.3 to 261.9   130.5 to 149.9   38,251  122 min  12.64 GB
+``ds_count``    3,341   53.6 %  0       670     5.4 both ways    129.8 to 134.7   60.3 to 63.8     3,163   6 min    1.65 GB
+``clear_mul``   704     51.4 %  0       130     1.4 both ways    89.5 to 90.9     41.2 to 42.2     647     3 min    1.12 GB
+``sb_release``  25,047  48.2 %  20      24      61.3 both ways   282.7 to 316.8   163.3 to 182.1   25,210  47 min   9.97 GB
+``clear_wr``    18,446  46.9 %  0       48      20.9 both ways   174.6 to 188.1   90.4 to 99.4     18,059  52 min   5.60 GB
+``clear_walk``  14,647  48.5 %  6       654     63.3 both ways   144.6 to 209.1   77.6 to 110.7    14,579  81 min   4.65 GB
+``tile_group``  14,809  46.8 %  0       1,484   17.9 both ways   167.9 to 182.5   87.3 to 97.1     14,163  44 min   4.52 GB
+``meta_maint``  4,032   11.0 %  0       46      0.8 both ways    52.1 to 53.1     27.4 to 27.9     5,086   8 min    2.78 GB
+``tile_hist``   12,049  46.5 %  0       176     16.6 both ways   170.7 to 187.7   88.5 to 98.2     11,341  27 min   4.31 GB
+``hiz``         24,918  47.3 %  0       342     44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
+``export``      29,374  28.3 %  0       6       87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
+``axi_rd``      19,522  38.1 %  2       176     55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
+``axi_wr``      36,099  37.9 %  0       534     25.0 per dir.    219.7 to 251.5   121.4 to 146.2   35,641  65 min   12.30 GB
+``cmd``         45,891  49.8 %  1       10,116  56.7 per dir.    229.2 to 285.7   131.0 to 167.4   44,624  47 min   12.71 GB
+``sb_table``    13,942  48.9 %  8       832     71.3 per dir.    171.7 to 247.9   88.7 to 140.9    13,161  25 min   5.23 GB
+``meta_tag``    28,804  48.0 %  2       3,912   62.3 per dir.    191.8 to 250.9   104.7 to 149.9   27,920  82 min   9.05 GB
+==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
 
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery   removal
@@ -517,6 +518,7 @@ Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery
 ``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
 ``axi_rd``      +120.5    +30.7   +1,858.0   +26.0    +653.9    +18.8   +1,866.0   +57.0
 ``axi_wr``      +78.2     +27.7   +1,480.4   +25.4    +715.6    +12.3   +1,678.8   +59.0
+``cmd``         +66.7     +16.0   +1,189.9   +12.9    +420.2    +13.8   +1,512.4   +57.1
 ``sb_table``    +411.4    +11.8   +1,317.3   +6.3     +653.2    +0.4    +1,588.0   +26.0
 ``meta_tag``    +53.3     +20.2   +1,279.2   +20.9    +681.1    +1.1    +1,558.6   +47.1
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
@@ -559,10 +561,6 @@ RUN=<run>``, with the uncertainty both ways unless stated.
 - ``axi`` came through CTS and global routing with no setup or hold
   violation (915 hold buffers, WC setup +210.9 ps) and was stopped in detailed
   routing for memory, so it has no result.
-- ``cmd`` missed hold at BC by 1.3 ps at one endpoint (45,201 cells,
-  12.20 GB, uncertainty per direction, no hold margin), on a path from the
-  decoder to the register that defines the port clock, and met every other
-  check (WC setup +88.0 ps). Its second run has a 10 ps hold margin.
 
 Chip synthesis
 ~~~~~~~~~~~~~~

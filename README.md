@@ -187,6 +187,7 @@ were not laid out again.
 | `export` | `cz_ds_export`, 25 % utilization, hold margin 20 ps | nothing | per direction | +457.3 | +1.2 | +1,846.1 | +31.7 | +634.5 | +12.1 | +1,858.4 | +28.7 | 0 | 0 |
 | `axi_rd` | `cz_axi_rd` with 2 register files, 35 % utilization, hold margin 20 ps | the write side and the rest of the AXI manager | per direction | +120.5 | +30.7 | +1,858.0 | +26.0 | +653.9 | +18.8 | +1,866.0 | +57.0 | 0 | 0 |
 | `axi_wr` | `cz_axi_wr`, 35 % utilization | the read side and the rest of the AXI manager | per direction | +78.2 | +27.7 | +1,480.4 | +25.4 | +715.6 | +12.3 | +1,678.8 | +59.0 | 0 | 0 |
+| `cmd` | `cz_cmd` with 1 register file, hold margin 10 ps | nothing | per direction | +66.7 | +16.0 | +1,189.9 | +12.9 | +420.2 | +13.8 | +1,512.4 | +57.1 | 0 | 0 |
 | `sb_table` | `cz_sb_table`, 64 entries (256), 8 register files | the lookup, the release datapath, the visit records and the FIFOs | per direction | +411.4 | +11.8 | +1,317.3 | +6.3 | +653.2 | +0.4 | +1,588.0 | +26.0 | 0 | 0 |
 | `meta_tag` | `cz_meta_tag` with 2 register files, hold margin 10 ps | the maintenance side, the execute pipeline and the miss handling | per direction | +53.3 | +20.2 | +1,279.2 | +20.9 | +681.1 | +1.1 | +1,558.6 | +47.1 | 0 | 0 |
 
@@ -251,7 +252,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
-- Release 1.0 is not declared, because layout has passed for the 20 rows of
+- Release 1.0 is not declared, because layout has passed for the 21 rows of
   the Layout table and not for the rows below. OpenSTA takes the port clock's
   early latency from BC and its late latency from WC, which is pessimistic by
   the corners' difference in four checks (synthesis notes, "Port clock").
@@ -266,8 +267,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
   (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
   and, both ways, the 211.2 ps skew of its wide die.
-- `cmd` missed hold at BC by 1.3 ps at one endpoint with no hold margin
-  (`make pnr RUN=cmd`), the register that defines the port clock.
 - `axi` whole came through CTS and global routing and was stopped in
   detailed routing for memory, so the AXI manager is laid out as its two
   halves, `axi_rd` and `axi_wr`.
