@@ -508,10 +508,10 @@ power step took about 6 minutes after the activity run.
      - Sequential outputs annotated
      - Clock on
    * - ``cmd`` (``u_cmd``)
-     - 4.235
-     - 0.088
+     - 4.237
+     - 0.091
      - 0.197
-     - 4.520
+     - 4.524
      - 99.5 % of 6,322
      - 100.0 %
    * - ``meta`` (``u_meta_cache``)
@@ -543,10 +543,10 @@ power step took about 6 minutes after the activity run.
      - 99.1 % of 2,508
      - 95.7 %
    * - ``ds`` (``u_ds``)
-     - 10.294
-     - 1.178
-     - 0.238
-     - 11.711
+     - 10.327
+     - 1.205
+     - 0.240
+     - 11.772
      - 100.0 % of 17,488
      - 95.6 %
    * - ``export`` (``u_ds_export``)
@@ -565,7 +565,7 @@ power step took about 6 minutes after the activity run.
      - 95.7 %
    * - ``clear`` (``u_clear``)
      - 0.395
-     - 0.043
+     - 0.042
      - 1.020
      - 1.457
      - 99.8 % of 16,445
@@ -585,14 +585,14 @@ power step took about 6 minutes after the activity run.
      - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 316.476
-     - 15.589
-     - 18.408
-     - 350.473
+     - 316.510
+     - 15.618
+     - 18.411
+     - 350.539
      -
      -
 
-With the clock always on the units take 378.484 mW. Most of the difference
+With the clock always on the units take 378.550 mW. Most of the difference
 (21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data
@@ -605,7 +605,7 @@ enum has, and the bank register of a two-bank RAM wrapper in ``tile``, which
 the flop model of the simulation does not have. The bits that such a
 register has in both take the RTL bits' counts, which is only an
 approximation. The same five
-units that the earlier ``scene_small`` run reported take 96.8 mW here against
+units that the earlier ``scene_small`` run reported take 96.9 mW here against
 its 142.4 mW, which had 96 to 99 % of the pins at OpenSTA's default activity.
 
 Not run
