@@ -616,8 +616,8 @@ decoder     170,882    not recorded  22,132         0       +744.0              
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 
 The gate-level checks and ``make power`` ran on the chip netlist of this
-``make synth`` run. ``gate-reset`` built in 2.3 minutes at 18.27 GB in
-Icarus and ran in 1.7 minutes. ``gate-smoke`` took 11.6 minutes in
+``make synth`` run. ``gate-reset`` built in 2.3 minutes at 18.29 GB in
+Icarus and ran in 1.8 minutes. ``gate-smoke`` took 11.6 minutes in
 Verilator and 22.6 minutes to compile.
 
 =======================================  ===============================  ========================================

@@ -303,6 +303,15 @@ module tb_cz_cmd;
     m_surface = surf;
   endfunction
 
+  function automatic axi_err_t rand_axi_err();
+    return '{
+        stream: axi_stream_e'($urandom_range(0, 3)),
+        is_write: 1'($urandom),
+        resp: 2'($urandom_range(2, 3)),
+        addr: {8'($urandom), 32'($urandom)}
+    };
+  endfunction
+
   function automatic logic [DimWidth-1:0] rand_dim();
     unique case ($urandom_range(
         0, 19
@@ -1055,12 +1064,7 @@ module tb_cz_cmd;
         last_step[PERF_WR_BYTES_QRY] = 32 * wr[3];
         if ($urandom_range(0, 199) == 0) begin
           axi_err_t a;
-          a = '{
-              stream: axi_stream_e'($urandom_range(0, 3)),
-              is_write: 1'($urandom),
-              resp: 2'($urandom_range(2, 3)),
-              addr: {8'($urandom), 32'($urandom)}
-          };
+          a = rand_axi_err();
           axi_err_valid_i <= 1'b1;
           axi_err_i <= a;
           m_axi_count++;
@@ -1074,12 +1078,7 @@ module tb_cz_cmd;
 
       // Requests that meet a register write
       if (err_at_irq_clear && apb_setup(RegIrqStatus)) begin
-        meet_err = '{
-            stream: axi_stream_e'($urandom_range(0, 3)),
-            is_write: 1'($urandom),
-            resp: 2'($urandom_range(2, 3)),
-            addr: {8'($urandom), 32'($urandom)}
-        };
+        meet_err = rand_axi_err();
         axi_err_valid_i <= 1'b1;
         axi_err_i <= meet_err;
         err_at_irq_clear = 1'b0;
