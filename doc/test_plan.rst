@@ -923,11 +923,11 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 98.3 % (2,071 of 2,106)
+     - 100.0 % (2,091 of 2,091, 13 waived)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 97.8 % (1,773 of 1,812)
+     - 100.0 % (1,795 of 1,795, 12 waived)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
@@ -938,12 +938,14 @@ every source line. Continuous assignments without ``?:`` have no point.
      - 111 of 111 hit (230 instances), none waived
      - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 108
+The figures come from one ``.ci/run`` on a clean checkout, in which all 117
 entries of the list passed. ``scene_small`` and ``scene_window`` run on a
 build without coverage (they are marked ``nocoverage`` in the list), because
 the codec traffic of ``scene_small`` makes a coverage build much slower, so
 their lines are not in the figures. Their test plan cover points are still
-counted. No line, branch, cover point or cover property is excluded.
+counted. The waived lines and branches are listed in
+``dv/coverage_waivers.txt`` with their reasons, and no cover point or cover
+property is waived.
 
 Three cover properties are reached only in unit testbenches. The tile
 decoder's ``ext_beside_fill`` and ``ext_passed_over`` need a clear engine
@@ -970,28 +972,20 @@ maintenance safe, so it was removed with the property, and the assertion
 Status
 ------
 
-In the last run of ``.ci/run`` on a clean clone every entry that
-``dv/regress.list`` then held passed (108 of 108, 1,365 s for ``make test``),
-every proof of ``make formal`` passed, and ``make mutants`` printed 37 killed,
-4 proved equivalent and 2 waived of 43 rows. The whole run took 1,905 s,
-beside layout runs on the same machine.
+In the last run of ``.ci/run`` on a clean clone every entry of
+``dv/regress.list`` passed (117 of 117, 796 s for ``make test``), all 71
+proofs of ``make formal`` passed, and ``make mutants`` printed 37 killed,
+4 proved equivalent and 2 waived of 43 rows. The whole run took 1,086 s,
+beside a gate-level build on the same machine. The command unit bench was
+changed after that run (one function now draws its random AXI errors), and
+``unit/cmd`` passed again with the same log.
 
-The list has since gained six entries, which that run did not include:
-``bounds_clamp`` seed 12, ``qchannel_random`` seed 13, ``axi_errors`` seed 12,
-``surface_switch_inflight``, ``qchannel_drain_write_error`` and
-``hiz_same_tile_stream``. Their rows in the table come from runs at commit
-7e42279, one entry at a time on one build without coverage, with
-``scripts/regress.py --only <entry> --jobs 2 --build build dv/regress.list``.
-All six passed, in 0.4 s to 4.6 s each.
-
-The model self-test (``tb_model_selftest``) has been added to the list since
-then as the unit entry ``model_selftest``. It instantiates no RTL module and
+The model self-test (``tb_model_selftest``) is the unit entry
+``model_selftest``. It instantiates no RTL module and
 takes only the package from the RTL. The tags of the shader returns and
 results it feeds the model are read from the packets it sent, because the
 rasterizer's tag counter has no initial value and is randomized under
-``+verilator+rand+reset+2``. At commit f1fbd08 it passed with
-``scripts/regress.py --only model_selftest --jobs 2 --build build dv/regress.list``
-in 0.7 s, after an 11 s build. It also passed on a coverage build. Two copies
+``+verilator+rand+reset+2``. Two copies
 that were not committed, one with the pass mask of the converted quad changed
 and one with an expected D24 export value changed, printed ``TEST FAILED``.
 

@@ -443,18 +443,14 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-The step times of a complete run are not recorded, because ``.ci/run``
-prints them to its console only. The Top-level test plan, section "Status",
-gives the length of the last complete run as a whole.
-
-The per-test logs of one complete ``.ci/run`` at commit 0431559, whose RTL
-is the same as at 7e42279, give the simulation times. All 108 entries that
-the list then held passed, every one with coverage except the two scene
-tests. Each log ends with the time of its simulation as Verilator reports it
-at ``$finish``, and the 108 runs took 877 processor seconds in all. The
-longest are listed below. The Verilator step of each top build took 54 s and
-55 s of wall clock, and the time of the C++ compile that follows it is not
-recorded.
+The last complete ``.ci/run`` on a clean clone took 1,086 s. Its steps took
+16 s (lint), 33 s (elab), 796 s (test), 4 s (coverage) and 237 s (mutants),
+with ``make formal`` beside them in its own process group. In the test step
+the top build with coverage took 287 s of wall clock (472 processor seconds)
+and the one without coverage 232 s. All 117 entries passed, every one with
+coverage except the two scene tests. Each log ends with the time of its
+simulation as Verilator reports it at ``$finish``, and the 117 runs took
+881 processor seconds in all. The longest are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -463,17 +459,17 @@ recorded.
      - Wall clock
      - Processor
    * - ``scene_window``
-     - 152 s
+     - 95 s
      - 69 s
    * - ``scene_small``
-     - 134 s
-     - 40 s
+     - 65 s
+     - 33 s
    * - ``meta_thrash``
-     - 78 s
-     - 45 s
+     - 49 s
+     - 46 s
    * - ``tile_history_interlock`` (seed 2)
-     - 75 s
+     - 44 s
      - 37 s
    * - ``tile_history_interlock`` (seed 1)
-     - 70 s
-     - 36 s
+     - 42 s
+     - 35 s

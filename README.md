@@ -125,8 +125,8 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,698,333 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
-| RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 98.3 % | `make coverage` |
-| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 97.8 % | `make coverage` |
+| RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
+| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
 | RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 111 of 111, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +443 ps | `make synth` |
