@@ -617,13 +617,13 @@ decoder     170,882    not recorded  22,132         0       +744.0              
 
 The gate-level checks and ``make power`` ran on the chip netlist of this
 ``make synth`` run. ``gate-reset`` built in 2.3 minutes at 18.29 GB in
-Icarus and ran in 1.8 minutes. ``gate-smoke`` took 11.6 minutes in
-Verilator and 22.6 minutes to compile.
+Icarus and ran in 1.8 minutes. ``gate-smoke`` took 17.0 minutes in
+Verilator (6.25 GB) and 19.1 minutes to compile, beside a CI run.
 
 =======================================  ===============================  ========================================
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
-``make gate-cells``                      76 cell types, 1,698,333 cells   every model matches the platform's
+``make gate-cells``                      76 cell types, 1,700,318 cells   every model matches the platform's
 ``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.25 GB)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================

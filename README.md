@@ -124,7 +124,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,434 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist of `make synth` (1,698,333 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
+| Top-level test `smoke` on the whole chip netlist of `make synth` (1,700,318 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
