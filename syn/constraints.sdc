@@ -19,15 +19,21 @@ create_clock -name clk_port -period $clk_period
 # our own logic between the port and the first or last register.
 set port_max [expr {0.30 * $clk_period}]
 
-# For hold we assume no more than a fast flop's clock-to-output and a short
-# wire on either side, taken as 5 percent of the cycle.
-set port_min [expr {0.05 * $clk_period}]
+# For hold an input is launched by the neighbour's flop with no wire. The
+# platform's DFFHQNx1 gives 32 ps clock-to-output at FF into its lightest load
+# table entry, so 30 ps is taken, as for rst_ni in layout.
+set port_min_in 30
+
+# An output meets the neighbour's flop with no wire, so its hold requirement
+# is ours. DFFHQNx1 at FF asks for up to 5.5 ps of hold, taken as 6 ps, so the
+# minimum output delay is minus that.
+set port_min_out -6
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $port_max -clock clk_port $data_inputs
-set_input_delay -min $port_min -clock clk_port $data_inputs
+set_input_delay -min $port_min_in -clock clk_port $data_inputs
 set_output_delay -max $port_max -clock clk_port [all_outputs]
-set_output_delay -min $port_min -clock clk_port [all_outputs]
+set_output_delay -min $port_min_out -clock clk_port [all_outputs]
 
 # EXCEPTIONS
 # rst_ni asserts asynchronously and is released to the flops only through the

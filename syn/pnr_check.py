@@ -2,8 +2,9 @@
 """Check a finished layout run and print its summary table.
 
 The run fails on any unrouted net, any router DRC violation, any negative
-setup, hold, recovery or removal slack at a corner, and on any report, metric
-or section that is missing or cannot be read. Recovery and removal endpoints
+setup, hold, recovery or removal slack at a corner, on a final port clock
+uncertainty below the finished clock tree's skew at either corner, and on any
+report, metric or section that is missing or cannot be read. Recovery and removal endpoints
 are required unless the final netlist has no asynchronous reset or set pin.
 """
 
@@ -28,6 +29,9 @@ PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -(?:rise_|fall_)?from
                               r"(?:-(setup|hold) )?([-0-9.]+)$")
 PORT_DIRECTION = {"clk_port": "input", "clk_i": "output"}
 PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
+PORT_USED = re.compile(r"^used (input hold|output setup) ([-0-9.]+)$")
+# Tree ranges and uncertainties are printed to 0.1 ps.
+PRINT_STEP = 0.1
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
                      r"(?: wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+))?$")
 LIB_CELL = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
@@ -96,6 +100,7 @@ def read_corners(path, check):
             generated = PORT_GENERATED.match(line)
             uncertainty = PORT_UNCERTAINTY.match(line)
             tree = PORT_TREE.match(line)
+            used = PORT_USED.match(line)
             if generated:
                 port_clock["sink"] = generated.group(1)
             elif uncertainty:
@@ -108,6 +113,8 @@ def read_corners(path, check):
                     port_clock[key] = value
             elif tree:
                 port_clock[f"tree {tree.group(1)}"] = (float(tree.group(2)), float(tree.group(3)))
+            elif used:
+                port_clock[f"used {used.group(1)}"] = float(used.group(2))
             elif line.strip():
                 check.fail(f"{path}: unparsed line '{line}'")
         elif section == "SUMMARY":
@@ -131,9 +138,23 @@ def read_corners(path, check):
         if key not in routing:
             check.fail(f"{path} lacks the {key} net count")
     uncertainties = tuple(f"{direction} {role}" for direction in ("input", "output") for role in ("setup", "hold"))
-    for key in ("sink",) + uncertainties + tuple(f"tree {corner}" for corner in CORNERS):
+    used = ("used input hold", "used output setup")
+    for key in ("sink",) + uncertainties + used + tuple(f"tree {corner}" for corner in CORNERS):
         if key not in port_clock:
             check.fail(f"{path} lacks the port clock's {key} value")
+
+    # The final timing must carry at least the finished tree's skew at both
+    # corners in the two checks that a neighbour's register can make worse.
+    for corner in CORNERS:
+        sinks = port_clock.get(f"tree {corner}")
+        if sinks is None:
+            continue
+        skew = sinks[1] - sinks[0]
+        for key in used:
+            value = port_clock.get(key)
+            if value is not None and value < skew - PRINT_STEP:
+                check.fail(f"{path}: {key[5:]} uncertainty {value:.1f} ps is below the "
+                           f"finished tree's {corner} range of {skew:.1f} ps")
     return routing, summary, recovery_enabled, port_clock
 
 
@@ -346,9 +367,12 @@ def main():
         ("Port clock sink", port_clock.get("sink", "missing")),
     ]
     for direction in ("input", "output"):
-        rows.append((f"Port clock uncertainty at an {direction} ps",
+        rows.append((f"Port clock uncertainty at an {direction} in repair ps",
                      f"setup {shown(port_clock.get(f'{direction} setup'), '.1f')}, "
                      f"hold {shown(port_clock.get(f'{direction} hold'), '.1f')}"))
+    rows.append(("Port clock uncertainty in final timing ps",
+                 f"input hold {shown(port_clock.get('used input hold'), '.1f')}, "
+                 f"output setup {shown(port_clock.get('used output setup'), '.1f')}"))
     for corner in CORNERS:
         sinks = port_clock.get(f"tree {corner}")
         rows.append((f"{corner} clock tree sinks ps",

@@ -6,11 +6,14 @@ set ::sta_recovery_removal_checks_enabled 1
 # Hold repair buffer limit
 # The flow's helper has no setting for the limit, so it is wrapped once here.
 # Called from the CTS step, the wrapper first sets the port clock (below).
+# Called from global routing, it first sets the port clock's uncertainty from
+# the tree as repaired and legalized, with global routing parasitics.
 if {[info procs cz_flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper cz_flow_repair_timing_helper
   proc repair_timing_helper {args} {
-    if { [file tail [info script]] eq "cts.tcl" } {
-      cz_set_port_clock
+    switch -- [file tail [info script]] {
+      cts.tcl { cz_set_port_clock }
+      global_route.tcl { cz_update_port_uncertainty "global routing" }
     }
     cz_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(CZ_PNR_HOLD_BUFFER_PERCENT)
   }
@@ -74,20 +77,43 @@ proc cz_register_sinks { } {
   return [list $count $wc $bc $last]
 }
 
+proc cz_sink_skew { wc bc } {
+  return [expr { max([lindex $wc 1] - [lindex $wc 0], [lindex $bc 1] - [lindex $bc 0]) }]
+}
+
+proc cz_set_port_uncertainty { skew } {
+  set_clock_uncertainty -setup 0 -from [get_clocks clk_port] -to [get_clocks clk_i]
+  set_clock_uncertainty -hold $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
+  set_clock_uncertainty -setup $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
+  set_clock_uncertainty -hold 0 -from [get_clocks clk_i] -to [get_clocks clk_port]
+}
+
 proc cz_set_port_clock { } {
   if { [llength [get_clocks -quiet clk_port]] == 0 } {
     error "the layout SDC has no clk_port"
   }
   lassign [cz_register_sinks] count wc bc last
-  set skew [expr { max([lindex $wc 1] - [lindex $wc 0], [lindex $bc 1] - [lindex $bc 0]) }]
+  set skew [cz_sink_skew $wc $bc]
   puts [format "port clock: %d registers, WC %.1f to %.1f ps, BC %.1f to %.1f ps, last %s" \
     $count {*}$wc {*}$bc $last]
   create_generated_clock -name clk_port -source [get_ports clk_i] -divide_by 1 [get_pins $last]
   set_propagated_clock [get_clocks clk_port]
-  set_clock_uncertainty -setup 0 -from [get_clocks clk_port] -to [get_clocks clk_i]
-  set_clock_uncertainty -hold $skew -from [get_clocks clk_port] -to [get_clocks clk_i]
-  set_clock_uncertainty -setup $skew -from [get_clocks clk_i] -to [get_clocks clk_port]
-  set_clock_uncertainty -hold 0 -from [get_clocks clk_i] -to [get_clocks clk_port]
+  cz_set_port_uncertainty $skew
   puts [format "port clock: generated at %s, input hold and output setup uncertainty %.1f ps" \
     $last $skew]
+}
+
+# The tree changes after CTS (repair, legalization, routed clock nets), so
+# global routing and the final timing take the uncertainty from the tree as
+# it stands. The generated clock keeps its register.
+proc cz_update_port_uncertainty { when } {
+  if { [llength [get_clocks -quiet clk_port]] == 0 } {
+    error "the layout SDC has no clk_port"
+  }
+  lassign [cz_register_sinks] count wc bc
+  set skew [cz_sink_skew $wc $bc]
+  cz_set_port_uncertainty $skew
+  puts [format "port clock: %s, %d registers, WC %.1f to %.1f ps, BC %.1f to %.1f ps, uncertainty %.1f ps" \
+    $when $count {*}$wc {*}$bc $skew]
+  return $skew
 }

@@ -52,8 +52,9 @@ emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 
 # PORT CLOCK
 # The port clock that CTS generated and its uncertainty, as the stage SDC
-# holds them, beside the clock arrival at the registers of the finished tree
-# at each corner.
+# holds them (the value hold repair last aimed at), beside the clock arrival
+# at the registers of the finished tree at each corner. The checks below use
+# the finished tree's skew as the uncertainty.
 emit "== PORT CLOCK"
 set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc]
 foreach line [split [read $sdc_file] "\n"] {
@@ -65,6 +66,11 @@ close $sdc_file
 lassign [cz_register_sinks] sink_count sink_wc sink_bc
 emit [format "tree WC sinks %.1f to %.1f" {*}$sink_wc]
 emit [format "tree BC sinks %.1f to %.1f" {*}$sink_bc]
+if { [string index $stage 0] >= 4 } {
+  set final_skew [cz_update_port_uncertainty "final timing"]
+  emit [format "used input hold %.1f" $final_skew]
+  emit [format "used output setup %.1f" $final_skew]
+}
 
 # CHECKS PER CORNER
 # Every endpoint's worst path is sorted by its check (setup, hold, recovery,
