@@ -435,7 +435,26 @@ first since the clear, and its counter counts it.
 A PERF_CLEAR zeroes every counter at the end of its access phase. A counter
 adds an event one cycle after the event, so an event in the cycle before the
 access phase is dropped with the old value, and an event in the access phase or
-later is counted.
+later is counted. PERF_TILES_IN, PERF_PACKETS and PERF_STALL_CYCLES count at
+the tile and packet ports. The other counters count these events.
+
+- A byte counter counts a read beat when it leaves the AXI manager's two-beat
+  read buffer toward its stream. That is one cycle after its R handshake, or
+  later while a stream is slow to take the beats (a tile fill waits for the
+  tile-cache banks), with no fixed bound.
+- A byte counter counts a write beat when its stream hands it to the AXI
+  manager's two-beat write buffer. That is one cycle before its W handshake,
+  or earlier while ``axi_w_ready_i`` is low, without bound.
+- Each buffer holds two beats, so at most two read beats have passed R and
+  are not yet counted, and at most two write beats are counted and have not
+  yet passed W.
+- PERF_TILES_REJECT, PERF_TILES_ACCEPT and PERF_TILES_FINE count a tile in the
+  cycle after its answer is queued for the HiZ answer port. The answer is
+  transferred in that cycle, or later while ``hiz_ready_i`` holds answers back.
+- PERF_SAMPLES_TEST, PERF_SAMPLES_PASS and PERF_QUADS_LATE count a result in
+  the cycle after it is queued for the result port. The result is transferred
+  in that cycle, or later while ``res_ready_i`` holds results back.
+- PERF_BUSY_CYCLES counts the cycles in which STATUS[0] is set.
 
 A C header with these offsets and fields is in ``include/cz_regs.h``.
 
