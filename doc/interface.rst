@@ -1035,7 +1035,11 @@ synchronized reset has been released. After reset every register holds its reset
 the command FIFO is empty, no surface is set, every context is free, and both
 caches are empty. Dirty data in the caches at reset is lost, and memory is not
 written. Outstanding AXI transactions are abandoned, so the AXI subordinate
-must be reset together with the block. The first transfer on any port can
+must be reset together with the block. The rasterizer and the consumers of HiZ
+answers and results must be reset together with the block. A packet carries no
+tile identity, so packets of a tile answered before a reset would be joined to
+the first tile answered after it, and a tile whose answer is lost in a reset
+is never answered. The first transfer on any port can
 happen in the fourth cycle after ``rst_ni`` rises, the first in which the
 corresponding ready can be high. An APB access whose setup phase starts on
 the edge where ``rst_ni`` rises completes in that cycle.
