@@ -1188,6 +1188,11 @@ return valid is offered, and low during reset and the three cycles after it.
 It is combinational from these
 inputs and the power controller must synchronize it.
 
+The power controller may stop ``clk_i`` in Q_STOPPED, because every unit is
+idle and no transaction is outstanding. No APB access may start while
+``clk_i`` is stopped. ``apb_pready_o`` stays high and ``qactive_o`` does not
+follow ``apb_psel_i``, so such an access would complete with no effect.
+
 Exit
 ~~~~
 
