@@ -638,7 +638,8 @@ SET_DEPTH_SURFACE
     Flushes and invalidates both caches under the old surface, then switches to
     the new one. The new surface's memory is taken as it stands. Software that
     switches to a surface it has not cleared must have initialized its
-    metadata.
+    metadata. Its metadata must bracket every tile, with CLEARED blocks at the
+    new depth clear value.
     Because the old surface is written back first, a SET_DEPTH_SURFACE that
     repeats the fields and clear values of the current surface, or of a
     surface left earlier whose memory nothing else has written since, finds
