@@ -161,8 +161,8 @@ Top-level testbench notes, section "Tests".
      - 1,024 tiles at 4x D24 (16 times the cache's 4x slots) drawn as one
        plane each and flushed, so every block is stored QUARTER, then full
        packets over every tile once with depth writes off (every tile FINE
-       and a miss, every victim clean) at full speed with a fixed 135-cycle
-       memory latency, and the image after DECOMPRESS
+       and a miss, every victim clean, metadata resident) at full speed with a
+       fixed 135-cycle memory latency, and the image after DECOMPRESS
      - Fine test rate on compressed misses
    * - ``reset_mid_traffic``
      - Reset 1,500 cycles into a draw over 512 tiles, APB read in the first
