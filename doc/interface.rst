@@ -435,7 +435,26 @@ first since the clear, and its counter counts it.
 A PERF_CLEAR zeroes every counter at the end of its access phase. A counter
 adds an event one cycle after the event, so an event in the cycle before the
 access phase is dropped with the old value, and an event in the access phase or
-later is counted.
+later is counted. PERF_TILES_IN, PERF_PACKETS and PERF_STALL_CYCLES count at
+the tile and packet ports. The other counters count these events.
+
+- A byte counter counts a read beat when it leaves the AXI manager's two-beat
+  read buffer toward its stream. That is one cycle after its R handshake, or
+  later while a stream is slow to take the beats (a tile fill waits for the
+  tile-cache banks), with no fixed bound.
+- A byte counter counts a write beat when its stream hands it to the AXI
+  manager's two-beat write buffer. That is one cycle before its W handshake,
+  or earlier while ``axi_w_ready_i`` is low, without bound.
+- Each buffer holds two beats, so at most two read beats have passed R and
+  are not yet counted, and at most two write beats are counted and have not
+  yet passed W.
+- PERF_TILES_REJECT, PERF_TILES_ACCEPT and PERF_TILES_FINE count a tile in the
+  cycle after its answer is queued for the HiZ answer port. The answer is
+  transferred in that cycle, or later while ``hiz_ready_i`` holds answers back.
+- PERF_SAMPLES_TEST, PERF_SAMPLES_PASS and PERF_QUADS_LATE count a result in
+  the cycle after it is queued for the result port. The result is transferred
+  in that cycle, or later while ``res_ready_i`` holds results back.
+- PERF_BUSY_CYCLES counts the cycles in which STATUS[0] is set.
 
 A C header with these offsets and fields is in ``include/cz_regs.h``.
 
@@ -619,7 +638,8 @@ SET_DEPTH_SURFACE
     Flushes and invalidates both caches under the old surface, then switches to
     the new one. The new surface's memory is taken as it stands. Software that
     switches to a surface it has not cleared must have initialized its
-    metadata.
+    metadata. Its metadata must bracket every tile, with CLEARED blocks at the
+    new depth clear value.
     Because the old surface is written back first, a SET_DEPTH_SURFACE that
     repeats the fields and clear values of the current surface, or of a
     surface left earlier whose memory nothing else has written since, finds
@@ -1016,7 +1036,11 @@ synchronized reset has been released. After reset every register holds its reset
 the command FIFO is empty, no surface is set, every context is free, and both
 caches are empty. Dirty data in the caches at reset is lost, and memory is not
 written. Outstanding AXI transactions are abandoned, so the AXI subordinate
-must be reset together with the block. The first transfer on any port can
+must be reset together with the block. The rasterizer and the consumers of HiZ
+answers and results must be reset together with the block. A packet carries no
+tile identity, so packets of a tile answered before a reset would be joined to
+the first tile answered after it, and a tile whose answer is lost in a reset
+is never answered. The first transfer on any port can
 happen in the fourth cycle after ``rst_ni`` rises, the first in which the
 corresponding ready can be high. An APB access whose setup phase starts on
 the edge where ``rst_ni`` rises completes in that cycle.
@@ -1164,6 +1188,11 @@ idle, a word in the command FIFO, an open draw) or a tile, packet or shader
 return valid is offered, and low during reset and the three cycles after it.
 It is combinational from these
 inputs and the power controller must synchronize it.
+
+The power controller may stop ``clk_i`` in Q_STOPPED, because every unit is
+idle and no transaction is outstanding. No APB access may start while
+``clk_i`` is stopped. ``apb_pready_o`` stays high and ``qactive_o`` does not
+follow ``apb_psel_i``, so such an access would complete with no effect.
 
 Exit
 ~~~~
