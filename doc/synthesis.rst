@@ -168,14 +168,17 @@ Constraints
 Every port is assumed to meet a register of a neighbouring SoC block on the
 same clock. That block gets 30 percent of the cycle on each side, and 70
 percent is left for our logic between the port and the first or last register.
-The minimum delays stand for a fast flop's clock-to-output and a short wire.
+For hold the neighbour's flop is taken with no wire. An input is launched
+with the clock-to-output of the platform's DFFHQNx1 at FF (32 ps into its
+lightest load), taken as 30 ps. An output must meet that flop's hold
+requirement at FF (up to 5.5 ps), taken as a minimum output delay of -6 ps.
 
 ====================================  ==================================================
 Constraint                            Value
 ====================================  ==================================================
 ``clk_i`` period                      2,222 ps (450 MHz)
-Input delay, maximum and minimum      666.6 ps and 111.1 ps from ``clk_port``
-Output delay, maximum and minimum     666.6 ps and 111.1 ps to ``clk_port``
+Input delay, maximum and minimum      666.6 ps and 30 ps from ``clk_port``
+Output delay, maximum and minimum     666.6 ps and -6 ps to ``clk_port``
 ``rst_ni`` delay in a layout run      150 ps maximum and 30 ps minimum from ``clk_port``
 ====================================  ==================================================
 
@@ -228,7 +231,15 @@ these two checks carry the skew. The register that defines ``clk_port`` is
 clocked by it, so its paths to and from the other registers carry the same
 uncertainties. Macro clock pins are left out of the arrival range, because
 their liberty arcs count from the clock pin. The flow writes the clock into
-the SDC of the CTS step, so later repair and the final timing read it too.
+the SDC of the CTS step, so later steps read it too.
+
+The tree changes after CTS, as repair resizes and moves cells and the clock
+nets are routed. Global routing therefore measures the skew again, with its
+own parasitics, and sets the uncertainty to it before its hold repair. The
+final timing (``syn/pnr_timing.tcl``) measures the finished tree with the
+extracted parasitics and times every check with its skew as the uncertainty.
+``syn/pnr_check.py`` prints both values and fails a run whose final
+uncertainty is below the finished tree's arrival range at either corner.
 
 One SDC serves both corners. OpenSTA takes the generated clock's early latency
 from BC and its late latency from WC in both corners, which is safe and
