@@ -156,8 +156,8 @@ each top-level one.
      - high
      - A block moves with all its slices in parallel across the banks, with
        separate fill and eviction staging.
-     - ``miss_stream_4x`` (30.10 samples per clock on compressed 4x misses at
-       135 cycles of latency), ``dr8_miss_stream`` (0.133 packets per clock on
+     - ``miss_stream_4x`` (30.10 samples per clock on compressed 4x misses,
+       metadata resident, at 135 cycles of latency), ``dr8_miss_stream`` (0.133 packets per clock on
        1x RAW misses with dirty victims, the rate of their write data) and the
        unit test of the tile cache (miss rate)
    * - 17

@@ -123,8 +123,9 @@ Where the contract leaves a choice we took the following.
   STATUS[0] lags the block by one clock. The unit's own ``idle_o`` (FIFO,
   decoder, contexts, tile pipeline and queries) feeds that AND and Q-channel
   activity.
-- Performance inputs are registered before counting. An event in the clock of
-  a PERF_CLEAR write is lost.
+- Performance inputs are registered before counting, so a counter adds an
+  event one cycle after it. An event registered in the clock of a PERF_CLEAR
+  write is lost, which is an event of the cycle before its access phase.
 - While ``quiesce_i`` is high no word is popped, including the remaining words
   of a command being loaded, and ``idle_o`` does not count words waiting in
   the FIFO, so the unit can be gated with commands held. The power

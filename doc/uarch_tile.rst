@@ -600,7 +600,8 @@ The stencil words, which must leave the gather stage before the next gather,
 have two buffers of their own taken at encoder entry.
 
 On a stream of compressed 4x tiles (``miss_stream_4x``, 1,024 QUARTER tiles,
-full packets, depth writes off so every victim is clean) the cache reaches
+full packets, depth writes off so every victim is clean, metadata lines
+resident) the cache reaches
 30.10 fine-tested samples per clock against the target of 14. A tile there is
 one read burst of eight beats and eight packets, so the packet port (one
 packet per clock) and the read data (one beat per clock) bound it at 32.
