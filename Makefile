@@ -249,7 +249,7 @@ PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk 
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 # At 45 percent detailed placement in CTS found no site for some of the 2,232
-# hold buffers that the 30 ps minimum input delay asks for at its 832 inputs.
+# hold buffers that its ports' minimum delays ask for.
 PNR_UTIL_sb_table := 35
 PNR_TOP_meta_maint := cz_meta_maint
 # The walk reads the valid and dirty bits of every line, and its 2,237 ports
