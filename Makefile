@@ -255,6 +255,9 @@ PNR_TOP_meta_maint := cz_meta_maint
 # The walk reads the valid and dirty bits of every line, and its 2,237 ports
 # need a die about twice as wide as 45 percent utilization gives.
 PNR_UTIL_meta_maint := 9
+# With no margin 73 paths from inputs to outputs missed hold by up to 0.7 ps
+# after extraction at both corners.
+PNR_HOLD_MARGIN_meta_maint := 10
 PNR_TOP_ds_count := cz_ds_count
 PNR_TOP_tile_hist := cz_tile_hist
 PNR_TOP_clear_mul := cz_clear_mul
