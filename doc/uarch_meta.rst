@@ -166,6 +166,22 @@ clock. FLUSH and FLUSH_INV visit the 512 lines one per clock and write back
 each dirty one, then wait for every write response. FLUSH_INV then clears all
 lines. ``maint_done_o`` pulses after that.
 
+Write-backs
+-----------
+
+Install victims and the lines of the FLUSH walk share one queue of four
+lines, and each line leaves as a burst of two beats on the META stream. A
+beat strobes only the entries of tiles inside the surface. On the last line
+of a surface whose tile count is not a multiple of eight, the entries past
+the end therefore keep their bytes, and a beat that lies wholly past the end
+carries no strobes. The end address (``meta_base`` plus eight bytes per tile)
+is computed from the surface fields in three register stages, and each beat
+compares its line with it. The clear engine strobes its metadata beats by the
+same rule, with the shared function ``meta_beat_strb``. The surface changes
+only after both caches have been flushed and invalidated, so the stages have
+long settled when a line is written. The assertion ``surface_end_settled``
+checks this for every beat.
+
 Decisions where the contract is silent
 --------------------------------------
 
@@ -191,8 +207,18 @@ entries predicts every lookup result. A result must equal the reference as of
 the clock it is first presented, or show the whole range with the other
 fields of one of the values its tile took between its accept and that clock.
 The memory image is compared with the reference after every FLUSH and
-FLUSH_INV. The tile cache's history stamp moves on at random, and outside
-the rate phase the lookup limit closes in a tenth of the clocks. Every result
+FLUSH_INV. The memory model writes only the strobed bytes, and every beat
+must carry exactly the strobes of its entries inside the surface. The tile
+cache's history stamp moves on at random, and outside the rate phase the
+lookup limit closes in a tenth of the clocks. Every result
 must carry the stamp of its accept, and no lookup may be taken beyond the
 limit. A second phase streams one lookup and one
 widening per clock on resident lines and measures the rate.
+
+A last phase, which also runs alone with ``+PHASE=surface_end``, switches
+through nine surfaces of 4 to 5,103 tiles whose last line holds one to eight
+entries. It writes every entry of the last line, lets four other lines of the
+set evict it, writes it once more and flushes, and every other surface fails
+the line's first fill. The entries past the end of each surface must keep
+their contents, and the run fails unless some last line was evicted, some
+fill failed and some beats were partly strobed or carried no strobes.

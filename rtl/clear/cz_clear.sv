@@ -161,11 +161,7 @@ module cz_clear
     fill_cmd.req.len = 8'(fill_beats - 1'b1);
     fill_cmd.data = {2 * EntriesPerBeat{clear_entry}};
     fill_cmd.last_strb = '1;
-    if (fill_last && total_q[1:0] != 2'd0) begin
-      for (int e = 0; e < EntriesPerBeat; e++) begin
-        fill_cmd.last_strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{2'(e) < total_q[1:0]}};
-      end
-    end
+    if (fill_last) fill_cmd.last_strb = meta_beat_strb({total_q[1:0] == 2'd0, total_q[1:0]});
   end
 
   // ===========================================================================

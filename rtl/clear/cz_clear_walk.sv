@@ -147,7 +147,7 @@ module cz_clear_walk
   hiz_t clear_hiz;
   meta_entry_t [EntriesPerBeat-1:0] entry_old, entry_new;
   logic [EntriesPerBeat-1:0] changed;
-  logic [EntriesPerBeat-1:0] in_surface;
+  logic [2:0] in_surface;  // leading entries of the beat inside the surface
   logic [MaxBlocks-1:0] present;
 
   always_comb begin
@@ -159,6 +159,9 @@ module cz_clear_walk
   // beat is written back whole, so entries of a neighbouring layer in a failed
   // beat take that state too.
   assign clear_hiz = hiz_of(depth_order(surface_i.depth_clear, surface_i.fmt), surface_i.fmt);
+
+  assign in_surface = (last_layer_i && (proc_left_q == BeatIndexWidth'(1))) ?
+      {1'b0, last_entry_q} + 3'd1 : 3'(EntriesPerBeat);
 
   // DECOMPRESS reads and rewrites the compressed blocks, RESUMMARIZE reads
   // every stored block for its bounds and writes only the entry
@@ -172,8 +175,6 @@ module cz_clear_walk
       end
       in_layer[e] = !(proc_first_q && (2'(e) < first_entry_q))
           && !((proc_left_q == BeatIndexWidth'(1)) && (2'(e) > last_entry_q));
-      in_surface[e] = !(last_layer_i && (proc_left_q == BeatIndexWidth'(1))
-          && (2'(e) > last_entry_q));
       for (int s = 0; s < MaxBlocks; s++) begin
         cleared[e][s] = present[s] && (entry_old[e].state[s] == BLK_CLEARED);
         stored[e][s] = present[s] && (entry_old[e].state[s] != BLK_CLEARED);
@@ -209,7 +210,7 @@ module cz_clear_walk
   logic work_valid_d, work_valid_q;
   logic [EntriesPerBeat-1:0] work_depth_d, work_depth_q;
   logic [EntriesPerBeat-1:0] work_stencil_d, work_stencil_q;
-  logic [EntriesPerBeat-1:0] work_keep_d, work_keep_q;  // entries inside the surface
+  logic [2:0] work_keep_d, work_keep_q;  // leading entries inside the surface
   logic work_meta_d, work_meta_q;
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_cleared_d, work_cleared_q;
   logic [EntriesPerBeat-1:0][MaxBlocks-1:0] work_stored_d, work_stored_q;
@@ -272,11 +273,7 @@ module cz_clear_walk
   end
 
   // Only the last beat of the surface goes out with partial strobes
-  always_comb begin
-    for (int e = 0; e < EntriesPerBeat; e++) begin
-      meta_strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{work_keep_q[e]}};
-    end
-  end
+  assign meta_strb = meta_beat_strb(work_keep_q);
 
   // Depth chunks first, then stencil, then the metadata beat, so that each
   // group is contiguous and merges into long bursts downstream. Every beat

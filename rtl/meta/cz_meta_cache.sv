@@ -5,7 +5,7 @@ module cz_meta_cache
 (
     input logic     clk_i,
     input logic     rst_ni,
-    // Only the metadata base is used
+    // Only the metadata base and the tile counts are used
     /* verilator lint_off UNUSEDSIGNAL */
     input surface_t surface_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -322,6 +322,9 @@ module cz_meta_cache
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .meta_base_i       (meta_base),
+      .tiles_x_i         (surface_i.tiles_x),
+      .tiles_y_i         (surface_i.tiles_y),
+      .layers_i          (surface_i.layers),
       .alloc_valid_i     (alloc_valid),
       .alloc_ready_o     (alloc_ready),
       .alloc_id_o        (alloc_id),

@@ -3,9 +3,12 @@ module cz_meta_miss
   import cz_pkg::*;
   import cz_meta_pkg::*;
 (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input addr_t meta_base_i,
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input addr_t                    meta_base_i,
+    input logic  [TileCoordWidth:0] tiles_x_i,
+    input logic  [TileCoordWidth:0] tiles_y_i,
+    input logic  [    LayerWidth:0] layers_i,
 
     input  logic        alloc_valid_i,
     output logic        alloc_ready_o,
@@ -60,6 +63,9 @@ module cz_meta_miss
   localparam int unsigned BeatsPerLine = MetaLineBytes / AxiBeatBytes;
   localparam int unsigned BeatBits = AxiDataWidth;
   localparam logic [7:0] LineLen = 8'(BeatsPerLine - 1);
+  localparam int unsigned LayerTilesWidth = 2 * (TileCoordWidth + 1);
+  localparam int unsigned TileCountWidth = TileIndexWidth + 1;  // up to 512 x 512 x 256
+  localparam int unsigned LineAddrWidth = AddrWidth - $clog2(MetaLineBytes);
 
   typedef struct packed {
     logic is_miss;
@@ -210,6 +216,34 @@ module cz_meta_miss
   end
 
   // ===========================================================================
+  // SURFACE END
+  // ===========================================================================
+  // The surface changes only after a flush and invalidation, so these stages
+  // settle long before the next write-back.
+  logic [LayerTilesWidth-1:0] layer_tiles_d, layer_tiles_q;
+  logic [TileCountWidth-1:0] tile_count_d, tile_count_q;
+  addr_t meta_end_d, meta_end_q;  // first byte past the metadata surface
+  logic end_settled;  // every stage holds its next value
+
+  assign layer_tiles_d = LayerTilesWidth'(tiles_x_i) * LayerTilesWidth'(tiles_y_i);
+  assign tile_count_d = TileCountWidth'(layer_tiles_q) * TileCountWidth'(layers_i);
+  assign meta_end_d = meta_base_i + addr_t'({tile_count_q, 3'b000});
+  assign end_settled = (layer_tiles_q == layer_tiles_d) && (tile_count_q == tile_count_d) &&
+      (meta_end_q == meta_end_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_tiles_q <= '0;
+      tile_count_q <= '0;
+      meta_end_q <= '0;
+    end else begin
+      layer_tiles_q <= layer_tiles_d;
+      tile_count_q <= tile_count_d;
+      meta_end_q <= meta_end_d;
+    end
+  end
+
+  // ===========================================================================
   // WRITE-BACK QUEUE
   // ===========================================================================
   logic wb_head_valid, wb_pop, wb_push_ready;
@@ -224,6 +258,10 @@ module cz_meta_miss
   logic req_sent_q;
   logic data_sent_q;
   logic req_take, wr_take;
+  logic [LineAddrWidth-1:0] head_line, end_line;
+  logic [3:0] line_entries;  // entries of the head line inside the surface
+  logic [3:0] beat_first;
+  logic [2:0] beat_entries;
 
   cz_fifo #(
       .Width($bits(wb_t)),
@@ -268,9 +306,23 @@ module cz_meta_miss
   assign mem_wr_req_o.len = LineLen;
   assign req_take = mem_wr_req_valid_o && mem_wr_req_ready_i;
 
+  // Entries past the end of the surface keep their bytes
+  assign head_line = wb_head.addr[AddrWidth-1-:LineAddrWidth];
+  assign end_line = meta_end_q[AddrWidth-1-:LineAddrWidth];
+  assign beat_first = 4'(wr_beat_q) * 4'(MetaEntriesPerBeat);
+
+  always_comb begin
+    line_entries = 4'd0;
+    if (head_line < end_line) line_entries = 4'(MetaEntriesPerLine);
+    else if (head_line == end_line) line_entries = {1'b0, meta_end_q[5:3]};
+    beat_entries = 3'd0;
+    if (line_entries >= beat_first + 4'(MetaEntriesPerBeat)) beat_entries = 3'(MetaEntriesPerBeat);
+    else if (line_entries > beat_first) beat_entries = 3'(line_entries - beat_first);
+  end
+
   assign mem_wr_valid_o = wb_head_valid && !data_sent_q;
   assign mem_wr_o.data = wb_head.data[wr_beat_q*(BeatBits/64)+:(BeatBits/64)];
-  assign mem_wr_o.strb = '1;
+  assign mem_wr_o.strb = meta_beat_strb(beat_entries);
   assign mem_wr_o.last = (wr_beat_q == '1);
   assign wr_take = mem_wr_valid_o && mem_wr_ready_i;
 
@@ -318,8 +370,12 @@ module cz_meta_miss
   `CZ_ASSERT(fill_last_on_second_beat, mem_rd_valid_i |-> mem_rd_i.last == (beat_q == '1))
   `CZ_ASSERT(install_after_fill, install_valid_i |-> done_q[install_id_i])
   `CZ_ASSERT_KNOWN(rd_req_valid_known, mem_rd_req_valid_o)
+  `CZ_ASSERT(surface_end_settled, mem_wr_valid_o |-> end_settled)
   `CZ_COVER(fill_hazard_wait, issue_pending && hazard)
   `CZ_COVER(fill_error, data_take && mem_rd_i.err)
   `CZ_COVER(miss_queue_full, alloc_valid_i && !alloc_ready_o)
+  `CZ_COVER(beat_partly_in_surface,
+            wr_take && (beat_entries != '0) && (beat_entries != 3'(MetaEntriesPerBeat)))
+  `CZ_COVER(beat_past_surface, wr_take && (beat_entries == '0))
 
 endmodule

@@ -149,6 +149,7 @@ package cz_pkg;
   localparam int unsigned MetaEntryBytes = 8;
   localparam int unsigned MetaLineBytes = 64;
   localparam int unsigned MetaEntriesPerLine = MetaLineBytes / MetaEntryBytes;
+  localparam int unsigned MetaEntriesPerBeat = AxiBeatBytes / MetaEntryBytes;
 
   // ===========================================================================
   // SURFACE AND DRAW STATE
@@ -641,6 +642,15 @@ package cz_pkg;
 
   function automatic int unsigned msaa_samples(msaa_e msaa);
     return 1 << msaa;
+  endfunction
+
+  // Write strobes of a metadata beat whose first entries lie in the surface
+  function automatic logic [AxiStrbWidth-1:0] meta_beat_strb(logic [2:0] entries);
+    logic [AxiStrbWidth-1:0] strb;
+    for (int e = 0; e < MetaEntriesPerBeat; e++) begin
+      strb[e*MetaEntryBytes+:MetaEntryBytes] = {MetaEntryBytes{3'(e) < entries}};
+    end
+    return strb;
   endfunction
 
   // Order of two wrapping counts that are less than half the range apart

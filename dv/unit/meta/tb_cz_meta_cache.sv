@@ -6,12 +6,14 @@ module tb_cz_meta_cache;
   localparam logic [39:0] MetaBase = 40'h12_3450_0000;
   localparam int NumSets = 3;  // sets the test lines fall into
   localparam int NumTags = 7;  // lines per set, more than the ways
+  localparam int EndWays = 4;  // other lines of the set that evict a surface's last line
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
   surface_t surface;
+  int surface_tiles;  // tiles x and y times layers
   logic lk_in_valid, lk_in_ready;
   tile_ctx_t lk_in;
   logic lk_out_valid, lk_out_ready;
@@ -157,7 +159,11 @@ module tb_cz_meta_cache;
     l = line_of_tile(tile);
     if (touched.exists(l) && !touched[l]) begin
       touched[l] = 1'b1;
-      if (err_plan[l]) for (int p = 0; p < 8; p++) ref_entry[(l<<3)|p] = error_entry();
+      if (err_plan[l]) begin
+        for (int p = 0; p < 8; p++) begin
+          if (((l << 3) | p) < surface_tiles) ref_entry[(l<<3)|p] = error_entry();
+        end
+      end
     end
   endfunction
 
@@ -201,11 +207,14 @@ module tb_cz_meta_cache;
 
   longint wr_addr_q[$];
   logic [255:0] wr_beats_q[$];
+  logic [31:0] wr_strb_q[$];
   longint rsp_due_q[$];
   int outstanding_wr[longint];  // by line address
   int rd_beat;
   int rd_ready_pct, wr_ready_pct, rsp_pct, rd_lat_max;
   int fills, fill_errors, writebacks, max_fills_in_flight;
+  longint end_line_addr;  // last line of the surface under the surface-end test
+  int end_evictions, partial_beats, empty_beats;
 
   // ===========================================================================
   // STIMULUS STATE
@@ -420,22 +429,41 @@ module tb_cz_meta_cache;
       // Memory: write requests and data
       if (wr_req_valid && wr_req_ready) begin
         if (wr_req.len != 8'd1 || wr_req.addr[5:0] != 0) fail("write request shape");
+        if (longint'(wr_req.addr) == end_line_addr && !maint_pending) end_evictions++;
         wr_addr_q.push_back(longint'(wr_req.addr));
         if (outstanding_wr.exists(longint'(wr_req.addr))) outstanding_wr[longint'(wr_req.addr)]++;
         else outstanding_wr[longint'(wr_req.addr)] = 1;
       end
       if (wr_valid && wr_ready) begin
-        if (wr_data.strb !== '1) fail("partial write strobe");
         if (wr_data.last !== (wr_beats_q.size() % 2 == 1)) fail("write last flag");
         wr_beats_q.push_back(wr_data.data);
+        wr_strb_q.push_back(wr_data.strb);
       end
+      // Only the bytes of entries inside the surface are strobed
       if (wr_addr_q.size() > 0 && wr_beats_q.size() >= 2) begin
         longint a;
         a = wr_addr_q.pop_front();
         for (int b = 0; b < 2; b++) begin
           logic [255:0] d;
+          logic [ 31:0] strb;
+          logic [ 31:0] exp_strb;
           d = wr_beats_q.pop_front();
-          for (int k = 0; k < 4; k++) mem_image[a+32*b+8*k] = d[64*k+:64];
+          strb = wr_strb_q.pop_front();
+          for (int k = 0; k < 4; k++) begin
+            int t;
+            t = int'((a - longint'(MetaBase)) >> 3) + 4 * b + k;
+            exp_strb[8*k+:8] = (t < surface_tiles) ? 8'hFF : 8'h00;
+          end
+          if (strb !== exp_strb)
+            fail($sformatf("strobes %h of beat %0d at %h, expected %h", strb, b, a, exp_strb));
+          if (strb != '1 && strb != '0) partial_beats++;
+          if (strb == '0) empty_beats++;
+          for (int k = 0; k < 4; k++) begin
+            entry_bits_t w;
+            w = mem_entry_at(a + 32 * b + 8 * k);
+            for (int j = 0; j < 8; j++) if (strb[8*k+j]) w[8*j+:8] = d[64*k+8*j+:8];
+            mem_image[a+32*b+8*k] = w;
+          end
         end
         rsp_due_q.push_back(cycle + longint'($urandom_range(1, 20)));
         wr_job_addr_q.push_back(a);
@@ -522,10 +550,102 @@ module tb_cz_meta_cache;
     @(posedge clk);
   endtask
 
+  task automatic send_update(int tile);
+    meta_upd_t u;
+    u = random_update(1);
+    u.op = MUPD_WRITE;
+    u.tile_index = tile_index_t'(tile);
+    @(posedge clk);
+    upd[1] <= u;
+    upd_valid[1] <= 1'b1;
+    @(posedge clk);
+    while (upd_valid[1]) @(posedge clk);
+  endtask
+
+  task automatic set_surface(int tiles_x, int tiles_y, int layers);
+    surface.tiles_x = 10'(tiles_x);
+    surface.tiles_y = 10'(tiles_y);
+    surface.layers  = 9'(layers);
+    surface_tiles   = tiles_x * tiles_y * layers;
+  endtask
+
+  // Surfaces whose metadata ends inside a line. Every entry of the last line
+  // is written, four other lines of its set evict it, it is written again
+  // and FLUSH writes it back. The bytes past the surface must keep their
+  // contents, and every beat must carry exactly the strobes of its entries
+  // inside the surface.
+  task automatic surface_end_phase();
+    int configs[$][3];
+    int errors_before;
+    configs = '{
+        '{1, 4, 1},
+        '{24, 192, 1},
+        '{25, 185, 1},
+        '{21, 113, 2},
+        '{25, 187, 1},
+        '{21, 110, 2},
+        '{21, 75, 3},
+        '{25, 190, 1},
+        '{21, 81, 3}
+    };
+    mode = 2;
+    rd_ready_pct = 70;
+    wr_ready_pct = 60;
+    rsp_pct = 70;
+    rd_lat_max = 30;
+    end_evictions = 0;
+    errors_before = fill_errors;
+    foreach (configs[c]) begin
+      int last, l;
+      entry_bits_t kept[int];
+
+      // The surface changes only with the cache flushed and invalidated
+      maintain(MAINT_FLUSH_INV);
+      set_surface(configs[c][0], configs[c][1], configs[c][2]);
+      last = surface_tiles - 1;
+      l = line_of_tile(last);
+      end_line_addr = longint'(MetaBase) + longint'(l) * 64;
+      test_tiles.delete();
+      for (int t = l << 3; t <= last; t++) test_tiles.push_back(t);
+      for (int w = 1; w <= EndWays && l - 128 * w >= 0; w++) begin
+        for (int p = 0; p < 8; p++) test_tiles.push_back(((l - 128 * w) << 3) | p);
+      end
+      rebase(0);
+      err_plan[l] = (c % 2 == 1);
+      for (int t = last + 1; t < (l + 1) << 3; t++) kept[t] = mem_entry(t);
+      repeat (4) @(posedge clk);
+
+      for (int t = l << 3; t <= last; t++) send_update(t);
+      for (int w = 1; w <= EndWays && l - 128 * w >= 0; w++) begin
+        send_update(((l - 128 * w) << 3) | $urandom_range(0, 7));
+      end
+      repeat (2) @(posedge clk);
+      wait (idle);
+      send_update(last);
+      maintain(MAINT_FLUSH);
+
+      foreach (kept[t]) begin
+        if (mem_entry(t) !== kept[t])
+          fail($sformatf("tile %0d past the surface: %h, was %h", t, mem_entry(t), kept[t]));
+      end
+      $display("surface of %0d x %0d tiles, %0d layers: %0d entries in its last line",
+               configs[c][0], configs[c][1], configs[c][2], last - (l << 3) + 1);
+    end
+    maintain(MAINT_FLUSH_INV);
+    $display(
+        "%0d evictions of a last line, %0d failed fills, %0d partly strobed and %0d empty beats",
+        end_evictions, fill_errors - errors_before, partial_beats, empty_beats);
+    if (end_evictions == 0 || fill_errors == errors_before || partial_beats == 0 ||
+        empty_beats == 0)
+      fail("stimulus did not reach evictions, fill errors, partial beats or empty beats");
+  endtask
+
   initial begin
-    real rate;
+    real   rate;
+    string phase;
     surface = '0;
     surface.meta_base = MetaBase;
+    set_surface(512, 512, 1);
     lk_in_valid = 1'b0;
     lk_in = '0;
     hist_stamp = '0;
@@ -562,6 +682,10 @@ module tb_cz_meta_cache;
     rate_lookups = 0;
     rate_updates = 0;
     rate_start = 0;
+    end_line_addr = -1;
+    end_evictions = 0;
+    partial_beats = 0;
+    empty_beats = 0;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
 
@@ -575,6 +699,13 @@ module tb_cz_meta_cache;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
+
+    if ($value$plusargs("PHASE=%s", phase)) begin
+      if (phase != "surface_end") fail($sformatf("unknown phase %s", phase));
+      surface_end_phase();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Random traffic with maintenance in between
     rd_ready_pct = 70;
@@ -622,6 +753,8 @@ module tb_cz_meta_cache;
     $display("%0d results shown with the whole range for a widening in flight", shown_wide);
     if (fill_errors == 0 || max_fills_in_flight < 2 || maint_count[1] == 0)
       fail("stimulus did not reach errors, overlapping fills or invalidation");
+
+    surface_end_phase();
     $display("TEST PASSED");
     $finish;
   end
