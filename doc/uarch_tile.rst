@@ -496,13 +496,20 @@ A read checks its bank's buffer in the cycle it accesses the bank and takes
 the buffered depth word, and the buffered stencil word when the entry has
 one. A write presented in the same cycle as a read of the same word is seen
 by that read. Because a read blocks the drain of its bank, a read is accepted
-only when its bank could still take one more write after this cycle.
+only when its bank will hold at most one entry after this cycle, so it could
+still take one more write. A write to a row that is still buffered after this
+cycle's drain merges and takes no entry, so it is not counted. The quads of a
+packet read and write one bank word back to back, and each write after the
+first merges, so these reads are not held off. The row match compares the
+write's row with both entries and enters the grant beside the write valid,
+in its last gate.
 
-It follows that a bank never holds two entries in a clock with a read, and
-without a read the oldest entry drains. A write therefore never meets two
-entries without a drain, and the merge into the second entry in
-``cz_tile_bank`` is never taken. We keep it, because without it such a write
-would replace the entry and lose its stencil, and it is waived in coverage.
+It follows that a bank never holds two entries in a clock with a read
+(assertion ``read_leaves_room``), and without a read the oldest entry
+drains. A write therefore never meets two entries without a drain, and the
+merge into the second entry in ``cz_tile_bank`` is never taken. We keep it,
+because without it such a write would replace the entry and lose its
+stencil, and it is waived in coverage.
 
 The per-bank part of this is kept in ``cz_tile_bank``: the two RAMs, the
 write buffer with its drain, the forwarding match of the buffer against the
@@ -677,6 +684,15 @@ times. In ``partial_writeback`` 40 % of the fill bursts fail at 4x and 2x and
 the datapath reads most packets without writing, so write-backs carry only
 the blocks with a failed chunk. That run fails unless some update writes part
 of a tile.
+
+A second testbench (``tb_cz_tile_banks``) drives the bank array alone. In
+each mode it first streams 400 reads of one word, each followed by a write
+of that word four or nine clocks after the read, and fails if any of these
+reads is refused. A random phase in each mode then reads and writes six to
+twelve words that share banks. At 4x it keeps its own model of every write
+buffer, built from the rules above, and checks the read grant in every
+clock. Every read word is compared with a reference that takes every write
+presented up to the clock of the read's accept.
 
 Ownership proofs
 ----------------

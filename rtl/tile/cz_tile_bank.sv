@@ -69,16 +69,24 @@ module cz_tile_bank
   // ===========================================================================
   wb_entry_t [WbDepth-1:0] wb_d, wb_q;
   logic [1:0] wb_count;
-  logic [1:0] occ_next;
+  logic [1:0] wb_kept;  // entries left after this cycle's drain
   logic drain;
+  logic wr_merge;
 
   assign wb_count = 2'(wb_q[0].valid) + 2'(wb_q[1].valid);
   assign drain = wb_q[0].valid && !rd_i;
 
+  assign wb_kept = wb_count - 2'(drain);
+
+  // Row of a write still buffered after the drain
+  assign wr_merge = (wb_q[0].valid && rd_i && (wb_q[0].row == wr_row_i)) ||
+      (wb_q[1].valid && (wb_q[1].row == wr_row_i));
+
   // Reads are held off while the buffer could not absorb one more write
-  // without draining, because a read blocks the drain
-  assign occ_next = wb_count - 2'(drain) + 2'(wr_i);
-  assign rd_space_o = (occ_next <= 2'd1);
+  // without draining, because a read blocks the drain. A write takes an entry
+  // unless it merges. The write and the row match enter last, so the match
+  // stays off the path of the write valid.
+  assign rd_space_o = (wb_kept == 2'd0) || ((wb_kept == 2'd1) && (!wr_i || wr_merge));
 
   always_comb begin
     wb_d = wb_q;
@@ -269,8 +277,10 @@ module cz_tile_bank
       wb_no_overflow,
       wr_i && wb_q[1].valid && !drain |-> (wb_q[0].row == wr_row_i) || (wb_q[1].row == wr_row_i))
   `CZ_ASSERT(wb_ordered, wb_q[1].valid |-> wb_q[0].valid)
+  `CZ_ASSERT(read_leaves_room, rd_i |-> wb_count <= 2'd1)
   `CZ_ASSERT(wb_rows_unique, wb_q[1].valid |-> wb_q[0].row != wb_q[1].row)
   `CZ_ASSERT(bank_one_user, $onehot0({rd_i, drain, gat_grant_o, fdw_grant_o}))
   `CZ_COVER(write_merged, wr_i && wb_q[0].valid && wb_q[0].row == wr_row_i)
+  `CZ_COVER(read_beside_merge, rd_i && wr_i && wr_merge && rd_space_o)
 
 endmodule
