@@ -35,6 +35,14 @@ as the answers and results come back.
   must be zero, and the bounds must bracket the tile.
 - The model also checks the stimulus: every lane of a tile with a usable range
   must lie inside ``[zmin, zmax]``.
+- Every strobed byte of an AXI write must lie in a surface or query result
+  that its stream may write, as the SET_DEPTH_SURFACE and QUERY_END commands
+  pushed in the run name them (TILE the depth and stencil surfaces, META the
+  metadata, CLEAR all three, QUERY the query results). The AXI memory checks
+  this in the tests that switch the check on.
+- A test that writes a depth surface itself arms a read window in the AXI
+  memory with the chunks that the block states of its metadata hold, so any
+  depth read outside them is an error.
 
 The model applies work in program order. A late packet is applied once the
 shader has returned every covered quad, so everything behind it waits in the
@@ -569,6 +577,44 @@ Top-level testbench notes, section "Tests".
        after DECOMPRESS with the failed tiles masked
      - AXI error of a drain write-back, registers and ``irq_o`` while
        quiesced
+   * - ``meta_partial_line_strobe``
+     - Seven 1x D24 surfaces of one layer, each at its own bases, whose
+       metadata ends 32, 8, 16, 24, 40, 48 and 56 bytes into its last line
+       (8 x 32, 24 x 24, 16 x 8, 8 x 88, 40 x 8, 80 x 56 and 56 x 72). Each is
+       cleared and flushed, and a LESS draw then covers every sample of the
+       last tile at 0x100000 inside query slot 0, whose result address is the
+       first byte after the metadata. The result must equal the model's count
+       once QUERY_DONE[0] is set, after FLUSH and after DECOMPRESS, the 64
+       bytes past the line must keep the pattern software wrote, no write beat
+       may strobe a byte its stream may not write, and the image is checked
+       after DECOMPRESS
+     - Write strobes of the partial last metadata line
+       (``meta_last_line_*``), a query result next to the metadata
+   * - ``fill_chunk_reads``
+     - Three 64 x 64 surfaces at 4x D24 written by software with exact bounds
+       and the stencil flag set: block 2 of every tile CLEARED and the others
+       QUARTER, blocks 0 and 2 RAW with 1 and 3 QUARTER, and every state,
+       turned by one block from tile to tile. Blocks hold planes, two planes
+       across an edge and noise that the codec model stores in the wanted
+       state, the chunks a state does not hold carry random bytes, and the
+       chunk 0 of a CLEARED block holds a stale plane. One LEQUAL draw covers
+       half of the lanes of tiles (0,0) to (3,0) with depths from 0x100000 to
+       0xF00000, and every tile must be answered FINE. The depth fills are
+       watched against the chunks of the written states and the chunks each
+       fill read are printed. Pass masks, the compressed image after FLUSH
+       and the image after DECOMPRESS are checked
+     - Fills that read only the chunks of each block's state
+       (``fill_of_block_*``), a surface taken from memory as software wrote
+       it
+   * - ``walk_chunk_reads``
+     - The three surfaces of ``fill_chunk_reads`` with bounds 0x000000 to
+       0xFFFFFF in the metadata. RESUMMARIZE and FLUSH, then DECOMPRESS and
+       FLUSH, with every depth read watched against the written states. After
+       RESUMMARIZE every tile must have the exact bounds of its contents with
+       its block states and stencil flag unchanged, and the compressed image
+       is checked. The image is checked after DECOMPRESS
+     - Layer walk reads under CLEARED, QUARTER, HALF and RAW blocks,
+       RESUMMARIZE counting a CLEARED block as the clear value
    * - unit ``model_selftest`` (``tb_model_selftest``)
      - Lane numbering at 1x, 2x and 4x, float and D24 export encodings, two
        4x triangles that share an edge, and a 256 x 256 two-layer scene at 4x
@@ -850,6 +896,10 @@ Cover points
   formats, and the D24 tie at 0.5.
 - 256 quads held by the shader, and 256 returns with the result port stalled.
 - A late packet with no covered lane.
+- A write of the last metadata line of a surface whose entries end 8, 16, 24,
+  32, 40, 48 and 56 bytes into it.
+- A tile fill of a tile with a CLEARED, a QUARTER, a HALF and a RAW block
+  while the depth reads are watched.
 
 Each cover point has one or more names in ``dv/cover_points.list``. The
 reference model, the Q-channel model, the AXI memory model and ``tb_top``
@@ -1346,6 +1396,15 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
    * - ``hiz_same_tile_stream``
      - 1
      - Pass
+   * - ``meta_partial_line_strobe``
+     - 1
+     - Fail
+   * - ``fill_chunk_reads``
+     - 1
+     - Fail
+   * - ``walk_chunk_reads``
+     - 1
+     - Fail
 
 At commit 7fbe809 ``tile_history_window`` (seeds 1 and 2) passed with
 ``scripts/regress.py``. On the same build ``tile_random_ops`` (seeds 1, 2 and
@@ -1407,6 +1466,31 @@ and again on a coverage build, whose cover property counts appear under
 ``decompress_interleaved``, ``axi_errors``, ``queries``, ``cmd_errors``,
 ``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
 No other entry was run at those commits, and the model self-test was not run.
+
+The write strobe check, the read window of the AXI memory and the tests
+``meta_partial_line_strobe``, ``fill_chunk_reads`` and ``walk_chunk_reads``
+came together and were run with ``scripts/regress.py`` (seed 1, build without
+coverage). The three tests fail on the current RTL, each for a reason the
+interface specification rules out, while the pass masks, compressed images
+and images they check all match the model.
+
+- ``meta_partial_line_strobe``: the META stream writes the last metadata line
+  of every size as two beats with every strobe set, so the bytes past the
+  metadata are overwritten. The query result behind the metadata reads
+  ``01a5a5a5a5a5a5a5`` after FLUSH instead of 64, and the byte of the
+  stencil-cleared bit in each unused entry of the line is set.
+- ``fill_chunk_reads``: a fill reads each chunk row of a tile as one burst
+  from the first to the last block that needs the row. With block 2 CLEARED
+  it reads chunk 0 of block 2 (four chunks a tile where the states hold
+  three), with blocks 0 and 2 RAW it reads chunks 1 to 3 of block 1 (13 where
+  the states hold 10), and with every state it reads 8 and 10 chunks in two
+  of the four tiles where the states hold 7.
+- ``walk_chunk_reads``: RESUMMARIZE reads in the same way. DECOMPRESS reads
+  chunk row 0 from the first to the last block it decodes, which takes in
+  chunk 0 of a CLEARED block lying between them.
+
+``smoke``, ``queries``, ``compress_formats`` and ``fill_error`` passed on the
+same build.
 
 Protocol model counterexamples
 ------------------------------

@@ -158,6 +158,38 @@ not match AxLEN, valid or payload changing before ready, more than 64 reads or
 64-byte line with a write whose response has not been sent. The last check
 can be switched off with ``mem.hazard_check``.
 
+The memory also keeps a map of the places the block may write. The
+environment samples the APB port and hands every word that CMD_PUSH takes
+without PSLVERR to ``mem.take_push``, which frames the words into commands as
+the block does, so pushes through the APB driver directly are seen too. A
+well-formed SET_DEPTH_SURFACE adds its depth, stencil and metadata surfaces,
+and a QUERY_END with an 8-byte aligned address adds the eight bytes of its
+result. Every strobed byte of a write beat must then lie where its stream may
+write, following the stream table of the interface specification:
+
+- TILE in a depth or stencil surface
+- META in a metadata surface
+- CLEAR in any of the three surfaces
+- QUERY in a query result
+
+A beat that strobes any other byte is an error and counts in
+``mem.stray_write_beats``. A test switches the check on with
+``mem.strobe_check``. Nothing leaves the map before the end of the
+run, because the block writes an old surface back after a new one has been
+pushed. A smaller surface set later at the same base is therefore checked
+against the larger one, and tests that vary the size give each surface its own
+bases. A META or CLEAR write to the last line of a metadata surface whose
+entries end inside that line counts the cover point ``meta_last_line_<n>``,
+where ``n`` is the number of bytes of the line the surface holds.
+
+A test can also watch the reads of one address range. ``watch_reads(low,
+high)`` arms the window and forgets the ranges allowed before,
+``allow_read(low, high)`` adds a range that may be read, and
+``unwatch_reads()`` disarms the window. While it is armed, a read beat with a
+byte inside the window that no allowed range holds is an error and counts in
+``mem.stray_read_beats``. The tests that write a depth surface themselves
+allow exactly the chunks that each block's state holds.
+
 Shader model
 ------------
 

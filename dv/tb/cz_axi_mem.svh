@@ -55,8 +55,36 @@ class cz_axi_mem;
   // CHECK KNOBS
   int unsigned max_burst_beats = 16;
   bit hazard_check = 1'b1;  // read or other-ID write meets an unanswered write
+  bit strobe_check = 1'b0;  // strobed byte outside what its stream may write
   bit log_bursts = 1'b0;  // keep every burst in burst_log
   cz_axi_log_entry burst_log[$];
+
+  // WRITE MAP
+  // Surfaces and query results named by the commands pushed since the start of
+  // the run. A surface stays in the map for the rest of the run, because the
+  // block writes the old surface back after a new one is pushed.
+  typedef enum int unsigned {
+    AreaDepth,
+    AreaStencil,
+    AreaMeta
+  } area_e;
+  typedef struct {
+    cz_addr_t low;
+    cz_addr_t high;
+    area_e kind;
+  } area_t;
+  area_t areas[$];
+  bit query_results[cz_addr_t];  // 8 bytes from each address
+  longint unsigned stray_write_beats;
+  longint unsigned stray_write_beats_by_id[NumAxiIds];  // first ten of each ID are reported
+
+  // READ WINDOW
+  // Reads of bytes inside the window must lie in ranges given to allow_read
+  bit read_watch = 1'b0;
+  cz_addr_t read_watch_low;
+  cz_addr_t read_watch_high;
+  bit [AxiBeatBytes-1:0] read_allowed[cz_addr_t];  // by address divided by AxiBeatBytes
+  longint unsigned stray_read_beats;
 
   // PROTOCOL STATE
   local cz_axi_burst read_queue[NumAxiIds][$];
@@ -68,6 +96,7 @@ class cz_axi_mem;
   local int unsigned reads_outstanding;
   local int unsigned writes_outstanding;
   local longint unsigned cycle;
+  local bit [31:0] pushed_words[$];  // command being pushed through CMD_PUSH
 
   local bit ar_ready_q;
   local bit aw_ready_q;
@@ -145,6 +174,180 @@ class cz_axi_mem;
 
   function void clear_contents();
     lines.delete();
+  endfunction
+
+  // ===========================================================================
+  // WRITE MAP
+  // ===========================================================================
+  // Words are framed as the block frames them, so an unknown opcode is a
+  // one-word command and a reset drops a command not yet complete
+  function void take_push(bit [31:0] word);
+    int unsigned length;
+    pushed_words.push_back(word);
+    length = cz_model_pkg::cz_ref_model::command_length(pushed_words[0][31:24]);
+    if (length != 0 && pushed_words.size() < length) return;
+    if (length != 0 && !cz_model_pkg::cz_ref_model::reserved_set(pushed_words))
+      map_command(pushed_words);
+    pushed_words.delete();
+  endfunction
+
+  local function void map_command(bit [31:0] words[$]);
+    cz_addr_t result;
+    int unsigned width;
+    int unsigned height;
+    longint unsigned tiles;
+    longint unsigned samples;
+    case (words[0][31:24])
+      OP_SET_DEPTH_SURFACE: begin
+        width  = words[4][12:0];
+        height = words[4][28:16];
+        if (words[0][9:8] == 2'd3 || width == 0 || width > MaxSurfaceDim || height == 0 ||
+            height > MaxSurfaceDim)
+          return;
+        samples = msaa_samples(msaa_e'(words[0][9:8]));
+        tiles   = longint'((width + 7) / 8) * longint'((height + 7) / 8) * (words[0][7:0] + 1);
+        add_area({words[1][27:0], 12'h000}, tiles * samples * 256, AreaDepth);
+        add_area({words[2][27:0], 12'h000}, tiles * samples * 64, AreaStencil);
+        add_area({words[3][27:0], 12'h000}, tiles * MetaEntryBytes, AreaMeta);
+      end
+      OP_QUERY_END: begin
+        result = {words[0][23:16], words[1]};
+        if (result[2:0] == 0) query_results[result] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void add_area(cz_addr_t low, longint unsigned bytes, area_e kind);
+    area_t area;
+    area.low  = low;
+    area.high = low + bytes;
+    area.kind = kind;
+    foreach (areas[i]) if (areas[i] == area) return;
+    areas.push_back(area);
+  endfunction
+
+  // Streams write what the interface specification assigns them: TILE the
+  // depth and stencil surfaces, META the metadata, CLEAR all three and QUERY
+  // the query results only
+  function bit stream_may_write(int unsigned id, area_e kind);
+    case (id)
+      STR_TILE:  return kind inside {AreaDepth, AreaStencil};
+      STR_META:  return kind == AreaMeta;
+      STR_CLEAR: return 1'b1;
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function bit writable(int unsigned id, cz_addr_t addr);
+    if (id == STR_QUERY) return query_results.exists({addr[AddrWidth-1:3], 3'b000});
+    foreach (areas[i])
+    if (addr >= areas[i].low && addr < areas[i].high && stream_may_write(id, areas[i].kind))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Last line of a metadata surface whose entries end inside it
+  local function void cover_meta_line(int unsigned id, cz_addr_t addr);
+    int unsigned tail;
+    if (id != STR_META && id != STR_CLEAR) return;
+    foreach (areas[i]) begin
+      if (areas[i].kind != AreaMeta) continue;
+      tail = int'((areas[i].high - areas[i].low) % MetaLineBytes);
+      if (tail == 0 || addr / MetaLineBytes != areas[i].high / MetaLineBytes) continue;
+      cz_cover_pkg::cz_cover::hit($sformatf("meta_last_line_%0d", tail));
+    end
+  endfunction
+
+  // Where a byte lies, for the report of a stray strobe
+  function string place(cz_addr_t addr);
+    string names[3] = '{"depth", "stencil", "metadata"};
+    if (query_results.exists({addr[AddrWidth-1:3], 3'b000})) return "in a query result";
+    foreach (areas[i])
+    if (addr >= areas[i].low && addr < areas[i].high)
+      return $sformatf("in the %s surface at 0x%010h", names[areas[i].kind], areas[i].low);
+    foreach (areas[i])
+    if (areas[i].kind == AreaMeta && addr >= areas[i].high &&
+        addr / MetaLineBytes == (areas[i].high - 1) / MetaLineBytes)
+      return $sformatf(
+          "past the end of the metadata surface at 0x%010h in its last line", areas[i].low
+      );
+    return "in no surface or query result";
+  endfunction
+
+  local function void check_strobes(axi_ax_t ax, int unsigned beat, axi_w_t data);
+    cz_addr_t addr = ax.addr + beat * AxiBeatBytes;
+    int unsigned stray = 0;
+    cz_addr_t first;
+    if (data.strb != '0) cover_meta_line(ax.id, addr);
+    if (!strobe_check) return;
+    for (int i = 0; i < AxiBeatBytes; i++) begin
+      if (!data.strb[i] || writable(ax.id, addr + i)) continue;
+      if (stray == 0) first = addr + i;
+      stray++;
+    end
+    if (stray == 0) return;
+    stray_write_beats++;
+    stray_write_beats_by_id[ax.id]++;
+    if (stray_write_beats_by_id[ax.id] <= 10)
+      tb_error($sformatf(
+               "AXI write id %0d at 0x%010h len %0d beat %0d (strobes %08h): %0d strobed bytes outside what the stream may write, first at 0x%010h %s",
+               ax.id,
+               ax.addr,
+               ax.len,
+               beat,
+               data.strb,
+               stray,
+               first,
+               place(
+                   first
+               )
+               ));
+  endfunction
+
+  // ===========================================================================
+  // READ WINDOW
+  // ===========================================================================
+  function void watch_reads(cz_addr_t low, cz_addr_t high);
+    read_watch = 1'b1;
+    read_watch_low = low;
+    read_watch_high = high;
+    read_allowed.delete();
+  endfunction
+
+  function void allow_read(cz_addr_t low, cz_addr_t high);
+    for (cz_addr_t addr = low; addr < high; addr++)
+    read_allowed[addr/AxiBeatBytes][addr%AxiBeatBytes] = 1'b1;
+  endfunction
+
+  function void unwatch_reads();
+    read_watch = 1'b0;
+    read_allowed.delete();
+  endfunction
+
+  local function void check_read_beat(axi_ax_t ax, int unsigned beat);
+    cz_addr_t addr = ax.addr + beat * AxiBeatBytes;
+    bit [AxiBeatBytes-1:0] watched;
+    bit [AxiBeatBytes-1:0] allowed;
+    if (!read_watch) return;
+    for (int i = 0; i < AxiBeatBytes; i++)
+    watched[i] = addr + i >= read_watch_low && addr + i < read_watch_high;
+    if (watched == '0) return;
+    allowed = read_allowed.exists(addr / AxiBeatBytes) ? read_allowed[addr/AxiBeatBytes] : '0;
+    if ((watched & ~allowed) == '0) return;
+    stray_read_beats++;
+    if (stray_read_beats <= 10)
+      tb_error($sformatf(
+               "AXI read id %0d at 0x%010h len %0d beat %0d at 0x%010h: bytes %08h are not allowed in the watched range 0x%010h..0x%010h",
+               ax.id,
+               ax.addr,
+               ax.len,
+               beat,
+               addr,
+               watched & ~allowed,
+               read_watch_low,
+               read_watch_high - 1
+               ));
   endfunction
 
   function void clear_counters();
@@ -295,6 +498,7 @@ class cz_axi_mem;
     end
     write_queue.delete();
     w_beats.delete();
+    pushed_words.delete();
     reads_outstanding = 0;
     writes_outstanding = 0;
     ar_pending_q = 1'b0;
@@ -394,6 +598,7 @@ class cz_axi_mem;
     for (int beat = 0; beat <= ax.len; beat++) begin
       bit [AxiDataWidth-1:0] data;
       cz_addr_t addr = ax.addr + beat * AxiBeatBytes;
+      check_read_beat(ax, beat);
       for (int i = 0; i < AxiBeatBytes; i++)
       data[8*i+:8] = burst.resp == AxiRespOkay ? read_byte(addr + i) : 8'(rng.next());
       burst.data.push_back(data);
@@ -462,6 +667,7 @@ class cz_axi_mem;
       cz_addr_t addr = burst.ax.addr + burst.beat * AxiBeatBytes;
       write_bytes[burst.ax.id] += AxiBeatBytes;
       write_bytes_total += AxiBeatBytes;
+      check_strobes(burst.ax, burst.beat, beat);
       if (burst.resp == AxiRespOkay)
         for (int i = 0; i < AxiBeatBytes; i++)
         if (beat.strb[i]) write_byte(addr + i, beat.data[8*i+:8]);

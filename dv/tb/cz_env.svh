@@ -67,7 +67,23 @@ class cz_env;
       monitor.run();
       route_answers();
       shader_model.run();
+      watch_commands();
     join_none
+  endtask
+
+  // Every word CMD_PUSH takes goes to the memory's write map, also when a test
+  // pushes through the APB driver directly. Sampled on the falling edge, where
+  // the access phase has settled.
+  local task watch_commands();
+    virtual cz_apb_if bus;
+    bus = apb.vif;
+    forever begin
+      @(negedge ctrl.clk);
+      if (ctrl.rst_n !== 1'b1) continue;
+      if (bus.psel && bus.penable && bus.pready && bus.pwrite && bus.paddr == RegCmdPush &&
+          !bus.pslverr)
+        mem.take_push(bus.pwdata);
+    end
   endtask
 
   // ===========================================================================

@@ -72,3 +72,6 @@
 `include "test_surface_switch_inflight.svh"
 `include "test_qchannel_drain_write_error.svh"
 `include "test_hiz_same_tile_stream.svh"
+`include "test_meta_partial_line_strobe.svh"
+`include "test_fill_chunk_reads.svh"
+`include "test_walk_chunk_reads.svh"
