@@ -39,7 +39,7 @@ as the answers and results come back.
   that its stream may write, as the SET_DEPTH_SURFACE and QUERY_END commands
   pushed in the run name them (TILE the depth and stencil surfaces, META the
   metadata, CLEAR all three, QUERY the query results). The AXI memory checks
-  this in the tests that switch the check on.
+  this in every test.
 - A test that writes a depth surface itself arms a read window in the AXI
   memory with the chunks that the block states of its metadata hold, so any
   depth read outside them is an error.
@@ -1491,6 +1491,19 @@ and images they check all match the model.
 
 ``smoke``, ``queries``, ``compress_formats`` and ``fill_error`` passed on the
 same build.
+
+With the strobe check on in every test, every top-level entry of
+``dv/regress.list`` was run once on the same RTL. 74 passed and 21 failed:
+the three tests above and 18 that pass with the check off on the same RTL
+(``compare_funcs``, ``compare_funcs_stencil``, ``stencil_ops``,
+``bounds_clamp`` seeds 1 and 12, ``random_draws`` seeds 2 and 3,
+``unusable_range``, ``qchannel_accept_dirty``, ``qchannel_reset``,
+``qchannel_random`` seeds 1, 2, 3, 5, 6 and 13, ``depth_export`` and
+``surface_switch_inflight``). Each of the 18 was run again to its end with
+the first ten stray beats of each stream reported, and every one reported is
+a META write past the end of a metadata surface in its last line, the fault
+that ``meta_partial_line_strobe`` shows. The 18 have not been run on RTL with
+that fault mended.
 
 Protocol model counterexamples
 ------------------------------

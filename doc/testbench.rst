@@ -173,8 +173,8 @@ write, following the stream table of the interface specification:
 - QUERY in a query result
 
 A beat that strobes any other byte is an error and counts in
-``mem.stray_write_beats``. A test switches the check on with
-``mem.strobe_check``. Nothing leaves the map before the end of the
+``mem.stray_write_beats``. The check is on in every test and can be switched
+off with ``mem.strobe_check``. Nothing leaves the map before the end of the
 run, because the block writes an old surface back after a new one has been
 pushed. A smaller surface set later at the same base is therefore checked
 against the larger one, and tests that vary the size give each surface its own

@@ -55,7 +55,7 @@ class cz_axi_mem;
   // CHECK KNOBS
   int unsigned max_burst_beats = 16;
   bit hazard_check = 1'b1;  // read or other-ID write meets an unanswered write
-  bit strobe_check = 1'b0;  // strobed byte outside what its stream may write
+  bit strobe_check = 1'b1;  // strobed byte outside what its stream may write
   bit log_bursts = 1'b0;  // keep every burst in burst_log
   cz_axi_log_entry burst_log[$];
 
