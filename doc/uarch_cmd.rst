@@ -118,10 +118,10 @@ Where the contract leaves a choice we took the following.
   so late quads need no count of their own here.
 - A query result is written and QUERY_DONE set even when the write response
   carries an error. The error itself is reported by the AXI error capture.
-- STATUS[0] and PERF_BUSY_CYCLES follow ``block_idle_i``, the AND of every
-  unit's ``idle_o`` built in ``cz_top``. It is registered once before use, so
+- STATUS[0] and PERF_BUSY_CYCLES follow ``block_idle_i``, the block idle
+  built by the power controller. It is registered once before use, so
   STATUS[0] lags the block by one clock. The unit's own ``idle_o`` (FIFO,
-  decoder, contexts, tile pipeline and queries) feeds that AND and Q-channel
+  decoder, contexts, tile pipeline and queries) feeds that idle and Q-channel
   activity.
 - Performance inputs are registered before counting. An event in the clock of
   a PERF_CLEAR write is lost.

@@ -27,6 +27,13 @@ A unit's enable is the OR of its own work and a short hold.
   registers answer without wait states. That term is left out of the enable
   shown in PWR_STATUS, or every read of the register would see it set.
 
+The block is idle when every unit reports idle and no wake term is high. The
+wake terms hold every tile, packet, shader return and AXI response valid at
+the ports, and the command front end reports idle with words held in its FIFO
+while quiesced, so this is the idle of the specification. ``cz_pwr`` builds it
+once as ``block_idle_o``. The command front end registers it for STATUS[0] and
+PERF_BUSY_CYCLES, and the checks below use the same signal.
+
 When the block goes idle, every unit but the command front end is off after
 ``HoldCycles`` cycles, and the command front end after twice that. The
 assertion ``pwr_off_after_idle`` checks the 16-cycle bound in every test, and

@@ -29,7 +29,8 @@ module cz_pwr
 
     // Gated clocks
     output logic [NumPwrUnits-1:0] unit_clk_o,
-    output logic [NumPwrUnits-1:0] clk_en_o     // as shown in PWR_STATUS
+    output logic [NumPwrUnits-1:0] clk_en_o,     // as shown in PWR_STATUS
+    output logic                   block_idle_o  // STATUS[0] inverted
 );
   `include "cz_assert.svh"
 
@@ -125,14 +126,22 @@ module cz_pwr
   end
 
   // ===========================================================================
+  // BLOCK IDLE
+  // ===========================================================================
+  // The wake terms include every tile, packet, shader return and AXI response
+  // valid at the ports. Words held in the command FIFO while quiesced leave the
+  // command front end idle, so they do not count.
+  logic units_idle;
+
+  assign units_idle   = &idle_i;
+  assign block_idle_o = units_idle && !(|wake_i);
+
+  // ===========================================================================
   // Q-CHANNEL
   // ===========================================================================
   q_state_e state_d, state_q;
   logic accept_n_q, deny_q;
-  logic units_idle;
   logic drained;
-
-  assign units_idle = &idle_i;
 
   // The command front end reports idle with commands held while quiesced, so
   // its idle means every context retired and every query result written.
@@ -182,13 +191,10 @@ module cz_pwr
 `ifndef SYNTHESIS
   // Cycles since the block went idle, saturating
   logic [IdleRunWidth-1:0] idle_run_q;
-  logic block_idle;
-
-  assign block_idle = units_idle && !(|wake_i) && !ext_valid_i && !(cmd_pending_i && !quiesce_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) idle_run_q <= '0;
-    else if (!block_idle) idle_run_q <= '0;
+    else if (!block_idle_o) idle_run_q <= '0;
     else if (idle_run_q != '1) idle_run_q <= idle_run_q + 1'b1;
   end
 
@@ -201,7 +207,7 @@ module cz_pwr
       worst_off_q <= '0;
     end else begin
       for (int unsigned u = 0; u < NumPwrUnits; u++) begin
-        if (block_idle && clk_en_o[u] && (idle_run_q >= worst_off_q[u]) && (idle_run_q != '1)) begin
+        if (block_idle_o && clk_en_o[u] && (idle_run_q >= worst_off_q[u]) && (idle_run_q != '1)) begin
           worst_off_q[u] <= idle_run_q + 1'b1;
         end
       end
@@ -219,7 +225,8 @@ module cz_pwr
   for (genvar u = 0; u < NumPwrUnits; u++) begin : g_check
     `CZ_ASSERT(pwr_on_when_busy, !idle_i[u] |-> clk_en_o[u] && gate_en[u])
     `CZ_ASSERT(pwr_on_when_offered, wake_i[u] |-> clk_en_o[u] && gate_en[u])
-    `CZ_ASSERT(pwr_off_after_idle, block_idle && (idle_run_q >= IdleRunWidth'(16)) |-> !clk_en_o[u])
+    `CZ_ASSERT(pwr_off_after_idle,
+               block_idle_o && (idle_run_q >= IdleRunWidth'(16)) |-> !clk_en_o[u])
   end
   `CZ_ASSERT(pwr_apb_clocked, apb_psel_i |-> gate_en[Cmd])
   `CZ_ASSERT(pwr_clocked_until_run, !run_q |-> (&gate_en))

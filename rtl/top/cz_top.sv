@@ -240,13 +240,10 @@ module cz_top
   // STATUS
   logic cmd_idle, meta_idle, hiz_idle, tile_idle, join_idle, sb_idle, export_idle, ds_idle;
   logic clear_idle, axi_idle;
-  logic units_idle;
+  logic block_idle;
   logic cmd_pending, draw_open;
   logic [7:0] bank_ce;
   perf_evt_t perf_evt;
-
-  assign units_idle = cmd_idle && meta_idle && hiz_idle && tile_idle && join_idle && sb_idle &&
-                      export_idle && ds_idle && clear_idle && axi_idle;
 
   // POWER
   logic [NumPwrUnits-1:0] unit_clk, unit_clk_en, unit_idle, unit_wake;
@@ -314,7 +311,7 @@ module cz_top
       .cmd_pending_o      (cmd_pending),
       .draw_open_o        (draw_open),
       .pwr_status_i       ({unit_clk_en, bank_ce}),
-      .block_idle_i       (units_idle && !cmd_pending),
+      .block_idle_i       (block_idle),
       .idle_o             (cmd_idle)
   );
 
@@ -690,7 +687,8 @@ module cz_top
       .flush_ready_i(pwr_flush_ready),
       .flush_done_i (pwr_flush_done),
       .unit_clk_o   (unit_clk),
-      .clk_en_o     (unit_clk_en)
+      .clk_en_o     (unit_clk_en),
+      .block_idle_o (block_idle)
   );
 
   // Drain flush
