@@ -1016,16 +1016,27 @@ synchronized reset has been released. After reset every register holds its reset
 the command FIFO is empty, no surface is set, every context is free, and both
 caches are empty. Dirty data in the caches at reset is lost, and memory is not
 written. Outstanding AXI transactions are abandoned, so the AXI subordinate
-must be reset together with the block. The first transfer on any port can
-happen in the fourth cycle after ``rst_ni`` rises, the first in which the
-corresponding ready can be high. An APB access whose setup phase starts on
-the edge where ``rst_ni`` rises completes in that cycle.
+must be reset together with the block. The ports open in the fourth cycle
+after ``rst_ni`` rises, so the first APB transfer can happen in that cycle. An
+APB access whose setup phase starts on the edge where ``rst_ni`` rises
+completes in that cycle. Tiles and commands wait for the Q-channel as
+described below.
 
-A reset returns the Q-channel to Q_RUN in every state: ``qaccept_no`` is high
-and ``qdeny_o`` low while ``rst_ni`` is low and after it, even when the block
-was quiesced or denying, and a drain in progress is abandoned. If ``qreq_ni``
-is low when reset ends, the block takes it as a new request. It has nothing to
-drain, so it accepts without any AXI transaction.
+A reset leaves the Q-channel in Q_STOPPED, whatever its state before, and a
+drain in progress is abandoned. ``qaccept_no`` and ``qdeny_o`` are low while
+``rst_ni`` is low. ``qreq_ni`` may change during reset, and its level when
+``rst_ni`` rises puts the channel in Q_STOPPED (low) or Q_EXIT (high), after
+which the rules of `Q-channel states`_ apply. After reset the block is quiesced
+with both caches empty, and its ports behave as described under `Quiesced`_
+(``tile_ready_o`` low, CMD_PUSH words held in the FIFO, APB accesses answered),
+and STATUS[3] reads 1. The synchronizer first samples ``qreq_ni`` on the third
+rising edge after ``rst_ni`` rises. With ``qreq_ni`` high through and after
+reset, or raised no later than the first cycle after ``rst_ni`` rises,
+``qaccept_no`` is high from the sixth cycle after ``rst_ni`` rises, two cycles
+after the ports open, and from that cycle tiles are taken and the commands in
+the FIFO execute. A later rise of ``qreq_ni`` is answered as described under
+`Exit`_. ``qdeny_o`` never rises out of reset, because a deny answers only a
+request made in Q_RUN.
 
 Power and quiescence
 --------------------

@@ -113,9 +113,9 @@ written. PWR_STATUS[7:0] shows the tile-cache bank enables.
 Q-channel
 ---------
 
-``qreq_ni`` passes through a two-flop ``cz_sync`` that resets to high.
-``qaccept_no`` and ``qdeny_o`` are flops loaded from the next state, so they
-never glitch.
+``qreq_ni`` passes through a two-flop ``cz_sync`` that resets low, that is to
+a request. ``qaccept_no`` and ``qdeny_o`` are flops loaded from the next
+state, so they never glitch.
 
 .. list-table:: States of ``cz_pwr``
    :header-rows: 1
@@ -182,8 +182,15 @@ accept follows the last write response of the write-backs.
 Reset
 -----
 
-``cz_pwr`` resets to ``Q_RUN`` with the synchronizer high and the hold
-counters at zero. A flag register is cleared by the reset and set in the
+``cz_pwr`` resets to ``Q_STOPPED`` with ``qaccept_no`` and ``qdeny_o`` low,
+as the low-power interface requires of a device in reset, and with the hold
+counters at zero. The block leaves reset quiesced and exits as from any other
+stop once the synchronizer shows ``qreq_ni`` high. The synchronizer resets low
+because a high reset value would show a low ``qreq_ni`` as high for two cycles
+and take the block out of ``Q_STOPPED`` with the request still low. Its first
+sample is loaded by the edge that opens the ports, so with ``qreq_ni`` high
+the exit comes two edges later, on the fifth edge after ``rst_ni`` rises.
+A flag register is cleared by the reset and set in the
 first cycle after its release. Every gate is open while the flag is low, so
 the units see clock edges in reset as they would ungated, and ``qactive_o``
 is low for the same time. The gates and ``qactive_o`` take the flag and not
@@ -199,6 +206,15 @@ Checks
 ``cz_pwr`` asserts that a unit with work or an offered valid has its enable
 high, that every enable is low 16 cycles after the block went idle, that the
 command front end runs whenever another unit runs, and the handshake rules of
-the Q-channel, on both sides. ``cz_top`` asserts that a gated unit shows no
-output valid, that no tile is taken while quiesced and that the AXI port is
-quiet while quiesced.
+the Q-channel, on both sides. The rules of the low-power interface are also
+checked against the pin ``qreq_ni``, at the edge that made each change,
+because the controller holds the pin until it sees the answer:
+
+- ``qaccept_no`` falls only while ``qreq_ni`` and ``qdeny_o`` are low, and
+  rises only while ``qreq_ni`` is high and ``qdeny_o`` low.
+- ``qdeny_o`` rises only while ``qreq_ni`` is low and ``qaccept_no`` high,
+  only from the decision in ``Q_RUN``, and falls only while both are high.
+- Both outputs are low from the first clock edge in reset.
+
+``cz_top`` asserts that a gated unit shows no output valid, that no tile is
+taken while quiesced and that the AXI port is quiet while quiesced.

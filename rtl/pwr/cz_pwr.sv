@@ -51,12 +51,14 @@ module cz_pwr
   // ===========================================================================
   // REQUEST SYNCHRONIZER
   // ===========================================================================
+  // Reset to a request, so that a low qreq_ni is never seen high in the first
+  // cycles after reset and the channel stays in Q_STOPPED.
   logic qreq_n;
 
   cz_sync #(
       .Width     (1),
       .Stages    (2),
-      .ResetValue(1'b1)
+      .ResetValue(1'b0)
   ) u_qreq_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -165,11 +167,12 @@ module cz_pwr
   end
 
   // Handshake outputs come straight from flops, because the controller
-  // samples them asynchronously.
+  // samples them asynchronously. Reset leaves the channel in Q_STOPPED with
+  // both outputs low, as the low-power interface requires.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= Q_RUN;
-      accept_n_q <= 1'b1;
+      state_q <= Q_STOPPED;
+      accept_n_q <= 1'b0;
       deny_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -242,6 +245,16 @@ module cz_pwr
   `CZ_ASSERT(q_not_both, !(qdeny_o && !qaccept_no))
   `CZ_ASSERT(q_one_change, !($changed(qaccept_no) && $changed(qdeny_o)))
   `CZ_ASSERT(q_stopped_quiet, !qaccept_no |-> units_idle && quiesce_o)
+  `CZ_ASSERT(q_deny_from_decision, $rose(qdeny_o) |-> $past(state_q == Q_RUN))
+
+  // Low-power interface rules at the pins. The controller holds qreq_ni until
+  // it sees the answer, so the pin at the edge of a change is the level the
+  // change answers.
+  `CZ_ASSERT(q_pin_accept_falls, $fell(qaccept_no) |-> $past(!qreq_ni && !qdeny_o))
+  `CZ_ASSERT(q_pin_accept_rises, $rose(qaccept_no) |-> $past(qreq_ni && !qdeny_o))
+  `CZ_ASSERT(q_pin_deny_rises, $rose(qdeny_o) |-> $past(!qreq_ni && qaccept_no))
+  `CZ_ASSERT(q_pin_deny_falls, $fell(qdeny_o) |-> $past(qreq_ni && qaccept_no))
+  `CZ_ASSERT_CR(q_low_in_reset, !rst_ni |=> !qaccept_no && !qdeny_o, clk_i, 1'b1)
 
   // Controller side of the protocol
   `CZ_ASSERT(q_request_from_run, $fell(qreq_n) |-> $past(qaccept_no && !qdeny_o))
