@@ -1040,16 +1040,26 @@ must be reset together with the block. The rasterizer and the consumers of HiZ
 answers and results must be reset together with the block. A packet carries no
 tile identity, so packets of a tile answered before a reset would be joined to
 the first tile answered after it, and a tile whose answer is lost in a reset
-is never answered. The first transfer on any port can
-happen in the fourth cycle after ``rst_ni`` rises, the first in which the
-corresponding ready can be high. An APB access whose setup phase starts on
-the edge where ``rst_ni`` rises completes in that cycle.
+is never answered. The ports open in the fourth cycle after ``rst_ni`` rises,
+so the first APB transfer can happen in that cycle. An APB access whose setup
+phase starts on the edge where ``rst_ni`` rises completes in that cycle. Tiles
+and commands wait for the Q-channel as described below.
 
-A reset returns the Q-channel to Q_RUN in every state: ``qaccept_no`` is high
-and ``qdeny_o`` low while ``rst_ni`` is low and after it, even when the block
-was quiesced or denying, and a drain in progress is abandoned. If ``qreq_ni``
-is low when reset ends, the block takes it as a new request. It has nothing to
-drain, so it accepts without any AXI transaction.
+A reset leaves the Q-channel in Q_STOPPED, whatever its state before, and a
+drain in progress is abandoned. ``qaccept_no`` and ``qdeny_o`` are low while
+``rst_ni`` is low. ``qreq_ni`` may change during reset, and its level when
+``rst_ni`` rises puts the channel in Q_STOPPED (low) or Q_EXIT (high), after
+which the rules of `Q-channel states`_ apply. After reset the block is quiesced
+with both caches empty, and its ports behave as described under `Quiesced`_
+(``tile_ready_o`` low, CMD_PUSH words held in the FIFO, APB accesses answered),
+and STATUS[3] reads 1. The synchronizer first samples ``qreq_ni`` on the third
+rising edge after ``rst_ni`` rises. With ``qreq_ni`` high through and after
+reset, or raised no later than the first cycle after ``rst_ni`` rises,
+``qaccept_no`` is high from the sixth cycle after ``rst_ni`` rises, two cycles
+after the ports open, and from that cycle tiles are taken and the commands in
+the FIFO execute. A later rise of ``qreq_ni`` is answered as described under
+`Exit`_. ``qdeny_o`` never rises out of reset, because a deny answers only a
+request made in Q_RUN.
 
 Power and quiescence
 --------------------

@@ -29,7 +29,8 @@ module cz_pwr
 
     // Gated clocks
     output logic [NumPwrUnits-1:0] unit_clk_o,
-    output logic [NumPwrUnits-1:0] clk_en_o     // as shown in PWR_STATUS
+    output logic [NumPwrUnits-1:0] clk_en_o,     // as shown in PWR_STATUS
+    output logic                   block_idle_o  // STATUS[0] inverted
 );
   `include "cz_assert.svh"
 
@@ -50,12 +51,14 @@ module cz_pwr
   // ===========================================================================
   // REQUEST SYNCHRONIZER
   // ===========================================================================
+  // Reset to a request, so that a low qreq_ni is never seen high in the first
+  // cycles after reset and the channel stays in Q_STOPPED.
   logic qreq_n;
 
   cz_sync #(
       .Width     (1),
       .Stages    (2),
-      .ResetValue(1'b1)
+      .ResetValue(1'b0)
   ) u_qreq_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -125,14 +128,22 @@ module cz_pwr
   end
 
   // ===========================================================================
+  // BLOCK IDLE
+  // ===========================================================================
+  // The wake terms include every tile, packet, shader return and AXI response
+  // valid at the ports. Words held in the command FIFO while quiesced leave the
+  // command front end idle, so they do not count.
+  logic units_idle;
+
+  assign units_idle   = &idle_i;
+  assign block_idle_o = units_idle && !(|wake_i);
+
+  // ===========================================================================
   // Q-CHANNEL
   // ===========================================================================
   q_state_e state_d, state_q;
   logic accept_n_q, deny_q;
-  logic units_idle;
   logic drained;
-
-  assign units_idle = &idle_i;
 
   // The command front end reports idle with commands held while quiesced, so
   // its idle means every context retired and every query result written.
@@ -156,11 +167,12 @@ module cz_pwr
   end
 
   // Handshake outputs come straight from flops, because the controller
-  // samples them asynchronously.
+  // samples them asynchronously. Reset leaves the channel in Q_STOPPED with
+  // both outputs low, as the low-power interface requires.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= Q_RUN;
-      accept_n_q <= 1'b1;
+      state_q <= Q_STOPPED;
+      accept_n_q <= 1'b0;
       deny_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -182,13 +194,10 @@ module cz_pwr
 `ifndef SYNTHESIS
   // Cycles since the block went idle, saturating
   logic [IdleRunWidth-1:0] idle_run_q;
-  logic block_idle;
-
-  assign block_idle = units_idle && !(|wake_i) && !ext_valid_i && !(cmd_pending_i && !quiesce_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) idle_run_q <= '0;
-    else if (!block_idle) idle_run_q <= '0;
+    else if (!block_idle_o) idle_run_q <= '0;
     else if (idle_run_q != '1) idle_run_q <= idle_run_q + 1'b1;
   end
 
@@ -201,7 +210,7 @@ module cz_pwr
       worst_off_q <= '0;
     end else begin
       for (int unsigned u = 0; u < NumPwrUnits; u++) begin
-        if (block_idle && clk_en_o[u] && (idle_run_q >= worst_off_q[u]) && (idle_run_q != '1)) begin
+        if (block_idle_o && clk_en_o[u] && (idle_run_q >= worst_off_q[u]) && (idle_run_q != '1)) begin
           worst_off_q[u] <= idle_run_q + 1'b1;
         end
       end
@@ -219,7 +228,8 @@ module cz_pwr
   for (genvar u = 0; u < NumPwrUnits; u++) begin : g_check
     `CZ_ASSERT(pwr_on_when_busy, !idle_i[u] |-> clk_en_o[u] && gate_en[u])
     `CZ_ASSERT(pwr_on_when_offered, wake_i[u] |-> clk_en_o[u] && gate_en[u])
-    `CZ_ASSERT(pwr_off_after_idle, block_idle && (idle_run_q >= IdleRunWidth'(16)) |-> !clk_en_o[u])
+    `CZ_ASSERT(pwr_off_after_idle,
+               block_idle_o && (idle_run_q >= IdleRunWidth'(16)) |-> !clk_en_o[u])
   end
   `CZ_ASSERT(pwr_apb_clocked, apb_psel_i |-> gate_en[Cmd])
   `CZ_ASSERT(pwr_clocked_until_run, !run_q |-> (&gate_en))
@@ -235,6 +245,16 @@ module cz_pwr
   `CZ_ASSERT(q_not_both, !(qdeny_o && !qaccept_no))
   `CZ_ASSERT(q_one_change, !($changed(qaccept_no) && $changed(qdeny_o)))
   `CZ_ASSERT(q_stopped_quiet, !qaccept_no |-> units_idle && quiesce_o)
+  `CZ_ASSERT(q_deny_from_decision, $rose(qdeny_o) |-> $past(state_q == Q_RUN))
+
+  // Low-power interface rules at the pins. The controller holds qreq_ni until
+  // it sees the answer, so the pin at the edge of a change is the level the
+  // change answers.
+  `CZ_ASSERT(q_pin_accept_falls, $fell(qaccept_no) |-> $past(!qreq_ni && !qdeny_o))
+  `CZ_ASSERT(q_pin_accept_rises, $rose(qaccept_no) |-> $past(qreq_ni && !qdeny_o))
+  `CZ_ASSERT(q_pin_deny_rises, $rose(qdeny_o) |-> $past(!qreq_ni && qaccept_no))
+  `CZ_ASSERT(q_pin_deny_falls, $fell(qdeny_o) |-> $past(qreq_ni && qaccept_no))
+  `CZ_ASSERT_CR(q_low_in_reset, !rst_ni |=> !qaccept_no && !qdeny_o, clk_i, 1'b1)
 
   // Controller side of the protocol
   `CZ_ASSERT(q_request_from_run, $fell(qreq_n) |-> $past(qaccept_no && !qdeny_o))
