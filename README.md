@@ -35,8 +35,8 @@ one 450 MHz clock on ASAP7.
   pending widenings. Bounds tighten to the exact contents of every tile the
   tile cache evicts or writes back, and at RESUMMARIZE.
 - Tile cache of 64 KiB of depth in eight banks plus a stencil array, with
-  tile reservation, non-blocking fills that read only the chunks of each
-  block's state, clear-value fills and compressed write-back of dirty tiles.
+  tile reservation, non-blocking fills that read the chunk rows that each
+  block's state needs (see Known issues), clear-value fills and compressed write-back of dirty tiles.
   A 48-record state history corrects block states read before a write-back,
   and metadata lookups are admitted only while the history can cover them.
 - Lossless DDPCM compression of 64-sample blocks to QUARTER (one plane) or
@@ -110,7 +110,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` on the current RTL (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.5 mW (tile cache 151.0, metadata cache 94.9, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` on the RTL before the latest changes (see Known issues) (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.5 mW (tile cache 151.0, metadata cache 94.9, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, metadata resident, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
@@ -158,41 +158,26 @@ block per clock.
 
 ### Layout
 
-Each row was measured by `make pnr RUN=<run>` at 2,222 ps and passed. The
-target is no unrouted net, no router DRC violation and every slack 0 or
-more, and slacks are in ps from the final layout with extracted parasitics.
-Besides what the table names, every run leaves out the rest of the chip. The
-port clock's uncertainty is the registers' skew, either both ways (both
-directions and both checks) or per direction (input hold and output setup
-only, the current flow). Rows that passed both ways keep those figures and
-were not laid out again.
+Each row was measured by `make pnr RUN=<run>` at 2,222 ps on the current
+constraints and passed: minimum port delays of 30 ps at inputs and -6 ps at
+outputs, and the finished clock tree's skew as the port clock's uncertainty
+at input hold and output setup, which `syn/pnr_check.py` checks against the
+tree. The target is no unrouted net, no router DRC violation and every slack
+0 or more, and slacks are in ps from the final layout with extracted
+parasitics. Besides what the table names, every run leaves out the rest of
+the chip. None of these rows contains RTL changed since its run.
 
-| Run | Top and parameters | Leaves out | Uncertainty | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted | DRC |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `join` | `cz_pkt_join`, hold margin 20 ps | nothing | both ways | +528.0 | +22.3 | +1,820.2 | +14.3 | +960.8 | +19.5 | +1,837.6 | +43.4 | 0 | 0 |
-| `pwr` | `cz_pwr` | nothing | per direction | +322.0 | +55.3 | +1,896.5 | +13.9 | +406.7 | +6.3 | +1,940.1 | +43.4 | 0 | 0 |
-| `dec` | `cz_ddpcm_dec`, 4 x 4 block | the 8 x 8 block, the tile cache around it | both ways | +488.9 | +24.2 | +1,803.0 | +6.1 | +1,055.5 | +18.0 | +1,827.9 | +38.5 | 0 | 0 |
-| `enc` | `cz_ddpcm_enc`, 4 x 4 block, 16-bit samples | the 8 x 8 block and 32-bit samples, the tile cache around it | both ways | +759.0 | +22.9 | +1,895.6 | +4.8 | +1,194.7 | +25.6 | +1,882.9 | +34.6 | 0 | 0 |
-| `ds_lane` | `cz_ds_lane` | the other 31 lanes and the rest of the depth stage | both ways | +460.0 | +104.9 | none | none | +1,013.4 | +51.8 | none | none | 0 | 0 |
-| `ds_fwd` | `cz_ds_fwd`, 35 % utilization | the lanes, stage registers, result FIFO and counters | both ways | +166.4 | +16.0 | +1,850.8 | +12.2 | +465.5 | +17.5 | +1,845.3 | +46.4 | 0 | 0 |
-| `ds_count` | `cz_ds_count`, hold margin 10 ps | the forward stage, lanes, result FIFO and stage control | both ways | +737.4 | +57.2 | +1,572.9 | +28.9 | +1,107.8 | +9.1 | +1,763.9 | +60.5 | 0 | 0 |
-| `clear_mul` | `cz_clear_mul` at its instance widths | the rest of the clear engine | both ways | +1,166.4 | +85.5 | +1,872.8 | +13.0 | +1,320.9 | +17.5 | +1,942.3 | +36.4 | 0 | 0 |
-| `sb_release` | `cz_sb_release` with 20 register files, own macro clock tree, hold margin 30 ps | the entry table, lookup, visit records and FIFOs | both ways | +18.9 | +0.7 | +1,754.9 | +32.5 | +352.3 | +6.4 | +1,763.8 | +51.3 | 0 | 0 |
-| `clear_wr` | `cz_clear_wr` | the rest of the clear engine | both ways | +444.0 | +37.6 | +1,852.2 | +20.9 | +922.6 | +41.5 | +1,875.4 | +47.3 | 0 | 0 |
-| `clear_walk` | `cz_clear_walk` with 6 register files, hold margin 20 ps | the rest of the clear engine | both ways | +276.6 | +19.5 | +1,424.1 | +27.2 | +579.1 | +16.0 | +1,629.2 | +36.4 | 0 | 0 |
-| `tile_group` | `cz_tile_slot_group` (32 slots) | the other seven groups and the rest of the tile cache | both ways | +140.0 | +75.9 | +1,620.5 | +4.6 | +457.9 | +38.8 | +1,751.9 | +42.2 | 0 | 0 |
-| `meta_maint` | `cz_meta_maint`, 9 % utilization | the rest of the metadata cache | both ways | +253.4 | +111.5 | +2,006.9 | +31.8 | +583.1 | +50.7 | +2,021.8 | +35.3 | 0 | 0 |
-| `tile_hist` | `cz_tile_hist` | the rest of the tile cache | both ways | +19.7 | +34.5 | +1,778.0 | +18.8 | +419.6 | +26.4 | +1,844.9 | +47.1 | 0 | 0 |
-| `hiz` | `cz_hiz`, hold margin 20 ps | nothing | per direction | +458.5 | +27.6 | +1,738.8 | +17.7 | +638.6 | +35.6 | +1,826.8 | +39.0 | 0 | 0 |
-| `export` | `cz_ds_export`, 25 % utilization, hold margin 20 ps | nothing | per direction | +457.3 | +1.2 | +1,846.1 | +31.7 | +634.5 | +12.1 | +1,858.4 | +28.7 | 0 | 0 |
-| `axi_rd` | `cz_axi_rd` with 2 register files, 35 % utilization, hold margin 20 ps | the write side and the rest of the AXI manager | per direction | +120.5 | +30.7 | +1,858.0 | +26.0 | +653.9 | +18.8 | +1,866.0 | +57.0 | 0 | 0 |
-| `axi_wr` | `cz_axi_wr`, 35 % utilization | the read side and the rest of the AXI manager | per direction | +78.2 | +27.7 | +1,480.4 | +25.4 | +715.6 | +12.3 | +1,678.8 | +59.0 | 0 | 0 |
-| `cmd` | `cz_cmd` with 1 register file, hold margin 10 ps | nothing | per direction | +66.7 | +16.0 | +1,189.9 | +12.9 | +420.2 | +13.8 | +1,512.4 | +57.1 | 0 | 0 |
-| `sb_table` | `cz_sb_table`, 64 entries (256), 8 register files | the lookup, the release datapath, the visit records and the FIFOs | per direction | +411.4 | +11.8 | +1,317.3 | +6.3 | +653.2 | +0.4 | +1,588.0 | +26.0 | 0 | 0 |
-| `meta_tag` | `cz_meta_tag` with 2 register files, hold margin 10 ps | the maintenance side, the execute pipeline and the miss handling | per direction | +53.3 | +20.2 | +1,279.2 | +20.9 | +681.1 | +1.1 | +1,558.6 | +47.1 | 0 | 0 |
+| Run | Top and parameters | Leaves out | Cells | Uncertainty | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted | DRC |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ds_lane` | `cz_ds_lane` | the other 31 lanes and the rest of the depth stage | 1,197 | 2.0 | +461.4 | +23.3 | none | none | +1,014.8 | +9.9 | none | none | 0 | 0 |
+| `clear_mul` | `cz_clear_mul` at its instance widths | the rest of the clear engine | 704 | 1.4 | +1,167.8 | +4.3 | +1,874.2 | +13.0 | +1,322.3 | +11.0 | +1,943.7 | +36.4 | 0 | 0 |
+| `ds_count` | `cz_ds_count`, hold margin 10 ps | the forward stage, lanes, result FIFO and stage control | 4,088 | 4.7 | +744.3 | +12.2 | +1,582.9 | +29.3 | +1,113.3 | +4.4 | +1,777.0 | +60.6 | 0 | 0 |
+| `tile_hist` | `cz_tile_hist` | the rest of the tile cache | 12,076 | 14.2 | +17.0 | +0.1 | +1,897.2 | +7.7 | +417.9 | +1.9 | +1,898.9 | +42.3 | 0 | 0 |
+| `meta_tag` | `cz_meta_tag` with 2 register files, hold margin 10 ps | the maintenance side, the execute pipeline and the miss handling | 41,419 | 58.4 | +39.1 | +25.4 | +1,252.7 | +25.0 | +647.4 | +3.8 | +1,543.6 | +49.4 | 0 | 0 |
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
-check. The rows that have not passed are listed under Known issues.
+check. The other rows of the layout table in the Makefile have not passed on
+the current constraints, and are listed under Known issues.
 
 ## Proofs
 
@@ -252,24 +237,40 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   Q-channel rules are checked by simulation assertions only.
 - Late-Z quads reach 0.997 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
-- Release 1.0 is not declared, because layout has passed for the 21 rows of
-  the Layout table and not for the rows below. OpenSTA takes the port clock's
-  early latency from BC and its late latency from WC, which is pessimistic by
-  the corners' difference in four checks (synthesis notes, "Port clock").
-- `tile_bank` misses hold after two runs with the uncertainty per direction
-  (`make pnr RUN=tile_bank`). With a 10 um macro halo it routes with no DRC
-  violation and meets setup (WC +12.9 ps), and misses hold at WC by 32.0 ps
-  at 479 endpoints, worst at inputs that carry the 112.4 ps skew as hold
-  uncertainty, hold at BC by 2.6 ps at one and removal at WC by 3.2 ps at
-  eight. Global routing had left -4.2 ps. The first run, at the 2 um halo,
-  stopped in global routing with the RAM row congested. So no
+- Release 1.0 is not declared, because layout has passed on the current
+  port constraints for only the five rows of the Layout table. OpenSTA takes
+  the port clock's early latency from BC and its late latency from WC, which
+  is pessimistic by the corners' difference in four checks (synthesis notes,
+  "Port clock").
+- Not yet laid out on the current constraints: `tile_bank` (whose read gate
+  changed), `pwr` (whose Q-channel reset and idle changed), `clear_walk`
+  (whose metadata strobes now come from a shared function), `export`,
+  `sb_release`, `hiz`, `axi_rd`, `axi_wr`, `cmd`, `clear_wr`, `tile_group`,
+  `dec`, `enc` and `ds_fwd`. Their earlier passing runs had minimum port
+  delays of 111 ps and are not sign-off on the current constraints.
+- First runs on the current constraints that failed: `sb_table` stopped in
+  CTS when detailed placement found no site for some of its 2,232 hold
+  buffers at 45 percent (it now runs at 35 percent), `meta_maint` missed hold
+  by 0.7 ps at 73 paths from inputs to outputs at both corners (it now has a
+  10 ps hold margin), and `join` stopped in global routing with congestion
+  after 1,329 hold buffers (`make pnr RUN=<run>`).
+- `tile_bank` missed hold after two runs on the earlier constraints, and
+  `sb_lookup` missed hold in CTS by 382.0 ps at BC, because the port clock
+  counted its WC latency and the 211.2 ps skew of its wide die. So no
   `fakeram7_64x256` has a passing layout.
-- `sb_lookup` missed hold in CTS by 382.0 ps at BC at `early_o`
-  (`make pnr RUN=sb_lookup`), because the port clock counted its WC latency
-  and, both ways, the 211.2 ps skew of its wide die.
 - `axi` whole came through CTS and global routing and was stopped in
   detailed routing for memory, so the AXI manager is laid out as its two
   halves, `axi_rd` and `axi_wr`.
+- `make synth`, `make power` and the gate-level checks were run on the RTL
+  before the changes to the metadata write strobes, the tile bank read gate,
+  the power controller and the top's idle, and have not been run again. Their
+  figures below and in the synthesis notes are of that RTL.
+- `fill_chunk_reads` and `walk_chunk_reads` fail (`make test`, listed in
+  `dv/known_failures.list`): tile fills, RESUMMARIZE and DECOMPRESS read each
+  chunk row as one burst from the first to the last block that needs it, so
+  chunks of CLEARED blocks and of blocks whose state holds fewer chunks are
+  read too. The data is unused, but the reads cost DRAM traffic and touch
+  memory that software need not have written.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
   it needed one (register file clock pins up to 320 ps after its last
   register, `make pnr RUN=sb_release`). The other macro rows would need
