@@ -490,7 +490,8 @@ The figures below were measured by ``make power`` with every unit. The
 netlists of the nine units that the chip run synthesizes on their own
 (``tile`` with the encoder and decoder inside it, ``clear``, ``sb``,
 ``meta``, ``ds``, ``axi``, ``cmd``, ``hiz`` and ``export``) are the unit runs
-of one ``make synth`` on the current RTL, read through ``POWER_SYN_BUILD``.
+of one ``make synth`` on the RTL before the latest changes to the metadata
+write strobes, the tile bank read gate and the power controller, read through ``POWER_SYN_BUILD``.
 The chip run synthesizes ``join`` and ``pwr`` inside the top, so their netlists
 come from ``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same
 RTL, read through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``.

@@ -249,12 +249,6 @@ output at BC. On ``join`` the last register is reached at 206.3 ps at WC and
 109.4 ps at BC (``make pnr RUN=join``). A latency per corner would need one
 OpenSTA mode per corner, and the flow defines its corners in one mode.
 
-Most rows of the layout results were laid out with the skew as the
-uncertainty in both directions and both checks (both ways), and they keep
-those figures. On the same layout the per-direction model only takes
-uncertainty away, so their slacks could only grow, but they were not timed
-again.
-
 Layout
 ------
 
@@ -473,111 +467,73 @@ Layout
 ~~~~~~
 
 Every figure of these two tables was printed by ``syn/pnr_check.py`` in
-``make pnr RUN=<run>`` for the row's run, from the final layout with
-extracted parasitics. Every row passed with no router DRC violation, no
-unrouted net and a TNS of 0. Pins are the asynchronous reset pins of the
-final netlist. The uncertainty is the skew in both directions
-and checks (both ways) or at input hold and output setup only (per
-direction). It was set from the tree after CTS, and the registers' arrival
-ranges are those of the finished tree. Run times are a rough guide, because
-runs shared the machine.
+``make pnr RUN=<run>`` for the row's run, on the current constraints, from the
+final layout with extracted parasitics. Every row passed with no router DRC
+violation, no unrouted net and a TNS of 0. Pins are the asynchronous reset
+pins of the final netlist. The uncertainty is the finished tree's skew, at
+input hold and output setup, and the registers' arrival ranges are those of
+the finished tree. Run times are a rough guide, because runs shared the
+machine.
 
-==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
-Run             Cells   Util.   Macros  Pins    Uncertainty ps   Registers WC ps  Registers BC ps  Nets    Time     Memory
-==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
-``join``        14,139  49.9 %  1       76      45.3 both ways   160.9 to 206.3   83.7 to 109.4    14,455  36 min   4.38 GB
-``pwr``         344     56.7 %  0       64      4.4 per dir.     93.2 to 99.1     38.4 to 39.4     308     2 min    0.99 GB
-``dec``         40,634  45.2 %  0       22      38.8 both ways   216.9 to 235.8   121.2 to 133.1   39,275  73 min   11.86 GB
-``enc``         36,478  45.9 %  0       18      36.8 both ways   195.2 to 213.5   110.9 to 125.0   35,294  63 min   10.39 GB
-``ds_lane``     1,197   52.6 %  0       0       1.4 both ways    83.3 to 85.3     39.7 to 40.8     1,264   3 min    1.20 GB
-``ds_fwd``      37,836  38.1 %  0       36      33.6 both ways   234.3 to 261.9   130.5 to 149.9   38,251  122 min  12.64 GB
-``ds_count``    3,341   53.6 %  0       670     5.4 both ways    129.8 to 134.7   60.3 to 63.8     3,163   6 min    1.65 GB
-``clear_mul``   704     51.4 %  0       130     1.4 both ways    89.5 to 90.9     41.2 to 42.2     647     3 min    1.12 GB
-``sb_release``  25,047  48.2 %  20      24      61.3 both ways   282.7 to 316.8   163.3 to 182.1   25,210  47 min   9.97 GB
-``clear_wr``    18,446  46.9 %  0       48      20.9 both ways   174.6 to 188.1   90.4 to 99.4     18,059  52 min   5.60 GB
-``clear_walk``  14,647  48.5 %  6       654     63.3 both ways   144.6 to 209.1   77.6 to 110.7    14,579  81 min   4.65 GB
-``tile_group``  14,809  46.8 %  0       1,484   17.9 both ways   167.9 to 182.5   87.3 to 97.1     14,163  44 min   4.52 GB
-``meta_maint``  4,032   11.0 %  0       46      0.8 both ways    52.1 to 53.1     27.4 to 27.9     5,086   8 min    2.78 GB
-``tile_hist``   12,049  46.5 %  0       176     16.6 both ways   170.7 to 187.7   88.5 to 98.2     11,341  27 min   4.31 GB
-``hiz``         24,918  47.3 %  0       342     44.1 per dir.    174.5 to 196.8   91.1 to 106.6    24,787  83 min   7.44 GB
-``export``      29,374  28.3 %  0       6       87.5 per dir.    213.2 to 248.6   120.1 to 143.7   28,613  87 min   9.74 GB
-``axi_rd``      19,522  38.1 %  2       176     55.1 per dir.    162.5 to 225.4   88.8 to 137.7    20,470  74 min   7.14 GB
-``axi_wr``      36,099  37.9 %  0       534     25.0 per dir.    219.7 to 251.5   121.4 to 146.2   35,641  65 min   12.30 GB
-``cmd``         45,891  49.8 %  1       10,116  56.7 per dir.    229.2 to 285.7   131.0 to 167.4   44,624  47 min   12.71 GB
-``sb_table``    13,942  48.9 %  8       832     71.3 per dir.    171.7 to 247.9   88.7 to 140.9    13,161  25 min   5.23 GB
-``meta_tag``    28,804  48.0 %  2       3,912   62.3 per dir.    191.8 to 250.9   104.7 to 149.9   27,920  82 min   9.05 GB
-==============  ======  ======  ======  ======  ===============  ===============  ===============  ======  =======  ========
+==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
+Run             Cells   Util.   Macros  Pins    Uncertainty ps  Registers WC ps  Registers BC ps  Nets    Time     Memory
+==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
+``ds_lane``     1,197   52.6 %  0       0       2.0             83.3 to 85.3     39.7 to 40.8     1,264   6 min    1.20 GB
+``clear_mul``   704     51.4 %  0       130     1.4             89.5 to 90.9     41.2 to 42.2     647     5 min    1.16 GB
+``ds_count``    4,088   61.1 %  0       670     4.7             129.9 to 134.6   60.4 to 63.7     3,910   12 min   1.71 GB
+``tile_hist``   12,076  46.6 %  0       176     14.2            171.0 to 185.2   89.2 to 97.5     11,360  58 min   4.33 GB
+``meta_tag``    41,419  58.8 %  2       3,912   58.4            192.8 to 251.2   105.4 to 148.9   40,535  154 min  10.46 GB
+==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
 
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery   removal
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
-``join``        +528.0    +22.3   +1,820.2   +14.3    +960.8    +19.5   +1,837.6   +43.4
-``pwr``         +322.0    +55.3   +1,896.5   +13.9    +406.7    +6.3    +1,940.1   +43.4
-``dec``         +488.9    +24.2   +1,803.0   +6.1     +1,055.5  +18.0   +1,827.9   +38.5
-``enc``         +759.0    +22.9   +1,895.6   +4.8     +1,194.7  +25.6   +1,882.9   +34.6
-``ds_lane``     +460.0    +104.9  none       none     +1,013.4  +51.8   none       none
-``ds_fwd``      +166.4    +16.0   +1,850.8   +12.2    +465.5    +17.5   +1,845.3   +46.4
-``ds_count``    +737.4    +57.2   +1,572.9   +28.9    +1,107.8  +9.1    +1,763.9   +60.5
-``clear_mul``   +1,166.4  +85.5   +1,872.8   +13.0    +1,320.9  +17.5   +1,942.3   +36.4
-``sb_release``  +18.9     +0.7    +1,754.9   +32.5    +352.3    +6.4    +1,763.8   +51.3
-``clear_wr``    +444.0    +37.6   +1,852.2   +20.9    +922.6    +41.5   +1,875.4   +47.3
-``clear_walk``  +276.6    +19.5   +1,424.1   +27.2    +579.1    +16.0   +1,629.2   +36.4
-``tile_group``  +140.0    +75.9   +1,620.5   +4.6     +457.9    +38.8   +1,751.9   +42.2
-``meta_maint``  +253.4    +111.5  +2,006.9   +31.8    +583.1    +50.7   +2,021.8   +35.3
-``tile_hist``   +19.7     +34.5   +1,778.0   +18.8    +419.6    +26.4   +1,844.9   +47.1
-``hiz``         +458.5    +27.6   +1,738.8   +17.7    +638.6    +35.6   +1,826.8   +39.0
-``export``      +457.3    +1.2    +1,846.1   +31.7    +634.5    +12.1   +1,858.4   +28.7
-``axi_rd``      +120.5    +30.7   +1,858.0   +26.0    +653.9    +18.8   +1,866.0   +57.0
-``axi_wr``      +78.2     +27.7   +1,480.4   +25.4    +715.6    +12.3   +1,678.8   +59.0
-``cmd``         +66.7     +16.0   +1,189.9   +12.9    +420.2    +13.8   +1,512.4   +57.1
-``sb_table``    +411.4    +11.8   +1,317.3   +6.3     +653.2    +0.4    +1,588.0   +26.0
-``meta_tag``    +53.3     +20.2   +1,279.2   +20.9    +681.1    +1.1    +1,558.6   +47.1
+``ds_lane``     +461.4    +23.3   none       none     +1,014.8  +9.9    none       none
+``clear_mul``   +1,167.8  +4.3    +1,874.2   +13.0    +1,322.3  +11.0   +1,943.7   +36.4
+``ds_count``    +744.3    +12.2   +1,582.9   +29.3    +1,113.3  +4.4    +1,777.0   +60.6
+``tile_hist``   +17.0     +0.1    +1,897.2   +7.7     +417.9    +1.9    +1,898.9   +42.3
+``meta_tag``    +39.1     +25.4   +1,252.7   +25.0    +647.4    +3.8    +1,543.6   +49.4
 ==============  ========  ======  =========  =======  ========  ======  =========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
-check. The worst setup path of ``pwr`` is a gated clock, timed as data to the
-``unit_clk_o`` ports under the output budget of every port, although in the
-chip these clocks stay inside. The CTS step of ``dec`` took the port clock's
-sinks from OpenSTA's latency report instead of the registers' clock arrivals,
-and ran without ``-no_insertion_delay``. It has no macro or clock gate, so
-both give the same register clock pins and the option has nothing to act on,
-but its CTS step was not run again.
+check. The minimum port delays of 30 ps and -6 ps ask for many more hold
+buffers than the earlier 111 ps did, at inputs whose launch carries the skew
+and at outputs of early registers. ``meta_tag`` grew from 28,804 to 41,419
+cells with them, and ``ds_count`` from 3,341 to 4,088. The ``meta_tag`` row
+registers each operation's first and second victim choice a stage before
+the tag check, so only the choice between the two victims and the allocating
+operation follow the compare (metadata cache notes).
 
-The ``meta_tag`` row registers each operation's first and second victim
-choice a stage before the tag check, so only the choice between the two
-victims and the allocating operation follow the compare (metadata cache
-notes). Its detailed routing was ended once for lack of memory while a
-larger run routed beside it, and ``make pnr RUN=meta_tag`` then went on from
-the saved global routing result.
+These rows have not passed on the current constraints.
 
-These rows have not passed. Each is given with its best run of ``make pnr
-RUN=<run>``, with the uncertainty both ways unless stated.
-
-- ``tile_bank`` misses hold after two runs with the uncertainty per
-  direction. The first, with the platform's 2 um macro halo, placed the four
-  depth RAMs in one row along the top edge, 4 um apart, and stopped in global
-  routing with 19,667 overflows on M5 to M7 over that row. The second, with a
-  10 um halo, routed with no router DRC violation or unrouted net (35,853
-  cells, 33.9 percent, 86 minutes, 16.42 GB) and met setup (WC +12.9 ps, BC
-  +356.1 ps) and recovery. Hold repair left -4.2 ps at 16 endpoints after
-  global routing, and the final layout misses hold at WC by 32.0 ps at 479
-  endpoints (TNS -2,832.0 ps), worst at the input ``wr_depth_i`` into the
-  write buffer with the 112.4 ps skew as hold uncertainty, hold at BC by
-  2.6 ps at one endpoint and removal at WC by 3.2 ps at eight. A hold margin
-  or a smaller skew across its wide die would be the next step.
-- ``sb_lookup`` missed hold in CTS by 382.0 ps at BC at ``early_o``, which a
-  register drives straight (361 buffers), and was stopped in global routing.
-  On its wide die the registers were reached over 211.2 ps, which became the
-  uncertainty, and at BC the port clock took its WC latency (698 ps).
-- ``axi`` came through CTS and global routing with no setup or hold
-  violation (915 hold buffers, WC setup +210.9 ps) and was stopped in detailed
-  routing for memory, so it has no result.
+- ``sb_table`` stopped in CTS at 45 percent, because detailed placement found
+  no site for some of its 2,232 hold buffers. It now runs at 35 percent and
+  has not been run again.
+- ``meta_maint`` missed hold by 0.7 ps at 73 paths from inputs straight to
+  outputs, at both corners, because the port clock's WC latency at the
+  capture exceeds its BC latency at the launch. It now has a 10 ps hold
+  margin and has not been run again.
+- ``join`` stopped in global routing with congestion after 1,329 hold
+  buffers.
+- ``tile_bank``, ``pwr``, ``clear_walk``, ``export``, ``sb_release``,
+  ``hiz``, ``axi_rd``, ``axi_wr``, ``cmd``, ``clear_wr``, ``tile_group``,
+  ``dec``, ``enc`` and ``ds_fwd`` have not been laid out on the current
+  constraints. Their earlier runs, with minimum port delays of 111 ps, are in
+  the commit history of this file. ``tile_bank`` had missed hold after two
+  runs there, at WC by 32.0 ps at 479 endpoints.
+- ``sb_lookup`` missed hold in CTS by 382.0 ps at BC at ``early_o`` on the
+  earlier constraints. On its wide die the registers were reached over
+  211.2 ps, which became the uncertainty, and at BC the port clock took its
+  WC latency (698 ps).
+- ``axi`` came through CTS and global routing on the earlier constraints and
+  was stopped in detailed routing for memory, so it has no result.
 
 Chip synthesis
 ~~~~~~~~~~~~~~
 
 These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
-the current RTL. The run took 43 minutes from the first unit to the top's
+the RTL before the changes to the metadata write strobes, the tile bank read
+gate, the power controller and the top's idle, and were not taken again. The run took 43 minutes from the first unit to the top's
 netlist on a shared machine. In an earlier run of the same target the
 largest process (OpenSTA timing the chip) held 5.49 GB and the largest Yosys
 process (the tile cache) 2.74 GB.
