@@ -231,9 +231,25 @@ Top-level testbench notes, section "Tests".
      - Reset while quiesced and while denied with ``qreq_ni`` kept low, reset
        with ``qreq_ni`` lowered during the reset, and reset during a drain with
        300 to 400 cycles of memory latency. An APB read starts on the edge
-       where ``rst_ni`` rises. A request pending at the release must be
-       accepted without AXI traffic, and a checked frame follows each reset
+       where ``rst_ni`` rises. ``qaccept_no`` and ``qdeny_o`` must be low in
+       every reset cycle. With ``qreq_ni`` low at the release the block must
+       stay in Q_STOPPED without AXI traffic until ``qreq_ni`` rises, and after
+       the reset of the drain ``qaccept_no`` must be high by the eighth cycle
+       after the rise of ``rst_ni``. A checked frame follows each reset
      - Reset in every Q-channel state, access in the first cycle after reset
+   * - ``qchannel_reset_stopped``
+     - Four rounds on 56 x 40 (2x D32F) of a checked frame, a request accepted
+       with memory checked, and a reset with ``qreq_ni`` low throughout. In
+       round 2 a second reset follows in Q_STOPPED, and in rounds 1 and 3 a NOP
+       is held in the FIFO at the reset. After the reset CMD_SPACE must read 64
+       and STATUS 0x0000000A. A surface, a clear, a draw with its tiles and a
+       FLUSH are then pushed and offered for 40 to 300 cycles, in which the
+       block must stay in Q_STOPPED with ``qactive_o`` high, no AXI data may
+       move, no tile may be answered and FENCE must read 0. Once ``qreq_ni``
+       rises the block must exit within four cycles and finish the held work,
+       and the image is checked after DECOMPRESS. A request after the last
+       round must be accepted
+     - Reset in Q_STOPPED with ``qreq_ni`` held low, work held until exit
    * - ``qchannel_exit_traffic``
      - Six rounds of an accept followed by FLUSH, state, a draw and its tiles
        pushed while quiesced. FENCE must not move, no tile may be answered and
@@ -293,7 +309,9 @@ Top-level testbench notes, section "Tests".
        that writes back dirty stencil, during DECOMPRESS, during FLUSH and with
        the command FIFO full. Each reset is followed by an APB read on the
        edge where ``rst_ni`` rises, every register at its reset value, an idle
-       AXI memory, and a checked frame
+       AXI memory, ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
+       ``qaccept_no`` high by the eighth cycle after the rise of ``rst_ni``,
+       and a checked frame
      - Reset in every kind of work
    * - ``late_discard_then_early``
      - Four rounds of a late Z draw over 32 tiles with 35 % of quads and 30 %
@@ -516,8 +534,11 @@ Top-level testbench notes, section "Tests".
        memory and shader answering in the cycle after each request. A monitor
        checks that every ready and valid output, ``apb_pready_o``, ``irq_o``
        and ``qactive_o`` stay low for three cycles after the rise, that the
-       first access completes in the fourth, and that every port moves data,
-       and the model checks the results and the image after DECOMPRESS
+       first access completes in the fourth, and that every port moves data.
+       It also checks that ``qaccept_no`` and ``qdeny_o`` are low in every
+       reset cycle, that ``qaccept_no`` is high by the eighth cycle after the
+       rise, and that no tile and no AXI address is taken before it is high.
+       The model checks the results and the image after DECOMPRESS
      - First transfer on every port after reset, at the earliest cycle the
        specification allows
    * - ``decompress_read_error``
@@ -709,7 +730,7 @@ or from the test's own checks.
    * - Reset against traffic on every port and in every Q-channel state
      - Reset
      - ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
-       ``reset_first_cycle``, ``qchannel_reset``
+       ``reset_first_cycle``, ``qchannel_reset``, ``qchannel_reset_stopped``
      - ``reset_with_traffic_all_ports``, ``q_reset_*``
    * - Write of 1 to an IRQ_STATUS bit in the clock in which its source sets
        it. The set wins

@@ -232,8 +232,8 @@ Environment API
    * - ``wait_results(count, max_cycles)``
      - Waits until ``results`` holds ``count`` entries
    * - ``q_request(accepted, denied)``
-     - Lowers ``qreq_ni`` until the block accepts or denies, then raises it
-       and waits for the channel to return to run
+     - Waits for Q_RUN, lowers ``qreq_ni`` until the block accepts or denies,
+       then raises it and waits for the channel to return to run
    * - ``check(condition, message)``, ``wait_cycles(n)``
      - Counted check, and a wait on clock edges
 
@@ -271,7 +271,8 @@ change made by ``env.reset`` or ``env.q_request`` through the clocking block
 is taken as a change on that edge. These rules are checked in every cycle:
 
 - ``qaccept_no`` and ``qdeny_o`` are never both asserted and never change in
-  the same cycle. They are high and low while ``rst_ni`` is low.
+  the same cycle. Both are low in every cycle in which ``rst_ni`` is low, as
+  the AMBA Low Power Interface requires of a device in reset.
 - ``qaccept_no`` falls only while ``qreq_ni`` is low and ``qdeny_o`` is low,
   and rises only while ``qreq_ni`` is high. ``qdeny_o`` rises only while
   ``qreq_ni`` is low and ``qaccept_no`` is high, and falls only while
@@ -280,19 +281,31 @@ is taken as a change on that edge. These rules are checked in every cycle:
   the change fell on an edge), the depth of the synchronizer.
 - A deny rises, a deny falls and ``qaccept_no`` rises at four cycles
   (``answer_limit``) or fewer. An accept may take as long as the drain, up to
-  ``accept_limit`` cycles (100,000). A request pending at reset release has
-  no deny timing, because it must not be denied at all.
+  ``accept_limit`` cycles (100,000).
+- With ``qreq_ni`` high at the release of ``rst_ni`` the block is in Q_EXIT,
+  and ``qaccept_no`` must be high by cycle ``ResetAcceptCycle`` (8) after the
+  rise of ``rst_ni``, cycle 1 being the first with ``rst_ni`` high, and in the
+  same cycle after every such reset of the run. ``ResetAcceptCycle`` is a
+  bound, because the specification does not yet give the exact cycle.
+- With ``qreq_ni`` low at the release the block is in Q_STOPPED. It must stay
+  there, neither accepting nor denying, until ``qreq_ni`` rises, and then exit
+  as from any Q_STOPPED.
+- ``qreq_ni`` falls only in Q_RUN and rises only in Q_STOPPED or Q_DENIED,
+  the power controller's side of the handshake. A change while ``rst_ni`` is
+  low is not checked.
 - In a request that ends in an accept, no tile is taken later than four
   cycles after ``qreq_ni`` falls.
 - ``qactive_o`` is high in every cycle in which a tile, packet or shader
   return valid is offered. While quiesced it is high exactly when such a valid
   is offered or the command FIFO holds a word, counted as the CMD_PUSH writes
   taken since ``qreq_ni`` fell.
-- While quiesced ``tile_ready_o``, ``pkt_ready_o``, ``hiz_valid_o``,
-  ``res_valid_o``, ``sh_req_valid_o`` and the AXI AR, AW and W valids are low,
-  and the AXI memory has no transaction outstanding.
-- When ``qreq_ni`` is low at the release of ``rst_ni``, the request must be
-  accepted, with no AXI address or write beat before the accept.
+- While ``qaccept_no`` is low, from the cycle after it falls (or after the
+  release of ``rst_ni``) until the cycle before it rises, ``tile_ready_o``,
+  ``pkt_ready_o``, ``hiz_valid_o``, ``res_valid_o``, ``sh_req_valid_o`` and the
+  AXI AR, AW and W valids are low, and the AXI memory has no transaction
+  outstanding. Tiles and commands may be taken again in the cycle in which
+  ``qaccept_no`` is high.
+- A request pending at the release of ``rst_ni`` is never denied.
 
 The model also keeps a record of the work sent to the block
 (``cz_work_record``), built from the ports alone, for the Q-channel cover
@@ -316,11 +329,13 @@ it never sees a command finish inside the block.
 
 The controller is taken to be reset with the block, so the model raises
 ``qreq_ni`` as soon as it sees ``rst_ni`` low. A test that wants a request
-pending at the release sets ``keep_request_in_reset``.
+pending at the release sets ``keep_request_in_reset``, and lowers ``qreq_ni``
+during the reset with ``lower_in_reset`` when it is high.
 
 Tests use ``lower``, ``wait_answer``, ``raise`` and ``wait_run`` for single
-steps, or ``request(accepted, denied, hold)`` for a whole handshake that holds
-the answer for ``hold`` cycles. ``start_random`` makes the model request on its
+steps (``wait_run`` also waits out a reset and the exit from it), or
+``request(accepted, denied, hold)`` for a whole handshake that holds the
+answer for ``hold`` cycles. ``start_random`` makes the model request on its
 own after random gaps of ``min_gap`` to ``max_gap`` cycles, holding each answer
 for ``min_hold`` to ``max_hold`` cycles. A test that pushes work during random
 requests brackets each push with ``traffic_begin`` and ``traffic_end``, so a

@@ -408,6 +408,7 @@ class cz_env;
   task q_request(output bit accepted, output bit denied,
                  input longint unsigned max_cycles = 10_000);
     longint unsigned waited = 0;
+    qchannel.wait_run();
     if (!at_clock_edge()) @(ctrl.cb);
     ctrl.cb.qreq_n <= 1'b0;
     do begin

@@ -27,6 +27,10 @@ class cz_qchannel_model;
   cz_quiesce_check accept_check;  // null for none
   cz_work_record record;  // commands and draws not yet seen to complete
 
+  // Cycle after the rst_ni rise in which qaccept_no is high at the latest, qreq_ni high.
+  // A bound: set it to the exact cycle once the specification's Reset section gives one.
+  localparam int unsigned ResetAcceptCycle = 8;
+
   // KNOBS
   int unsigned answer_limit = 4;  // cycles from a qreq_ni edge to deny, deny release or exit
   longint unsigned accept_limit = 100_000;  // cycles a request may wait for its answer
@@ -48,12 +52,18 @@ class cz_qchannel_model;
   longint unsigned fresh_requests;  // qreq_ni low when rst_ni rose
   longint unsigned cmd_pushes;  // CMD_PUSH words taken without PSLVERR
   longint unsigned violations;
+  longint unsigned reset_exits;  // resets left with qreq_ni high, qaccept_no risen
+  int unsigned reset_accept_cycle;  // cycle of that rise after the last reset, 0 before it
+  int unsigned reset_accept_first;  // the same after the first such reset of the run
+  int unsigned reset_outputs_high;  // cycles of the last reset with qaccept_no or qdeny_o high
   int unsigned traffic_busy;  // random mode waits while a test pushes work
 
   // qreq_ni as driven
   local bit qreq_level;
   local realtime first_edge;  // first rising edge after the last change or reset release
   local bit qreq_at_edge;  // that change fell on a rising edge
+  local bit qreq_sampled;  // qreq_ni at the last falling edge, for the controller rules
+  local bit reset_exit_pending;  // out of reset with qreq_ni high, qaccept_no not yet high
   local bit answered;  // the block responded to the last change
   bit drain_decided;  // no deny came within the limit
   local bit tile_after_decision;
@@ -88,6 +98,7 @@ class cz_qchannel_model;
     rng = new(seed, 32'h5143_4E4C);
     period = 2.222;
     qreq_level = 1'b1;
+    qreq_sampled = 1'b1;
     state = QRun;
   endfunction
 
@@ -144,10 +155,13 @@ class cz_qchannel_model;
       sample_count++;
       if (ctrl.rst_n !== 1'b1) begin
         if (ctrl.qreq_n !== qreq_level) adopt_drive();
+        qreq_sampled = ctrl.qreq_n;
         on_reset();
         continue;
       end
       if (ctrl.qreq_n !== qreq_level) adopt_drive();
+      if (!reset_active && ctrl.qreq_n !== qreq_sampled) check_controller(ctrl.qreq_n);
+      qreq_sampled = ctrl.qreq_n;
       if (reset_active) on_release();
       cycles_out_of_reset++;
 
@@ -174,7 +188,7 @@ class cz_qchannel_model;
 
       check_handshake(accepted, denied);
       check_active(active, offered);
-      check_ports();
+      check_ports(accepted);
       accepted_q = accepted;
       denied_q   = denied;
       active_q   = active;
@@ -187,13 +201,21 @@ class cz_qchannel_model;
     end
   endtask
 
+  // Both outputs low in every reset cycle, as the AMBA Low Power Interface requires
   local function void on_reset();
-    if (ctrl.qaccept_n !== 1'b1 || ctrl.qdeny !== 1'b0)
-      violation(
-          $sformatf(
-          "in reset qaccept_no is %b and qdeny_o %b, expected 1 and 0", ctrl.qaccept_n, ctrl.qdeny
-          ));
-    if (!reset_active && in_request()) requests_cut_by_reset++;
+    if (!reset_active) begin
+      reset_outputs_high = 0;
+      reset_accept_cycle = 0;
+    end
+    if (ctrl.qaccept_n !== 1'b0 || ctrl.qdeny !== 1'b0) begin
+      reset_outputs_high++;
+      if (reset_outputs_high == 1)
+        violation(
+            $sformatf(
+            "in reset qaccept_no is %b and qdeny_o %b, expected 0 and 0", ctrl.qaccept_n, ctrl.qdeny
+            ));
+    end
+    if (!reset_active && in_request() && !reset_exit_pending) requests_cut_by_reset++;
     if (!reset_active && state == QStopped) cz_cover_pkg::cz_cover::hit("q_reset_stopped");
     if (!reset_active && state == QDenied) cz_cover_pkg::cz_cover::hit("q_reset_denied");
     if (!reset_active && state == QRequest) cz_cover_pkg::cz_cover::hit("q_reset_in_drain");
@@ -205,16 +227,17 @@ class cz_qchannel_model;
       note_change();
     end
     reset_active = 1'b1;
+    reset_exit_pending = 1'b0;
     record.reset();
     request_queued = 1'b0;
     request_open = 1'b0;
-    accepted_q = 1'b0;
+    accepted_q = 1'b1;
     denied_q = 1'b0;
     cycles_out_of_reset = 0;
     drain_decided = 1'b0;
     tile_after_decision = 1'b0;
     timeout_reported = 1'b0;
-    state = qreq_level ? QRun : QRequest;
+    state = qreq_level ? QExit : QStopped;
   endfunction
 
   // env.reset and env.q_request drive qreq_ni on a rising edge through the clocking block
@@ -252,10 +275,12 @@ class cz_qchannel_model;
       cz_cover_pkg::cz_cover::hit("q_request_during_decompress");
   endfunction
 
-  // A low qreq_ni at the release is a new request with nothing to drain
+  // The block leaves reset in Q_STOPPED when qreq_ni is low, and in Q_EXIT
+  // otherwise, from which qaccept_no rises by ResetAcceptCycle
   local function void on_release();
     reset_active = 1'b0;
     fresh_request = !qreq_level;
+    reset_exit_pending = qreq_level;
     axi_since_release = 1'b0;
     answered = 1'b0;
     first_edge = last_edge_time + period;
@@ -294,6 +319,7 @@ class cz_qchannel_model;
     end
     if (!accepted && accepted_q) begin
       if (!qreq_level) violation("qaccept_no rose while qreq_ni is low");
+      else if (reset_exit_pending) note_reset_exit();
       else if (seen < 2)
         violation($sformatf(
                   "qaccept_no rose %0d cycles after qreq_ni, before the synchronizer", seen));
@@ -333,7 +359,16 @@ class cz_qchannel_model;
     end
 
     // Answers owed
-    if (!answered && !timeout_reported) begin
+    if (reset_exit_pending && accepted && cycles_out_of_reset >= ResetAcceptCycle
+        && !timeout_reported) begin
+      timeout_reported = 1'b1;
+      violation($sformatf(
+                "qaccept_no still low in cycle %0d after the rst_ni rise with qreq_ni high, limit %0d",
+                cycles_out_of_reset,
+                ResetAcceptCycle
+                ));
+    end
+    if (!answered && !timeout_reported && !reset_exit_pending) begin
       if (qreq_level && (accepted || denied) && cycles > answer_limit) begin
         timeout_reported = 1'b1;
         violation($sformatf(
@@ -361,6 +396,37 @@ class cz_qchannel_model;
     end
   endfunction
 
+  // The exit from reset takes a fixed number of cycles
+  local function void note_reset_exit();
+    reset_exit_pending = 1'b0;
+    reset_accept_cycle = cycles_out_of_reset;
+    reset_exits++;
+    if (reset_accept_cycle > ResetAcceptCycle && !timeout_reported)
+      violation($sformatf(
+                "qaccept_no rose in cycle %0d after the rst_ni rise, limit %0d",
+                reset_accept_cycle,
+                ResetAcceptCycle
+                ));
+    if (reset_accept_first == 0) reset_accept_first = reset_accept_cycle;
+    else if (reset_accept_cycle != reset_accept_first)
+      violation($sformatf(
+                "qaccept_no rose in cycle %0d after the rst_ni rise, in cycle %0d after the first reset",
+                reset_accept_cycle,
+                reset_accept_first
+                ));
+  endfunction
+
+  // The controller lowers qreq_ni only in Q_RUN and raises it only in Q_STOPPED
+  // or Q_DENIED. Changes while rst_ni is low are free.
+  local function void check_controller(logic level);
+    if (level === 1'b0 && state != QRun)
+      violation($sformatf("qreq_ni fell in %s, allowed only in Q_RUN", state.name()));
+    if (level === 1'b1 && state != QStopped && state != QDenied)
+      violation($sformatf("qreq_ni rose in %s, allowed only in Q_STOPPED or Q_DENIED", state.name()
+                ));
+    if (level !== 1'b0 && level !== 1'b1) violation("qreq_ni unknown out of reset");
+  endfunction
+
   // qactive_o is combinational from the inputs, and in Q_STOPPED it also
   // follows the command FIFO, which holds exactly the words pushed since the request
   local function void check_active(bit active, bit offered);
@@ -380,8 +446,9 @@ class cz_qchannel_model;
                 ));
   endfunction
 
-  // Ports from the drain decision until exit
-  local function void check_ports();
+  // Ports from the drain decision until exit. Tiles and commands may be taken
+  // again in the cycle in which qaccept_no is high.
+  local function void check_ports(bit accepted);
     bit axi_valid;
     axi_valid = axi.ar_valid || axi.aw_valid || axi.w_valid;
     if (fresh_request && axi_valid) axi_since_release = 1'b1;
@@ -389,7 +456,7 @@ class cz_qchannel_model;
             $realtime
         ) > answer_limit)
       tile_after_decision = 1'b1;
-    if (!accepted_q) return;
+    if (!accepted_q || !accepted) return;
     if (tile.tile_ready) violation("tile_ready_o high while quiesced");
     if (packet.packet_ready) violation("pkt_ready_o high while quiesced");
     if (tile.hiz_valid) violation("hiz_valid_o high while quiesced");
@@ -430,6 +497,14 @@ class cz_qchannel_model;
     drive(1'b0);
   endtask
 
+  // Lowers qreq_ni while rst_ni is low, so the block leaves reset in Q_STOPPED.
+  // Needs keep_request_in_reset, or the reset raises it again.
+  task lower_in_reset();
+    while (!reset_active) wait_sample();
+    if (!qreq_level) return;
+    drive(1'b0);
+  endtask
+
   // Waits for the answer; both outputs low means a reset cut the request
   task wait_answer(output bit accepted, output bit denied);
     do wait_sample(); while (state == QRequest && !reset_active);
@@ -444,8 +519,9 @@ class cz_qchannel_model;
     drive(1'b1);
   endtask
 
+  // Also waits out a reset and the exit from it
   task wait_run();
-    while (state != QRun && !reset_active) wait_sample();
+    while (state != QRun || reset_active) wait_sample();
   endtask
 
   task run_accept_check();
@@ -509,5 +585,8 @@ class cz_qchannel_model;
     $display(
         "Q-channel: %0d requests, %0d accepted, %0d denied, %0d cut by reset, %0d pending at reset release, %0d violations",
         requests, accepts, denies, requests_cut_by_reset, fresh_requests, violations);
+    $display(
+        "Q-channel: %0d resets left with qreq_ni high, qaccept_no high in cycle %0d after the first",
+        reset_exits, reset_accept_first);
   endfunction
 endclass

@@ -245,3 +245,31 @@ function automatic void qchannel_finish(cz_env env);
   env.check(env.qchannel.violations == 0, $sformatf(
             "%0d Q-channel rule violations", env.qchannel.violations));
 endfunction
+
+// After a reset with qreq_ni high: qaccept_no and qdeny_o low in every reset
+// cycle, then qaccept_no high by the model's bound and the channel in Q_RUN
+task automatic qchannel_check_reset_exit(cz_env env, string what);
+  int unsigned waited;
+  waited = 0;
+  while ((env.qchannel.reset_active || env.qchannel.state != cz_qchannel_model::QRun) &&
+         waited < cz_qchannel_model::ResetAcceptCycle + 8) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  env.check(env.qchannel.reset_outputs_high == 0, $sformatf(
+            "%s: qaccept_no or qdeny_o high in %0d cycles of the reset",
+            what,
+            env.qchannel.reset_outputs_high
+            ));
+  env.check(
+      env.qchannel.reset_accept_cycle != 0 &&
+            env.qchannel.reset_accept_cycle <= cz_qchannel_model::ResetAcceptCycle,
+      $sformatf(
+      "%s: qaccept_no high in cycle %0d after the rst_ni rise, expected 1 to %0d",
+      what,
+      env.qchannel.reset_accept_cycle,
+      cz_qchannel_model::ResetAcceptCycle
+      ));
+  env.check(env.qchannel.state == cz_qchannel_model::QRun, $sformatf(
+            "%s: channel in %s after the reset, expected Q_RUN", what, env.qchannel.state.name()));
+endtask

@@ -6,7 +6,7 @@ task automatic qchannel_hold_reset(cz_env env, cz_model_flow flow, bit low_at_re
   if (!at_clock_edge()) @(env.ctrl.cb);
   env.ctrl.cb.rst_n <= 1'b0;
   env.wait_cycles(3);
-  if (low_at_release && env.qchannel.state == cz_qchannel_model::QRun) env.qchannel.lower();
+  if (low_at_release) env.qchannel.lower_in_reset();
   env.wait_cycles(12);
   env.flush();
   flow.model.reset();
@@ -33,16 +33,35 @@ task automatic qchannel_reset_frame(cz_env env, cz_model_flow flow, ref int unsi
   flow.wait_model();
 endtask
 
+// qreq_ni low at the release: the block stays in Q_STOPPED, with both
+// outputs low and no AXI transaction, until qreq_ni rises
 task automatic qchannel_expect_fresh_accept(cz_env env, string what);
   bit accepted;
   bit denied;
   bit [31:0] status;
+  longint unsigned accepts_before;
+  longint unsigned bytes_before;
+  accepts_before = env.qchannel.accepts;
+  bytes_before   = env.mem.read_bytes_total + env.mem.write_bytes_total;
   env.qchannel.wait_answer(accepted, denied);
-  env.check(accepted, $sformatf(
-            "%s: request pending at reset release %s", what, denied ? "denied" : "not answered"));
+  env.check(accepted && env.qchannel.accepts == accepts_before, $sformatf(
+            "%s: not in Q_STOPPED from the reset (state %s, %0d accepts since)",
+            what,
+            env.qchannel.state.name(),
+            env.qchannel.accepts - accepts_before
+            ));
+  env.check(env.qchannel.reset_outputs_high == 0, $sformatf(
+            "%s: qaccept_no or qdeny_o high in %0d cycles of the reset",
+            what,
+            env.qchannel.reset_outputs_high
+            ));
   env.read_reg(RegStatus, status);
   env.check(status[3], $sformatf("%s: quiesced after reset, STATUS 0x%08h", what, status));
   env.wait_cycles($urandom_range(1, 30));
+  env.check(
+      env.qchannel.quiesced() && env.mem.read_bytes_total + env.mem.write_bytes_total ==
+                bytes_before && env.mem.quiet(),
+      $sformatf("%s: left Q_STOPPED or moved AXI data before qreq_ni rose", what));
   env.qchannel.raise();
   env.qchannel.wait_run();
 endtask
@@ -108,8 +127,7 @@ task automatic test_qchannel_reset(cz_env env);
   flow.model.reset();
   env.cfg.axi_min_latency = 2;
   env.cfg.axi_max_latency = 60;
-  env.qchannel.wait_run();
-  env.check(env.qchannel.state == cz_qchannel_model::QRun, "channel not in Q_RUN after reset");
+  qchannel_check_reset_exit(env, "reset of a drain");
   env.qchannel.accept_check = image;
   qchannel_reset_frame(env, flow, draw_id);
   qchannel_expect(env, 1, "after the reset of a drain");

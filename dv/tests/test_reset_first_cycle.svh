@@ -29,6 +29,8 @@ class cz_port_window;
   longint unsigned since_release;  // cycle 1 is the first one with rst_ni high
   longint unsigned first_offer[NUM_PORTS];  // 0 until seen
   longint unsigned first_transfer[NUM_PORTS];
+  longint unsigned accept_cycle;  // first cycle with qaccept_no high, 0 until seen
+  int unsigned reset_channel_high;  // reset cycles with qaccept_no or qdeny_o high
   int unsigned open_errors;
 
   function new(cz_env env);
@@ -46,6 +48,7 @@ class cz_port_window;
       first_offer[i] = 0;
       first_transfer[i] = 0;
     end
+    accept_cycle = 0;
   endfunction
 
   local function void note(port_e port, bit offered, bit taken);
@@ -60,10 +63,13 @@ class cz_port_window;
       forever begin
         @(negedge ctrl.clk);
         if (!ctrl.rst_n) begin
+          if (since_release != 0) reset_channel_high = 0;
           since_release = 0;
+          if (ctrl.qaccept_n !== 1'b0 || ctrl.qdeny !== 1'b0) reset_channel_high++;
           continue;
         end
         since_release++;
+        if (ctrl.qaccept_n === 1'b1 && accept_cycle == 0) accept_cycle = since_release;
         if (since_release <= ClosedCycles) check_closed();
         note(PORT_APB, apb.psel, apb.penable && apb.pready);
         note(PORT_TILE, tile.tile_valid, tile.tile_ready);
@@ -194,6 +200,31 @@ task automatic first_cycle_round(cz_env env, cz_model_flow flow, cz_port_window 
             window.first_transfer[cz_port_window::PORT_APB],
             cz_port_window::ClosedCycles + 1
             ));
+
+  // Q-channel as the AMBA Low Power Interface resets it: both outputs low in
+  // reset, Q_EXIT with qreq_ni high, and Q_RUN by the bound. No tile and no
+  // AXI address is taken before qaccept_no is high.
+  env.check(
+      window.reset_channel_high == 0, $sformatf(
+      "%s: qaccept_no or qdeny_o high in %0d cycles of the reset", what, window.reset_channel_high
+      ));
+  env.check(window.accept_cycle != 0 && window.accept_cycle <= cz_qchannel_model::ResetAcceptCycle,
+            $sformatf(
+            "%s: qaccept_no high first in cycle %0d after the rst_ni rise, expected by cycle %0d",
+            what,
+            window.accept_cycle,
+            cz_qchannel_model::ResetAcceptCycle
+            ));
+  foreach (window.first_transfer[port])
+    if (port == cz_port_window::PORT_TILE || port == cz_port_window::PORT_AR ||
+      port == cz_port_window::PORT_AW)
+      env.check(window.first_transfer[port] >= window.accept_cycle, $sformatf(
+                "%s: port %s took a transfer in cycle %0d, before qaccept_no rose in cycle %0d",
+                what,
+                cz_port_window::port_e'(port),
+                window.first_transfer[port],
+                window.accept_cycle
+                ));
 
   // A tile may be offered once its DRAW_BEGIN has been pushed. The driver
   // puts a beat out on the next edge or, when it ran first in that time

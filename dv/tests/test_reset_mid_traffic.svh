@@ -27,6 +27,7 @@ task automatic test_reset_mid_traffic(cz_env env);
   env.read_reg(RegId, id_value);
   env.check(id_value == IdValue, $sformatf("ID after reset reads %08h", id_value));
   env.expect_reg(RegStatus, 32'h0000_0002, '1, "STATUS after reset");
+  qchannel_check_reset_exit(env, "reset_mid_traffic");
   flow.model.reset();
   flow.model.name = "reset_mid_traffic after reset";
 

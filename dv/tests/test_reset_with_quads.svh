@@ -61,6 +61,7 @@ task automatic test_reset_with_quads(cz_env env);
               "reset_with_quads: first APB read after reset was late");
     env.expect_reg(RegStatus, 32'h0000_0002, '1, "reset_with_quads: STATUS after reset");
     env.check(env.mem.quiet(), "reset_with_quads: AXI memory holds bursts after reset");
+    qchannel_check_reset_exit(env, "reset_with_quads");
     flow.model.reset();
     flow.model.name = $sformatf("reset_with_quads after reset %0d", round);
     env.cfg.result_ready_pct = 70;

@@ -47,6 +47,7 @@ task automatic reset_and_check(cz_env env, cz_model_flow flow, string what);
   env.expect_reg(RegAxiErrCount, 0, '1, {what, ": AXI_ERR_COUNT after reset"});
   env.expect_reg(RegQueryDone, 0, '1, {what, ": QUERY_DONE after reset"});
   env.check(env.mem.quiet(), {what, ": AXI memory holds bursts after reset"});
+  qchannel_check_reset_exit(env, what);
   flow.model.reset();
   flow.model.name = {"resets after ", what};
 endtask

@@ -10,6 +10,7 @@
 `include "test_qchannel_deny.svh"
 `include "test_qchannel_during_ops.svh"
 `include "test_qchannel_reset.svh"
+`include "test_qchannel_reset_stopped.svh"
 `include "test_qchannel_exit_traffic.svh"
 `include "test_qchannel_random.svh"
 `include "test_qchannel_tile_ahead.svh"
