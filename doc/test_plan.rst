@@ -373,6 +373,16 @@ Top-level testbench notes, section "Tests".
        request
      - Design review row 9, late Z throughput with a return buffer written
        once and read once
+   * - ``late_rate_zero_latency_write``
+     - 512 x 256 D24 at 1x, 2x and 4x in turn. 100 tiles (48 at 4x) are drawn
+       by one early LESS draw and written back by FLUSH, so they stay
+       resident and clean. Then a late Z ALWAYS draw with depth writes sends
+       2,000 tile beats over those tiles in turn with every sample covered,
+       every ready high and a shader that returns each quad unchanged in the
+       cycle after its request. Pass masks and the image after DECOMPRESS are
+       checked in each mode
+     - Design review row 9 with depth writes, one late quad per clock in every
+       MSAA mode
    * - ``shader_req_fields``
      - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
        three layers) and 64 x 64 (4x D24), corner, edge and random tiles with
@@ -796,8 +806,8 @@ Metrics
 -------
 
 Throughput tests print lines of the form ``METRIC name value``. A figure below
-its target does not fail the test, but every functional check in the same test
-still applies.
+its target does not fail the test unless the table says so, and every
+functional check in the same test still applies.
 
 .. list-table::
    :header-rows: 1
@@ -837,6 +847,10 @@ still applies.
    * - ``late_quads_per_clock_zero_latency``
      - ``late_rate_zero_latency``
      - 1.0
+   * - ``late_quads_per_clock_write_1x``, ``_2x``, ``_4x``
+     - ``late_rate_zero_latency_write``. A figure below the target fails the
+       test
+     - 1.0
 
 The late Z rate is counted from the 256th result to the last shader request,
 so the shader's own latency at the start and end of the stream stays out of
@@ -845,6 +859,11 @@ to the last result (``late_quads_per_clock_end_to_end``), the shader's return
 rate in the same window (``late_returns_per_clock_steady``), because results
 cannot leave faster than the shader returns, and the request and return rates
 over their own first and last transfers.
+
+``late_rate_zero_latency_write`` takes the cycle of every quad result
+handshake at the result port and counts from the 200th quad result to the one
+200 before the last. It checks the figure as printed, to three decimals,
+against the target.
 
 Cover points
 ------------
