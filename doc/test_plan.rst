@@ -588,6 +588,16 @@ Top-level testbench notes, section "Tests".
        and the image after DECOMPRESS are checked
      - Consecutive HiZ commits on one tile while its metadata line is filled
        (protocol model case C9)
+   * - ``status_idle_quiesced``
+     - 64 x 32 (1x D24) set, cleared and flushed, then a request on the idle
+       block. STATUS must read 0x0000001A once quiesced, 0x00000018 30 cycles
+       after three NOPs are pushed (CMD_SPACE 61) and again after a state and a
+       DRAW_BEGIN are pushed, and 0x00000019 once a tile of that draw is
+       offered at the tile port. After exit the held commands and the tile
+       must complete, STATUS must return to 0x00000012 and CMD_SPACE to 64,
+       and the image is checked after DECOMPRESS
+     - Idle rule of Power and quiescence: commands held while quiesced do
+       not make the block busy, an offered input valid does
    * - ``qchannel_drain_write_error``
      - Six rounds of three random draws on 64 x 48 (2x D24, two layers), then a
        quiescence request with the next depth, stencil or metadata write armed
@@ -1386,6 +1396,15 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
    * - ``hiz_same_tile_stream``
      - 1
      - Pass
+   * - ``qchannel_reset_stopped``
+     - 1
+     - Fails on the current RTL, see below
+   * - ``late_rate_zero_latency_write``
+     - 1
+     - Fails on the current RTL, see below
+   * - ``status_idle_quiesced``
+     - 1
+     - Fails on the current RTL, see below
 
 At commit 7fbe809 ``tile_history_window`` (seeds 1 and 2) passed with
 ``scripts/regress.py``. On the same build ``tile_random_ops`` (seeds 1, 2 and
@@ -1447,6 +1466,50 @@ and again on a coverage build, whose cover property counts appear under
 ``decompress_interleaved``, ``axi_errors``, ``queries``, ``cmd_errors``,
 ``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
 No other entry was run at those commits, and the model self-test was not run.
+
+The power controller model checks the Q-channel reset rules of the AMBA Low
+Power Interface: ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
+Q_STOPPED after a reset with ``qreq_ni`` low, and ``qaccept_no`` high by the
+eighth cycle after the rise of ``rst_ni`` with ``qreq_ni`` high (Top-level
+testbench, section "Power controller model"). The current RTL drives
+``qaccept_no`` high in reset, so every top-level test fails in its first reset
+on it, and ``scripts/regress.py``, which runs without an error limit, stops
+each run at that first error.
+
+At the commit that added ``qchannel_reset_stopped``,
+``late_rate_zero_latency_write`` and ``status_idle_quiesced``, 31 runs were
+made on one build without coverage, with the arguments of
+``scripts/regress.py`` and ``+verilator+error+limit+1000``, so that each log
+holds every failing check. They were the three new tests, every Q-channel test
+and seed of the list, ``resets``, ``reset_first_cycle``,
+``reset_mid_traffic``, ``reset_with_quads``, ``decompress_reset``,
+``writeback_reset``, ``regs``, ``pwr_drain`` (seeds 1 and 2),
+``clock_enable_idle``, ``smoke`` and ``late_rate_zero_latency``. Every run
+failed, and every error was one of the following.
+
+- ``qaccept_no`` is high in reset (every run).
+- With ``qreq_ni`` low at the release, ``qaccept_no`` rises and the block
+  drains and accepts, where it must stay in Q_STOPPED (``qchannel_reset`` and
+  ``qchannel_reset_stopped``, which reads STATUS 0x0000000B there instead of
+  0x0000000A).
+- ``late_rate_zero_latency_write`` measures 0.889 late quads per clock at 1x
+  against the target of 1, and 1.000 at 2x and 4x.
+- ``status_idle_quiesced`` reads STATUS 0x00000019, busy, with commands held
+  while quiesced, where 0x00000018 is expected.
+
+A copy of that testbench that was not committed held ``qaccept_no`` low as
+the testbench sees it in reset and until the eighth cycle after the rise of
+``rst_ni``. On it ``smoke`` passed with ``scripts/regress.py``, and
+``resets``, ``reset_first_cycle``, ``reset_mid_traffic``,
+``reset_with_quads``, ``decompress_reset``, ``writeback_reset``, ``regs``,
+``qchannel_random`` (seeds 1 and 13), ``qchannel_exit_traffic``,
+``qchannel_deny``, ``qchannel_accept_late``, ``pwr_drain``,
+``clock_enable_idle`` and ``random_late_mix`` (seed 1) passed with the error
+limit, while ``late_rate_zero_latency_write`` and ``status_idle_quiesced``
+failed on their own checks alone. Tests that reset with ``qreq_ni`` low were
+not run on it, because the copy does not hold the block in Q_STOPPED. With
+``qaccept_no`` held low until the ninth cycle, ``reset_first_cycle`` failed
+on the bound.
 
 Protocol model counterexamples
 ------------------------------

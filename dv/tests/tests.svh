@@ -74,3 +74,4 @@
 `include "test_surface_switch_inflight.svh"
 `include "test_qchannel_drain_write_error.svh"
 `include "test_hiz_same_tile_stream.svh"
+`include "test_status_idle_quiesced.svh"
