@@ -239,9 +239,25 @@ Top-level testbench notes, section "Tests".
      - Reset while quiesced and while denied with ``qreq_ni`` kept low, reset
        with ``qreq_ni`` lowered during the reset, and reset during a drain with
        300 to 400 cycles of memory latency. An APB read starts on the edge
-       where ``rst_ni`` rises. A request pending at the release must be
-       accepted without AXI traffic, and a checked frame follows each reset
+       where ``rst_ni`` rises. ``qaccept_no`` and ``qdeny_o`` must be low in
+       every reset cycle. With ``qreq_ni`` low at the release the block must
+       stay in Q_STOPPED without AXI traffic until ``qreq_ni`` rises, and after
+       the reset of the drain ``qaccept_no`` must be high by the eighth cycle
+       after the rise of ``rst_ni``. A checked frame follows each reset
      - Reset in every Q-channel state, access in the first cycle after reset
+   * - ``qchannel_reset_stopped``
+     - Four rounds on 56 x 40 (2x D32F) of a checked frame, a request accepted
+       with memory checked, and a reset with ``qreq_ni`` low throughout. In
+       round 2 a second reset follows in Q_STOPPED, and in rounds 1 and 3 a NOP
+       is held in the FIFO at the reset. After the reset CMD_SPACE must read 64
+       and STATUS 0x0000000A. A surface, a clear, a draw with its tiles and a
+       FLUSH are then pushed and offered for 40 to 300 cycles, in which the
+       block must stay in Q_STOPPED with ``qactive_o`` high, no AXI data may
+       move, no tile may be answered and FENCE must read 0. Once ``qreq_ni``
+       rises the block must exit within four cycles and finish the held work,
+       and the image is checked after DECOMPRESS. A request after the last
+       round must be accepted
+     - Reset in Q_STOPPED with ``qreq_ni`` held low, work held until exit
    * - ``qchannel_exit_traffic``
      - Six rounds of an accept followed by FLUSH, state, a draw and its tiles
        pushed while quiesced. FENCE must not move, no tile may be answered and
@@ -301,7 +317,9 @@ Top-level testbench notes, section "Tests".
        that writes back dirty stencil, during DECOMPRESS, during FLUSH and with
        the command FIFO full. Each reset is followed by an APB read on the
        edge where ``rst_ni`` rises, every register at its reset value, an idle
-       AXI memory, and a checked frame
+       AXI memory, ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
+       ``qaccept_no`` high by the eighth cycle after the rise of ``rst_ni``,
+       and a checked frame
      - Reset in every kind of work
    * - ``late_discard_then_early``
      - Four rounds of a late Z draw over 32 tiles with 35 % of quads and 30 %
@@ -363,6 +381,16 @@ Top-level testbench notes, section "Tests".
        request
      - Design review row 9, late Z throughput with a return buffer written
        once and read once
+   * - ``late_rate_zero_latency_write``
+     - 512 x 256 D24 at 1x, 2x and 4x in turn. 100 tiles (48 at 4x) are drawn
+       by one early LESS draw and written back by FLUSH, so they stay
+       resident and clean. Then a late Z ALWAYS draw with depth writes sends
+       2,000 tile beats over those tiles in turn with every sample covered,
+       every ready high and a shader that returns each quad unchanged in the
+       cycle after its request. Pass masks and the image after DECOMPRESS are
+       checked in each mode
+     - Design review row 9 with depth writes, one late quad per clock in every
+       MSAA mode
    * - ``shader_req_fields``
      - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
        three layers) and 64 x 64 (4x D24), corner, edge and random tiles with
@@ -524,8 +552,11 @@ Top-level testbench notes, section "Tests".
        memory and shader answering in the cycle after each request. A monitor
        checks that every ready and valid output, ``apb_pready_o``, ``irq_o``
        and ``qactive_o`` stay low for three cycles after the rise, that the
-       first access completes in the fourth, and that every port moves data,
-       and the model checks the results and the image after DECOMPRESS
+       first access completes in the fourth, and that every port moves data.
+       It also checks that ``qaccept_no`` and ``qdeny_o`` are low in every
+       reset cycle, that ``qaccept_no`` is high by the eighth cycle after the
+       rise, and that no tile and no AXI address is taken before it is high.
+       The model checks the results and the image after DECOMPRESS
      - First transfer on every port after reset, at the earliest cycle the
        specification allows
    * - ``decompress_read_error``
@@ -565,6 +596,16 @@ Top-level testbench notes, section "Tests".
        and the image after DECOMPRESS are checked
      - Consecutive HiZ commits on one tile while its metadata line is filled
        (protocol model case C9)
+   * - ``status_idle_quiesced``
+     - 64 x 32 (1x D24) set, cleared and flushed, then a request on the idle
+       block. STATUS must read 0x0000001A once quiesced, 0x00000018 30 cycles
+       after three NOPs are pushed (CMD_SPACE 61) and again after a state and a
+       DRAW_BEGIN are pushed, and 0x00000019 once a tile of that draw is
+       offered at the tile port. After exit the held commands and the tile
+       must complete, STATUS must return to 0x00000012 and CMD_SPACE to 64,
+       and the image is checked after DECOMPRESS
+     - Idle rule of Power and quiescence: commands held while quiesced do
+       not make the block busy, an offered input valid does
    * - ``qchannel_drain_write_error``
      - Six rounds of three random draws on 64 x 48 (2x D24, two layers), then a
        quiescence request with the next depth, stencil or metadata write armed
@@ -755,7 +796,7 @@ or from the test's own checks.
    * - Reset against traffic on every port and in every Q-channel state
      - Reset
      - ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
-       ``reset_first_cycle``, ``qchannel_reset``
+       ``reset_first_cycle``, ``qchannel_reset``, ``qchannel_reset_stopped``
      - ``reset_with_traffic_all_ports``, ``q_reset_*``
    * - Write of 1 to an IRQ_STATUS bit in the clock in which its source sets
        it. The set wins
@@ -821,8 +862,8 @@ Metrics
 -------
 
 Throughput tests print lines of the form ``METRIC name value``. A figure below
-its target does not fail the test, but every functional check in the same test
-still applies.
+its target does not fail the test unless the table says so, and every
+functional check in the same test still applies.
 
 .. list-table::
    :header-rows: 1
@@ -862,6 +903,10 @@ still applies.
    * - ``late_quads_per_clock_zero_latency``
      - ``late_rate_zero_latency``
      - 1.0
+   * - ``late_quads_per_clock_write_1x``, ``_2x``, ``_4x``
+     - ``late_rate_zero_latency_write``. A figure below the target fails the
+       test
+     - 1.0
 
 The late Z rate is counted from the 256th result to the last shader request,
 so the shader's own latency at the start and end of the stream stays out of
@@ -870,6 +915,11 @@ to the last result (``late_quads_per_clock_end_to_end``), the shader's return
 rate in the same window (``late_returns_per_clock_steady``), because results
 cannot leave faster than the shader returns, and the request and return rates
 over their own first and last transfers.
+
+``late_rate_zero_latency_write`` takes the cycle of every quad result
+handshake at the result port and counts from the 200th quad result to the one
+200 before the last. It checks the figure as printed, to three decimals,
+against the target.
 
 Cover points
 ------------
@@ -1398,13 +1448,22 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
      - Pass
    * - ``meta_partial_line_strobe``
      - 1
-     - Fail
+     - Pass
    * - ``fill_chunk_reads``
      - 1
      - Fail
    * - ``walk_chunk_reads``
      - 1
      - Fail
+   * - ``qchannel_reset_stopped``
+     - 1
+     - Pass
+   * - ``late_rate_zero_latency_write``
+     - 1
+     - Pass
+   * - ``status_idle_quiesced``
+     - 1
+     - Pass
 
 At commit 7fbe809 ``tile_history_window`` (seeds 1 and 2) passed with
 ``scripts/regress.py``. On the same build ``tile_random_ops`` (seeds 1, 2 and
@@ -1467,43 +1526,16 @@ and again on a coverage build, whose cover property counts appear under
 ``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
 No other entry was run at those commits, and the model self-test was not run.
 
-The write strobe check, the read window of the AXI memory and the tests
-``meta_partial_line_strobe``, ``fill_chunk_reads`` and ``walk_chunk_reads``
-came together and were run with ``scripts/regress.py`` (seed 1, build without
-coverage). The three tests fail on the current RTL, each for a reason the
-interface specification rules out, while the pass masks, compressed images
-and images they check all match the model.
-
-- ``meta_partial_line_strobe``: the META stream writes the last metadata line
-  of every size as two beats with every strobe set, so the bytes past the
-  metadata are overwritten. The query result behind the metadata reads
-  ``01a5a5a5a5a5a5a5`` after FLUSH instead of 64, and the byte of the
-  stencil-cleared bit in each unused entry of the line is set.
-- ``fill_chunk_reads``: a fill reads each chunk row of a tile as one burst
-  from the first to the last block that needs the row. With block 2 CLEARED
-  it reads chunk 0 of block 2 (four chunks a tile where the states hold
-  three), with blocks 0 and 2 RAW it reads chunks 1 to 3 of block 1 (13 where
-  the states hold 10), and with every state it reads 8 and 10 chunks in two
-  of the four tiles where the states hold 7.
-- ``walk_chunk_reads``: RESUMMARIZE reads in the same way. DECOMPRESS reads
-  chunk row 0 from the first to the last block it decodes, which takes in
-  chunk 0 of a CLEARED block lying between them.
-
-``smoke``, ``queries``, ``compress_formats`` and ``fill_error`` passed on the
-same build.
-
-With the strobe check on in every test, every top-level entry of
-``dv/regress.list`` was run once on the same RTL. 74 passed and 21 failed:
-the three tests above and 18 that pass with the check off on the same RTL
-(``compare_funcs``, ``compare_funcs_stencil``, ``stencil_ops``,
-``bounds_clamp`` seeds 1 and 12, ``random_draws`` seeds 2 and 3,
-``unusable_range``, ``qchannel_accept_dirty``, ``qchannel_reset``,
-``qchannel_random`` seeds 1, 2, 3, 5, 6 and 13, ``depth_export`` and
-``surface_switch_inflight``). Each of the 18 was run again to its end with
-the first ten stray beats of each stream reported, and every one reported is
-a META write past the end of a metadata surface in its last line, the fault
-that ``meta_partial_line_strobe`` shows. The 18 have not been run on RTL with
-that fault mended.
+The write strobe check, the read window of the AXI memory and the Q-channel
+reset rules of the power controller model are on in every top-level test.
+``fill_chunk_reads`` and ``walk_chunk_reads`` fail on the current RTL and are
+listed in ``dv/known_failures.list``. A fill and RESUMMARIZE read each chunk
+row of a tile as one burst from the first to the last block that needs the
+row, and DECOMPRESS reads chunk row 0 from the first to the last block it
+decodes, so chunks of a CLEARED block, or of a block whose state holds fewer
+chunks, lying between them are read. With block 2 CLEARED a fill reads four
+chunks a tile where the states hold three, and with blocks 0 and 2 RAW it
+reads 13 where they hold 10.
 
 Protocol model counterexamples
 ------------------------------
