@@ -115,7 +115,9 @@ an adder.
 
 The tile worker takes one tile at a time. It reads the chunks of the blocks
 it is given with the burst plan of the tile cache fills (leading full rows as
-one run, then one span per row), stages them in a buffer of one tile, and
+one run, then one burst per run of adjacent blocks in each further row), so
+it reads no chunk of a block it is not given, such as a CLEARED block or a
+RAW block in a DECOMPRESS. It stages the chunks in a buffer of one tile, and
 sends the blocks to the decoder port of the tile cache in block order, RAW
 blocks as orders. A decoded block that must become RAW is converted to stored words and written
 as four two-beat chunk commands. The minimum and maximum orders of the

@@ -254,15 +254,41 @@ history. Three pointers walk the queue independently:
   of a tile are contiguous, the leading rows that hold every block of the
   tile are read as one run in bursts of up to 16 beats. An all-QUARTER tile is
   one burst of ``m x 64`` bytes and an all-RAW tile moves as before. Every
-  further row gets one burst spanning its lowest to highest block. A stencil
-  plane is one burst of 2m beats.
+  further row is read in one burst per run of adjacent blocks that the job
+  reads and whose state holds the row. A fill therefore never reads a chunk
+  outside its block's state, nor any chunk of a CLEARED or ``no_fill``
+  block. A stencil plane is one burst of 2m beats.
 - The data pointer takes read beats in request order. Two beats form a chunk,
-  which is written into a depth staging buffer of one tile. Beats of blocks
-  that the row does not hold (inside a span) are dropped. Stencil beats are
-  collected for the whole tile and written as one word per bank.
+  which is written into a depth staging buffer of one tile. Within a row the
+  pointer steps from each block to the next block that holds the row
+  (``block_after``), so every depth beat belongs to a chunk that is staged.
+  Stencil beats are collected for the whole tile and written as one word per
+  bank.
 - The clear pointer writes every CLEARED block and a cleared stencil plane of
   a job in one bank operation per bank, with the slices of all cleared blocks
   enabled at once.
+
+Four blocks form at most two runs in a row, so a 4x tile takes at most eight
+depth bursts (four rows of two runs) and the stencil burst. Two examples at
+4x:
+
+- Blocks 0, 1 and 3 QUARTER and block 2 CLEARED: row 0 is read as a burst of
+  four beats at tile offset 0 and one of two beats at offset 192, three chunks
+  in all.
+- Blocks 0 and 2 RAW and blocks 1 and 3 QUARTER: row 0 is one burst of eight
+  beats, and rows 1 to 3 each take two bursts of two beats, ten chunks in
+  all.
+
+The request pointer keeps a read position (``read_pos_t``): the chunk row and
+whether the burst is the row's second run. A position inside the full rows
+names the first row of a burst of up to 16 beats. Otherwise the burst is the
+row's lowest run of adjacent blocks, or the rest of the row, which four
+blocks leave as at most one more run. The request and the next position are
+computed in the clock the burst is issued, from the job's states and the
+position alone, so a burst can be issued every clock. Depth reads end at the
+first row that no read block holds, and the stencil burst follows. The clear
+engine's tile worker walks its reads with the same functions
+(``read_burst``, ``read_next``, ``read_done``).
 
 There are two staging buffers, so one tile is decoded while the next
 arrives. A full buffer sends its blocks to ``cz_ddpcm_dec`` one per clock,
@@ -404,10 +430,14 @@ Write requests and beats follow in job order once a job's encoding is done.
 Only the chunks of the new state of each dirty block are written. The
 leading rows that hold every block of the tile move as whole bursts,
 otherwise each row gets a burst spanning its blocks with zero strobes on the
-blocks it does not hold. The metadata update (MUPD_EVICT) carries the new
-states of the written blocks and, for every victim and every FLUSH
-write-back, ``bounds_valid`` = 1 with the minimum and maximum over the tile's
-``m`` blocks converted to 24-bit bounds (``hiz_of``, rounded down for D32F).
+blocks it does not hold. Unlike the fill reads, such a row is not split into
+runs. A beat without strobes writes no byte, and the interface specification
+allows these beats on tile write-backs.
+
+The metadata update (MUPD_EVICT) carries the new states of the written
+blocks and, for every victim and every FLUSH write-back, ``bounds_valid`` = 1
+with the minimum and maximum over the tile's ``m`` blocks converted to 24-bit
+bounds (``hiz_of``, rounded down for D32F).
 An INVALIDATE of the depth plane writes back the stencil with
 ``bounds_valid`` = 0, because a depth clear follows. The update is sent after
 the last write response of the job, so a later fill of the same tile can
@@ -565,8 +595,8 @@ in flight. At 135 cycles of read and write latency the windows are:
      - 64, pinned from reservation to the last packet
      - about 0.3
    * - AXI reads
-     - 64 bursts, one to four per tile
-     - above 0.4
+     - 64 bursts, one to nine per tile
+     - above 0.4 at one burst per tile
    * - write-back table
      - 32 jobs, held until the update is accepted
      - about 0.2 when every victim is dirty

@@ -62,20 +62,20 @@ module cz_clear_tile
   /* verilator lint_off UNUSEDSIGNAL */
   tile_work_t job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] bursts;
   logic [2:0] rows;
 
-  assign bursts = depth_bursts(msaa, job_q.blocks, job_q.states);
   assign rows = live_rows(msaa, job_q.blocks, job_q.states);
   assign job_ready_o = (state_q == TW_IDLE);
 
   // ===========================================================================
   // READ REQUESTS
   // ===========================================================================
-  logic [2:0] burst_q;
+  read_pos_t pos_q;
+  logic reads_done;
 
-  assign mem_rd_req_valid_o = (state_q == TW_READ) && (burst_q != bursts);
-  assign mem_rd_req_o = depth_burst(job_q.tile_addr, msaa, job_q.blocks, job_q.states, burst_q);
+  assign reads_done = read_done(msaa, job_q.blocks, job_q.states, pos_q.row);
+  assign mem_rd_req_valid_o = (state_q == TW_READ) && !reads_done;
+  assign mem_rd_req_o = read_burst(job_q.tile_addr, msaa, job_q.blocks, job_q.states, pos_q);
 
   // ===========================================================================
   // READ DATA
@@ -87,12 +87,14 @@ module cz_clear_tile
   logic fail_q;
   block_mask_t cur_row;
   block_mask_t next_row;
+  logic [1:0] row_next;
   logic row_end;
   logic depth_end;
   logic beat_take;
 
   assign cur_row = row_blocks(msaa, job_q.blocks, job_q.states, it_k_q);
   assign next_row = row_blocks(msaa, job_q.blocks, job_q.states, it_k_q + 2'd1);
+  assign row_next = block_after(cur_row, it_s_q);
   assign row_end = (it_s_q == high_block(cur_row)) && it_h_q;
   assign depth_end = row_end && ({1'b0, it_k_q} + 3'd1 == rows);
   assign mem_rd_ready_o = (state_q == TW_READ);
@@ -107,7 +109,7 @@ module cz_clear_tile
   for (genvar block = 0; block < MaxBlocks; block++) begin : g_block
     for (genvar row = 0; row < 4; row++) begin : g_row
       always_ff @(posedge clk_i) begin
-        if (beat_take && it_h_q && cur_row[it_s_q] && (it_s_q == 2'(block)) && (it_k_q == 2'(row)))
+        if (beat_take && it_h_q && (it_s_q == 2'(block)) && (it_k_q == 2'(row)))
           stage_q[block][row] <= {mem_rd_i.data, hold_q};
       end
     end
@@ -210,7 +212,7 @@ module cz_clear_tile
     if (!rst_ni) begin
       state_q <= TW_IDLE;
       job_q <= '0;
-      burst_q <= '0;
+      pos_q <= '0;
       it_k_q <= '0;
       it_s_q <= '0;
       it_h_q <= 1'b0;
@@ -221,7 +223,8 @@ module cz_clear_tile
       raw_k_q <= '0;
       done_q <= 1'b0;
     end else begin
-      if (mem_rd_req_valid_o && mem_rd_req_ready_i) burst_q <= burst_q + 3'd1;
+      if (mem_rd_req_valid_o && mem_rd_req_ready_i)
+        pos_q <= read_next(msaa, job_q.blocks, job_q.states, pos_q);
       if (beat_take) begin
         fail_q <= fail_q || mem_rd_i.err;
         it_h_q <= !it_h_q;
@@ -230,7 +233,7 @@ module cz_clear_tile
             it_k_q <= it_k_q + 2'd1;
             it_s_q <= low_block(next_row);
           end else begin
-            it_s_q <= it_s_q + 2'd1;
+            it_s_q <= row_next;
           end
         end
       end
@@ -248,7 +251,7 @@ module cz_clear_tile
         TW_IDLE: begin
           if (job_valid_i) begin
             job_q   <= job_i;
-            burst_q <= '0;
+            pos_q   <= '0;
             it_k_q  <= '0;
             it_s_q  <= low_block(job_i.blocks);
             it_h_q  <= 1'b0;
@@ -284,7 +287,8 @@ module cz_clear_tile
   `CZ_ASSERT_HANDSHAKE(tw_rd_req, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o)
   `CZ_ASSERT_HANDSHAKE(tw_wr, wr_valid_o, wr_ready_i, wr_o)
   `CZ_ASSERT(tw_job_reads, job_valid_i && job_ready_o |-> job_i.blocks != '0)
-  `CZ_ASSERT(tw_beats_in_read, mem_rd_valid_i && mem_rd_ready_o |-> burst_q != '0)
+  `CZ_ASSERT(tw_beats_in_read, mem_rd_valid_i && mem_rd_ready_o |-> pos_q != '0)
+  `CZ_ASSERT(tw_beat_in_row, beat_take |-> cur_row[it_s_q])
   `CZ_ASSERT_HANDSHAKE(tw_dec_req, dec_req_valid_o, dec_req_ready_i, {
                        dec_req_state_o, dec_req_tag_o, dec_req_data_o})
   `CZ_ASSERT_KNOWN(tw_dec_res_ready_known, dec_res_ready_o)
@@ -296,5 +300,6 @@ module cz_clear_tile
   `CZ_ASSERT(tw_dec_all_back, state_q == TW_FINISH |-> back_q == job_q.blocks)
   `CZ_COVER(tw_raw_write, wr_valid_o && wr_ready_i)
   `CZ_COVER(tw_failed_read, result_valid_o && fail_q)
+  `CZ_COVER(tw_row_gap, beat_take && it_h_q && !row_end && row_next != it_s_q + 2'd1)
 
 endmodule

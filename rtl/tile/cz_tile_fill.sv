@@ -118,8 +118,11 @@ module cz_tile_fill
   /* verilator lint_on UNUSEDSIGNAL */
   logic iss_has;
   logic iss_reads;
-  logic [2:0] iss_depth_bursts;
-  logic [2:0] iss_burst_d, iss_burst_q;
+  logic iss_depth;  // a depth burst, else the stencil burst
+  logic iss_in_full;
+  read_pos_t iss_pos_d, iss_pos_q;
+  read_pos_t iss_next;
+  logic iss_next_done;
   logic iss_last;
   logic rq_valid_d, rq_valid_q;
   mem_req_t rq_d, rq_q;
@@ -128,46 +131,49 @@ module cz_tile_fill
   assign iss_job = queue_q[iss_ptr_q[PtrWidth-2:0]];
   assign iss_has = (iss_ptr_q != wr_ptr_q);
   assign iss_reads = (iss_job.read_blocks != '0) || iss_job.sten_read;
-  assign iss_depth_bursts = depth_bursts(msaa, iss_job.read_blocks, iss_job.states);
-  assign iss_last = (iss_burst_q == iss_depth_bursts + 3'(iss_job.sten_read) - 3'd1);
+  assign iss_depth = !read_done(msaa, iss_job.read_blocks, iss_job.states, iss_pos_q.row);
+  assign iss_in_full = (iss_pos_q.row < full_rows(msaa, iss_job.read_blocks, iss_job.states));
+  assign iss_next = read_next(msaa, iss_job.read_blocks, iss_job.states, iss_pos_q);
+  assign iss_next_done = read_done(msaa, iss_job.read_blocks, iss_job.states, iss_next.row);
+  assign iss_last = !iss_depth || (iss_next_done && !iss_job.sten_read);
   assign rq_load = iss_has && iss_reads && (!rq_valid_q || mem_rd_req_ready_i);
 
   always_comb begin
     iss_ptr_d = iss_ptr_q;
-    iss_burst_d = iss_burst_q;
+    iss_pos_d = iss_pos_q;
     rq_valid_d = rq_valid_q && !mem_rd_req_ready_i;
     rq_d = rq_q;
     if (iss_has && !iss_reads) begin
       iss_ptr_d = iss_ptr_q + 1'b1;
     end else if (rq_load) begin
       rq_valid_d = 1'b1;
-      rq_d = tile_burst(
+      rq_d = tile_read(
         surface_i.depth_base,
         surface_i.stencil_base,
         msaa,
         iss_job.tile,
         iss_job.read_blocks,
         iss_job.states,
-        iss_burst_q
+        iss_pos_q
       );
       if (iss_last) begin
-        iss_ptr_d   = iss_ptr_q + 1'b1;
-        iss_burst_d = '0;
+        iss_ptr_d = iss_ptr_q + 1'b1;
+        iss_pos_d = '0;
       end else begin
-        iss_burst_d = iss_burst_q + 1'b1;
+        iss_pos_d = iss_next;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      iss_burst_q <= '0;
-      rq_valid_q  <= 1'b0;
-      rq_q        <= '0;
+      iss_pos_q  <= '0;
+      rq_valid_q <= 1'b0;
+      rq_q       <= '0;
     end else begin
-      iss_burst_q <= iss_burst_d;
-      rq_valid_q  <= rq_valid_d;
-      rq_q        <= rq_d;
+      iss_pos_q  <= iss_pos_d;
+      rq_valid_q <= rq_valid_d;
+      rq_q       <= rq_d;
     end
   end
 
@@ -206,12 +212,14 @@ module cz_tile_fill
   block_mask_t cur_row;
   block_mask_t next_row;
   logic [1:0] row_high;
+  logic [1:0] row_next;
   logic row_end;
   logic depth_end;
 
   assign cur_row = row_blocks(msaa, dat_job.read_blocks, dat_job.states, cur_k);
   assign next_row = row_blocks(msaa, dat_job.read_blocks, dat_job.states, cur_k + 2'd1);
   assign row_high = high_block(cur_row);
+  assign row_next = block_after(cur_row, cur_s);
   assign cur_sten = it_fresh_q ? (dat_job.read_blocks == '0) : it_sten_q;
   assign cur_k = it_fresh_q ? 2'd0 : it_k_q;
   assign cur_s = it_fresh_q ? low_block(dat_job.read_blocks) : it_s_q;
@@ -239,7 +247,6 @@ module cz_tile_fill
   logic stage_write;
   logic stage_done;
 
-  logic beat_in_row;
   logic beat_ready;
   logic beat_take;
   logic beat_last;
@@ -255,8 +262,6 @@ module cz_tile_fill
   logic  sten_busy;
   logic  sten_load;
 
-  assign beat_in_row = cur_row[cur_s];
-
   always_comb begin
     if (cur_sten) beat_ready = !sten_busy;
     else beat_ready = !stage_full_q[dat_buf_q];
@@ -265,7 +270,7 @@ module cz_tile_fill
   assign mem_rd_ready_o = dat_has && dat_reads && beat_ready;
   assign beat_take = mem_rd_valid_i && mem_rd_ready_o;
   assign beat_last = cur_sten ? (cur_j == sten_last_j) : (depth_end && !dat_job.sten_read);
-  assign stage_write = beat_take && !cur_sten && cur_h && beat_in_row;
+  assign stage_write = beat_take && !cur_sten && cur_h;
   assign stage_done = beat_take && !cur_sten && depth_end;
 
   always_comb begin
@@ -291,7 +296,7 @@ module cz_tile_fill
             it_s_d = low_block(next_row);
             if (depth_end) it_sten_d = 1'b1;
           end else begin
-            it_s_d = cur_s + 1'b1;
+            it_s_d = row_next;
           end
         end
       end else begin
@@ -663,10 +668,13 @@ module cz_tile_fill
       mem_rd_req_valid_o |-> ({1'b0, mem_rd_req_o.addr[11:0]} + ({5'd0, mem_rd_req_o.len} + 13'd1) * 13'd32) <= 13'h1000)
   `CZ_ASSERT(rd_req_aligned, mem_rd_req_valid_o |-> mem_rd_req_o.addr[4:0] == '0)
   `CZ_ASSERT(rd_beat_last, beat_take && beat_last |-> mem_rd_i.last)
+  `CZ_ASSERT(rd_beat_in_row, beat_take && !cur_sten |-> cur_row[cur_s])
   `CZ_ASSERT(op_banks_nonzero, op_valid_q |-> op_banks_q != '0)
   `CZ_ASSERT(stage_write_free, stage_write |-> !stage_full_q[dat_buf_q])
   `CZ_COVER(fill_read_error, ferr_valid_o)
-  `CZ_COVER(fill_partial_span, iss_has && iss_reads && iss_depth_bursts == 3'd4)
+  `CZ_COVER(fill_partial_span, rq_load && iss_depth && !iss_in_full)
+  `CZ_COVER(fill_split_row, rq_load && iss_depth && iss_pos_q.part)
+  `CZ_COVER(fill_row_gap, beat_take && !cur_sten && cur_h && !row_end && row_next != cur_s + 2'd1)
   `CZ_COVER(fill_compressed_block, dec_push && dec_state != BLK_RAW)
   `CZ_COVER(fill_stage_wait, mem_rd_valid_i && dat_has && !cur_sten && stage_full_q[dat_buf_q])
   `CZ_COVER(fill_wait_gather, op_valid_q && gather_pending_i[op_slot_q])

@@ -223,8 +223,9 @@ package cz_tile_pkg;
     return 3'd1;
   endfunction
 
-  // Depth bursts of a tile: the leading full rows as one run in bursts of up
-  // to 16 beats, then one burst per further row spanning its blocks
+  // Write-back bursts of a tile: the leading full rows as one run in bursts of
+  // up to 16 beats, then one burst per further row spanning its blocks, with
+  // no strobes on the blocks between
   function automatic logic [2:0] depth_bursts(msaa_e msaa, block_mask_t blocks,
                                               block_states_t states);
     logic [2:0] full;
@@ -280,6 +281,107 @@ package cz_tile_pkg;
     mem_req_t req;
     if (burst < depth_bursts(msaa, blocks, states)) begin
       req = depth_burst(depth_tile_addr(depth_base, tile, msaa), msaa, blocks, states, burst);
+    end else begin
+      req.addr = sten_tile_addr(stencil_base, tile, msaa);
+      req.len  = sten_burst_len(msaa);
+    end
+    return req;
+  endfunction
+
+  // ===========================================================================
+  // READ BURSTS
+  // ===========================================================================
+  // Reads take the leading full rows as write-backs do, but split every
+  // further row into its runs of adjacent blocks, so that no chunk outside a
+  // block's state is read. A tile is walked by position, one burst a clock.
+  typedef struct packed {
+    logic [2:0] row;  // 4 once the last row is issued
+    logic part;  // second run of the row
+  } read_pos_t;
+
+  // Lowest run of adjacent blocks in a chunk row
+  function automatic block_mask_t first_run(block_mask_t row);
+    block_mask_t run;
+    logic seen;
+    logic open;
+    run  = '0;
+    seen = 1'b0;
+    open = 1'b0;
+    for (int unsigned s = 0; s < MaxBlocks; s++) begin
+      run[s] = row[s] && (!seen || open);
+      open   = run[s];
+      seen   = seen || row[s];
+    end
+    return run;
+  endfunction
+
+  // Four blocks hold at most two runs, so the second is the rest of the row
+  function automatic block_mask_t row_run(block_mask_t row, logic part);
+    return part ? (row & ~first_run(row)) : first_run(row);
+  endfunction
+
+  // Next block of the row above block s
+  function automatic logic [1:0] block_after(block_mask_t row, logic [1:0] s);
+    return low_block(row & (block_mask_t'(4'b1110) << s));
+  endfunction
+
+  // Depth reads of a tile end at the first row that no block holds
+  function automatic logic read_done(msaa_e msaa, block_mask_t blocks, block_states_t states,
+                                     logic [2:0] row);
+    return row[2] || (row_blocks(msaa, blocks, states, row[1:0]) == '0);
+  endfunction
+
+  // The surface base is 4 KiB aligned, so a tile address has no bits below
+  // the tile size and the offset is ORed in without a carry
+  function automatic mem_req_t read_burst(addr_t tile_addr, msaa_e msaa, block_mask_t blocks,
+                                          block_states_t states, read_pos_t pos);
+    mem_req_t req;
+    logic [2:0] full;
+    logic [2:0] rows;
+    logic [5:0] beats;
+    logic [9:0] offset;
+    block_mask_t run;
+    full = full_rows(msaa, blocks, states);
+    if (pos.row < full) begin
+      rows = full - pos.row;
+      if (msaa == MSAA_4X && rows > 3'd2) rows = 3'd2;
+      beats = 6'(rows) << (msaa + 2'd1);
+      offset = {2'b00, pos.row[1:0], 6'd0} << msaa;
+      req.addr = tile_addr | addr_t'(offset);
+      req.len = 8'(beats - 6'd1);
+    end else begin
+      run = row_run(row_blocks(msaa, blocks, states, pos.row[1:0]), pos.part);
+      req.addr = tile_addr |
+          addr_t'({(({2'b00, pos.row[1:0]} << msaa) + {2'b00, low_block(run)}), 6'd0});
+      req.len = {5'd0, high_block(run) - low_block(run), 1'b1};
+    end
+    return req;
+  endfunction
+
+  function automatic read_pos_t read_next(msaa_e msaa, block_mask_t blocks, block_states_t states,
+                                          read_pos_t pos);
+    read_pos_t next;
+    logic [2:0] full;
+    block_mask_t row;
+    full = full_rows(msaa, blocks, states);
+    row  = row_blocks(msaa, blocks, states, pos.row[1:0]);
+    next = '{row: pos.row + 3'd1, part: 1'b0};
+    if (pos.row < full) begin
+      next.row = (msaa == MSAA_4X && full > pos.row + 3'd2) ? pos.row + 3'd2 : full;
+    end else if (!pos.part && row_run(row, 1'b1) != '0) begin
+      next.part = 1'b1;
+      next.row  = pos.row;
+    end
+    return next;
+  endfunction
+
+  // Read burst at a position of a tile fill: the depth, then the stencil
+  function automatic mem_req_t tile_read(addr_t depth_base, addr_t stencil_base, msaa_e msaa,
+                                         tile_index_t tile, block_mask_t blocks,
+                                         block_states_t states, read_pos_t pos);
+    mem_req_t req;
+    if (!read_done(msaa, blocks, states, pos.row)) begin
+      req = read_burst(depth_tile_addr(depth_base, tile, msaa), msaa, blocks, states, pos);
     end else begin
       req.addr = sten_tile_addr(stencil_base, tile, msaa);
       req.len  = sten_burst_len(msaa);

@@ -1256,7 +1256,7 @@ module tb_cz_tile_cache;
           dut.u_slots.r_req_q.tc.tile_index,
           dut.u_slots.hit_slot
       );
-    if (dut.u_fill.rq_load && dut.u_fill.iss_depth_bursts == 3'd4) ev_partial++;
+    if (dut.u_fill.rq_load && dut.u_fill.iss_depth && !dut.u_fill.iss_in_full) ev_partial++;
     if (dut.u_slots.do_alloc && (dut.u_slots.r_ovr_blocks_q != '0 || dut.u_slots.r_ovr_sten_q))
       ev_history++;
     if ((dut.u_fill.op_valid_q && dut.u_fill.gather_pending_i[dut.u_fill.op_slot_q]) ||
