@@ -228,7 +228,11 @@ A tile whose read failed must have the bounds 000000 to FFFFFF. After
 RESUMMARIZE its surfaces must be unchanged, and after DECOMPRESS its depth and
 stencil are not compared.
 It also checks that every write beat has full strobes except the one holding
-the surface's last metadata entry.
+the surface's last metadata entry. Every tile read beat must fall in a chunk
+that the command needs, taken from the metadata as the command found it (a
+chunk of a QUARTER or HALF block in DECOMPRESS, of any stored block in
+RESUMMARIZE), and the tile beats of each such command must number exactly two
+per needed chunk.
 
 Neither cache pulses done in the clock of the maintenance handshake (the
 metadata cache is one clock later at the earliest, the tile cache several), so
@@ -239,6 +243,12 @@ and ``clear_meta_done_at_once`` every metadata cache done. A command without
 done_o within 20,000 clocks fails the run. Both phases pass. The metadata
 request states share one arm, so a done in the handshake clock of
 ``CLR_MC_REQ`` ends the wait as one in ``CLR_MC_WAIT`` does.
+
+Beside the random entries, ``clear_chunk_reads`` runs RESUMMARIZE of layer 0
+and DECOMPRESS of layer 1 of a 64x64 4x surface (D24, then D32F) whose tiles
+hold, in turn, blocks 0, 1 and 3 QUARTER with block 2 CLEARED, blocks 0 and 2
+RAW with blocks 1 and 3 QUARTER, blocks 0 and 2 RAW with blocks 1 and 3 HALF,
+and random states.
 
 The layer walk and the tile worker have four states in two bits, so their case
 statements have no default arm. The sequencer keeps its default for an

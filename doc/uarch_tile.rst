@@ -696,7 +696,10 @@ failed fill is undefined until it is first read, and from then on it must
 keep the value read, up to memory after the write-back. The testbench
 also measures the read rate on resident slots and the miss streaming rate.
 
-Two phases run alone when ``+PHASE`` names them. In ``shared_decoder`` the
+The memory model fails on any depth read of a chunk that its block's state
+does not hold, taken from the testbench's metadata model, in every phase.
+
+Three phases run alone when ``+PHASE`` names them. In ``shared_decoder`` the
 clear-engine model requests in every free clock during a 4x sweep of tiles
 with four compressed blocks each. The write channel slows and the clear
 engine's results stall in stretches of 5 to 40 clocks, so fill blocks queue
@@ -706,7 +709,14 @@ request was taken beside an offered fill block and one was passed over eight
 times. In ``partial_writeback`` 40 % of the fill bursts fail at 4x and 2x and
 the datapath reads most packets without writing, so write-backs carry only
 the blocks with a failed chunk. That run fails unless some update writes part
-of a tile.
+of a tile. In ``fill_chunks`` every tile of a surface is reserved once, with
+no evictions, so each tile is filled exactly once. The tiles hold blocks 0,
+1 and 3 QUARTER and block 2 CLEARED (4x, D24), then blocks 0 and 2 RAW and
+blocks 1 and 3 QUARTER (4x, D24), then random states with random sets of
+``no_fill`` blocks at 4x, 2x and 1x. The run counts the beats read of every
+chunk and fails unless each chunk that a read block's state holds was read
+in exactly two beats and no other chunk was read. Every read word is still
+checked against the reference image.
 
 Ownership proofs
 ----------------

@@ -169,6 +169,8 @@ module tb_cz_clear;
   int tile_err_burst = -1;  // tile read burst of the command answered with an error
   bit tile_err_all = 1'b0;  // on every beat of that burst, else on one
   int failed_tile = -1;
+  logic [63:0] run_meta[];  // metadata entries as the command found them
+  clr_op_e run_op;
 
   Burst rd_pend[$];
   Burst wr_pend[$];
@@ -262,6 +264,50 @@ module tb_cz_clear;
       $fatal(1, "%s request %p crosses 4 KiB", kind, req);
   endtask
 
+  // Chunks of block s that a tile read of the command may touch: those of a
+  // QUARTER or HALF block in a decompress, of every stored block in a
+  // resummarize
+  function automatic int chunks_needed(logic [63:0] entry, int s);
+    logic [1:0] state = entry[48+2*s+:2];
+    int chunks = (state == BLK_QUARTER) ? 1 : (state == BLK_HALF) ? 2 : (state == BLK_RAW) ? 4 : 0;
+    if (run_op == CLR_OP_DECOMPRESS && state == BLK_RAW) return 0;
+    if (run_op != CLR_OP_DECOMPRESS && run_op != CLR_OP_RESUMMARIZE) return 0;
+    return chunks;
+  endfunction
+
+  task automatic check_tile_read(longint unsigned addr);
+    int t, c, k, s;
+    if (addr < DepthBase || addr >= StencilBase) $fatal(1, "tile read at %h", addr);
+    t = int'((addr - DepthBase) / (samples * 256));
+    c = int'(((addr - DepthBase) % (samples * 256)) / 64);
+    k = c / samples;
+    s = c % samples;
+    if (t >= tile_count() || k >= chunks_needed(run_meta[t], s))
+      $fatal(
+          1,
+          "%s read at %h: tile %0d chunk %0d of block %0d, state %0d",
+          run_op.name(),
+          addr,
+          t,
+          k,
+          s,
+          run_meta[t][48+2*s+:2]
+      );
+  endtask
+
+  // Tile read beats of a resummarize or decompress of a layer, from the
+  // states the command found: two for each chunk it needs. Tiles of a failed
+  // metadata beat are not read.
+  function automatic int tile_beats_needed(int layer, int bad_beat);
+    int first = layer * tiles_x * tiles_y;
+    int beats = 0;
+    for (int t = first; t < first + tiles_x * tiles_y; t++) begin
+      if (t / 4 - first / 4 == bad_beat) continue;
+      for (int s = 0; s < samples; s++) beats += 2 * chunks_needed(run_meta[t], s);
+    end
+    return beats;
+  endfunction
+
   task automatic mem_cycle();
     // Read requests
     rd_req_ready = chance(ready_pct);
@@ -273,6 +319,7 @@ module tb_cz_clear;
       burst.ready_time = cyc + $urandom_range(lat_max, 1);
       burst.beat = 0;
       if (burst.addr < MetaBase) begin
+        for (int b = 0; b <= burst.len; b++) check_tile_read(burst.addr + 32 * b);
         if (tile_burst_count == tile_err_burst) begin
           burst.err_first = tile_err_all ? 0 : $urandom_range(burst.len);
           burst.err_last = tile_err_all ? burst.len : burst.err_first;
@@ -410,6 +457,9 @@ module tb_cz_clear;
     tile_burst_count = 0;
     failed_tile      = -1;
     wr_beat_count    = 0;
+    run_op           = command.op;
+    run_meta         = new[tile_count()];
+    foreach (run_meta[t]) for (int i = 0; i < 8; i++) run_meta[t][8*i+:8] = mem[MetaBase+8*t+i];
     @(negedge clk);
     cmd = command;
     cmd_valid = 1'b1;
@@ -432,6 +482,15 @@ module tb_cz_clear;
       $fatal(1, "done before every write was answered");
     end
     if (rd_pend.size() != 0) $fatal(1, "done with reads outstanding");
+    if (command.op == CLR_OP_RESUMMARIZE || command.op == CLR_OP_DECOMPRESS) begin
+      int beats = tile_beats_needed(
+          int'(command.layer), command.op == CLR_OP_DECOMPRESS ? err_beat : -1
+      );
+      if (tile_beat_count != beats)
+        $fatal(
+            1, "%s read %0d tile beats, expected %0d", command.op.name(), tile_beat_count, beats
+        );
+    end
     if (tc_done_in >= 0 || mc_done_in >= 0) $fatal(1, "done before maintenance finished");
     @(negedge clk);
     if (!idle) $fatal(1, "not idle after done");
@@ -717,6 +776,51 @@ module tb_cz_clear;
     end
   endtask
 
+  // Tiles whose stored blocks leave holes in their chunk rows, in turn: blocks
+  // 0, 1 and 3 QUARTER with block 2 CLEARED, blocks 0 and 2 RAW with blocks 1
+  // and 3 QUARTER, blocks 1 and 3 HALF with blocks 0 and 2 RAW, and random
+  // states. Resummarize reads the stored blocks of layer 0 and decompress the
+  // QUARTER and HALF blocks of layer 1.
+  task automatic run_chunk_config(bit float_format);
+    clr_cmd_t command;
+    longint   cycles;
+    set_surface(64, 64, 2, MSAA_4X, float_format);
+    $display("surface 64x64, 2 layers, 4x, %s: holes in the chunk rows",
+             float_format ? "D32F" : "D24");
+    init_surface();
+    for (int t = 0; t < tile_count(); t++) begin
+      logic [7:0] states;
+      case (t % 4)
+        0: states = {BLK_QUARTER, BLK_CLEARED, BLK_QUARTER, BLK_QUARTER};
+        1: states = {BLK_QUARTER, BLK_RAW, BLK_QUARTER, BLK_RAW};
+        2: states = {BLK_HALF, BLK_RAW, BLK_HALF, BLK_RAW};
+        default: states = 8'($urandom);
+      endcase
+      mem[MetaBase+8*t+6] = states;
+    end
+    expected = mem;
+
+    model_resummarize(0, surface.depth_clear);
+    command = '0;
+    command.op = CLR_OP_RESUMMARIZE;
+    command.layer = LayerWidth'(0);
+    run(command, cycles);
+    expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)}, "resummarize");
+    compare_memory("resummarize");
+    $display("  resummarize of a layer: %0d cycles, %0d tile read bursts, %0d beats", cycles,
+             tile_burst_count, tile_beat_count);
+
+    model_decompress(1, surface.depth_clear, surface.stencil_clear, -1);
+    command = '0;
+    command.op = CLR_OP_DECOMPRESS;
+    command.layer = LayerWidth'(1);
+    run(command, cycles);
+    expect_ops('{int'({MAINT_FLUSH_INV, PLANE_BOTH})}, '{int'(MAINT_FLUSH_INV)}, "decompress");
+    compare_memory("decompress");
+    $display("  decompress of a layer: %0d cycles, %0d tile read bursts, %0d beats", cycles,
+             tile_burst_count, tile_beat_count);
+  endtask
+
   // One phase alone, chosen by +PHASE. Each runs every command on a small
   // surface with a cache that pulses done in the clock of the handshake.
   task automatic focus_phase(string name);
@@ -733,6 +837,10 @@ module tb_cz_clear;
         mc_done_at_once = 1'b1;
         run_config(37, 21, 3, MSAA_4X, 1'b1);
         if (mc_at_once_count == 0) $fatal(1, "no metadata cache done in the handshake clock");
+      end
+      "chunk_reads": begin
+        run_chunk_config(1'b0);
+        run_chunk_config(1'b1);
       end
       default: $fatal(1, "unknown phase %s", name);
     endcase

@@ -156,12 +156,15 @@ module tb_cz_tile_cache;
   bit err_blk[MaxTiles][4];
   bit err_sten[MaxTiles];
   logic [7:0] mem[longint];
+  int chunk_beats[MaxTiles][4][4];  // depth beats read per tile, chunk row and block
+  bit [3:0] nofill_of[MaxTiles];  // no-fill blocks of the tile's last reservation
 
   // Knobs
   int p_reject = 10;
   int p_eod = 5;
   int p_stencil = 50;
   int p_nofill = 15;
+  bit nofill_holes = 1'b0;  // any set of blocks skips its fill, not only a prefix
   int p_err = 2;
   int p_nowrite = 25;
   int p_plane = 40;  // reservations whose writes put every lane on the tile's plane
@@ -203,6 +206,7 @@ module tb_cz_tile_cache;
   longint n_maint = 0;
   longint n_bounds = 0;
   longint n_partial_updates = 0;  // updates that write some blocks but not all
+  longint n_depth_bursts = 0;
   longint n_setup[4] = '{0, 0, 0, 0};
   longint n_state[4] = '{0, 0, 0, 0};
 
@@ -452,13 +456,17 @@ module tb_cz_tile_cache;
     q.use_stencil = ($urandom_range(0, 99) < p_stencil);
     e.sten = q.use_stencil;
     if (!e.pass && $urandom_range(0, 99) < p_nofill) begin
-      // Only a prefix of blocks skips its fill, so read spans have no holes
-      int j;
-      j = $urandom_range(0, m - 1);
-      for (int s = 0; s <= j; s++) e.nofill[s] = 1'b1;
+      if (nofill_holes) begin
+        e.nofill = 4'($urandom_range(1, (1 << m) - 1));
+      end else begin
+        int j;
+        j = $urandom_range(0, m - 1);
+        for (int s = 0; s <= j; s++) e.nofill[s] = 1'b1;
+      end
       q.answer = HIZ_ACCEPT;
     end
     q.no_fill = e.nofill;
+    nofill_of[t] = e.nofill;
     return q;
   endfunction
 
@@ -700,6 +708,30 @@ module tb_cz_tile_cache;
     end else begin
       fail($sformatf("read outside the surface at %h", a));
     end
+  endfunction
+
+  // A depth read must stay inside the chunks that its block's state holds
+  function automatic void note_depth_read(longint a);
+    longint off;
+    int t, c, k, s, held;
+    if (a < dbase || a >= dbase + longint'(tiles) * m * 256) return;
+    off  = a - dbase;
+    t    = int'(off / (m * 256));
+    c    = int'((off % (m * 256)) / 64);
+    k    = c / m;
+    s    = c % m;
+    held = chunks_of(mstate[t][s]);
+    if (k >= held)
+      fail($sformatf(
+           "read at %h: tile %0d chunk %0d of block %0d, whose state %0d holds %0d chunks",
+           a,
+           t,
+           k,
+           s,
+           mstate[t][s],
+           held
+           ));
+    chunk_beats[t][k][s]++;
   endfunction
 
   function automatic mem_rdata_t read_beat(mreq_t q, int b);
@@ -1194,6 +1226,8 @@ module tb_cz_tile_cache;
       q.len  = int'(mem_rd_req.len);
       q.due  = cyc + $urandom_range(rd_lat_min, rd_lat_max);
       q.err  = ($urandom_range(0, 999) < p_err * 10);
+      if (q.addr >= dbase && q.addr < dbase + longint'(tiles) * m * 256) n_depth_bursts++;
+      for (int b = 0; b <= q.len; b++) note_depth_read(q.addr + 32 * b);
       if (q.err) begin
         n_errs++;
         for (int b = 0; b <= q.len; b++) note_read_error(q.addr + 32 * b);
@@ -1553,6 +1587,93 @@ module tb_cz_tile_cache;
         phase, mm, n_tiles, n_errs - read_errors_before, n_partial_updates - partial_before);
   endtask
 
+  // Block stored in the given state, with data the reference encoder stores
+  // that way
+  function automatic void store_state(int t, int s, blk_state_e state);
+    int tries;
+    if (state == BLK_CLEARED) begin
+      mstate[t][s] = BLK_CLEARED;
+      for (int i = 0; i < n64; i++) ref_d[t][s][i] = dclear;
+      return;
+    end
+    tries = 0;
+    do begin
+      store_block(t, s, (state == BLK_QUARTER) ? 0 : (state == BLK_HALF) ? 1 : 2);
+      tries++;
+      if (tries > 200) fail($sformatf("no block of tile %0d stored in state %0d", t, state));
+    end while (mstate[t][s] != state);
+  endfunction
+
+  // Fills of tiles whose read blocks leave holes in their chunk rows. Pattern
+  // 0 stores blocks 0, 1 and 3 QUARTER and block 2 CLEARED, pattern 1 blocks 0
+  // and 2 RAW and blocks 1 and 3 QUARTER, pattern 2 random states with random
+  // no-fill blocks. Each tile is reserved once and the cache holds them all,
+  // so every tile is filled exactly once, and its depth reads must cover
+  // exactly the chunks that its read blocks hold, one time each.
+  task automatic fill_chunks_phase(int mm, bit is_f, int n_tiles, int phase, int pattern);
+    longint bursts_before;
+    int chunks, expected, beats;
+    p_reject = 0;
+    p_eod = 0;
+    p_err = 0;
+    p_nowrite = 25;
+    p_stencil = 50;
+    p_nofill = (pattern == 2) ? 30 : 0;
+    nofill_holes = 1'b1;
+    pk_min = 2 * mm;
+    pk_extra = 2 * mm;
+    setup_surface(mm, is_f, n_tiles, phase);
+    for (int t = 0; t < tiles; t++) begin
+      nofill_of[t] = '0;
+      for (int s = 0; s < m; s++) begin
+        blk_state_e state;
+        case (pattern)
+          0: state = (s == 2) ? BLK_CLEARED : BLK_QUARTER;
+          1: state = (s % 2 == 0) ? BLK_RAW : BLK_QUARTER;
+          default: state = blk_state_e'($urandom_range(0, 3));
+        endcase
+        store_state(t, s, state);
+      end
+      for (int k = 0; k < n4; k++) for (int s = 0; s < n4; s++) chunk_beats[t][k][s] = 0;
+    end
+    bursts_before = n_depth_bursts;
+    repeat (2) step();
+    seq_tiles = 1'b1;
+    seq_next  = 0;
+    traffic(n_tiles);
+    seq_tiles = 1'b0;
+    wait_quiet();
+
+    // Chunks each tile's states hold, from the testbench's metadata
+    chunks = 0;
+    beats  = 0;
+    for (int t = 0; t < tiles; t++) begin
+      for (int k = 0; k < n4; k++) begin
+        for (int s = 0; s < m; s++) begin
+          expected = (!nofill_of[t][s] && k < chunks_of(mstate[t][s])) ? 2 : 0;
+          chunks += expected / 2;
+          beats += chunk_beats[t][k][s];
+          if (chunk_beats[t][k][s] != expected)
+            fail($sformatf(
+                 "tile %0d chunk %0d of block %0d (state %0d, no-fill %b) read in %0d beats, expected %0d",
+                 t,
+                 k,
+                 s,
+                 mstate[t][s],
+                 nofill_of[t][s],
+                 chunk_beats[t][k][s],
+                 expected
+                 ));
+        end
+      end
+    end
+    nofill_holes = 1'b0;
+    run_maint(MAINT_FLUSH_INV, PLANE_BOTH);
+    $display(
+        "phase %0d: %0dx pattern %0d over %0d tiles: %0d depth bursts, %0d chunks read of %0d held",
+        phase, mm, pattern, n_tiles, n_depth_bursts - bursts_before, beats / 2, chunks);
+  endtask
+
   // One phase alone, chosen by +PHASE
   task automatic focus_phase(string name);
     case (name)
@@ -1565,6 +1686,13 @@ module tb_cz_tile_cache;
         partial_writeback_phase(4, 100, 8);
         partial_writeback_phase(2, 100, 9);
         if (n_partial_updates == 0) fail("no update wrote part of a tile");
+      end
+      "fill_chunks": begin
+        fill_chunks_phase(4, 1'b0, 64, 13, 0);
+        fill_chunks_phase(4, 1'b0, 64, 14, 1);
+        fill_chunks_phase(4, 1'b1, 64, 15, 2);
+        fill_chunks_phase(2, 1'b0, 128, 16, 2);
+        fill_chunks_phase(1, 1'b1, 256, 17, 2);
       end
       default: fail($sformatf("unknown phase %s", name));
     endcase
