@@ -94,9 +94,10 @@ each top-level one.
      - The shader return always carries 16 depths, and the return buffer is
        written once at return and read once at release.
      - ``late_rate_zero_latency`` (``METRIC late_quads_per_clock_zero_latency``),
-       measured 1.000 by the ``make test`` runner, and ``late_rate``
-       (``METRIC late_quads_per_clock``), measured 0.997 with a shader that
-       returned 0.998 quads per clock in the same window
+       measured 1.000 by the ``make test`` runner,
+       ``late_rate_zero_latency_write`` (1.000 at 1x, 2x and 4x with depth
+       writes), and ``late_rate`` (``METRIC late_quads_per_clock``), measured
+       0.998 with the random-latency shader
    * - 10
      - A fully covered cleared or accepted 4x tile costs exactly 1.0 byte per
        sample written as QUARTER, and a random-order scene gets little reuse

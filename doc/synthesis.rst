@@ -515,7 +515,12 @@ These rows have not passed on the current constraints.
   margin and has not been run again.
 - ``join`` stopped in global routing with congestion after 1,329 hold
   buffers.
-- ``tile_bank``, ``pwr``, ``clear_walk``, ``export``, ``sb_release``,
+- ``pwr`` misses hold at BC by 45.0 ps at eight ``unit_clk_o`` ports and at
+  WC by 0.7 ps at one input. Its gated clocks are timed as data against the
+  -6 ps minimum output delay with the port clock's WC latency at the capture,
+  although in the chip they stay inside the block, so they need an exception
+  of their own.
+- ``tile_bank``, ``clear_walk``, ``export``, ``sb_release``,
   ``hiz``, ``axi_rd``, ``axi_wr``, ``cmd``, ``clear_wr``, ``tile_group``,
   ``dec``, ``enc`` and ``ds_fwd`` have not been laid out on the current
   constraints. Their earlier runs, with minimum port delays of 111 ps, are in
@@ -533,7 +538,8 @@ Chip synthesis
 
 These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
 the RTL before the changes to the metadata write strobes, the tile bank read
-gate, the power controller and the top's idle, and were not taken again. The run took 43 minutes from the first unit to the top's
+gate, the fill and clear engine read planner, the power controller and the
+top's idle, and were not taken again. The run took 43 minutes from the first unit to the top's
 netlist on a shared machine. In an earlier run of the same target the
 largest process (OpenSTA timing the chip) held 5.49 GB and the largest Yosys
 process (the tile cache) 2.74 GB.

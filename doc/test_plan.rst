@@ -1027,18 +1027,18 @@ every source line. Continuous assignments without ``?:`` have no point.
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 100.0 % (1,795 of 1,795, 12 waived)
+     - 100.0 % (1,805 of 1,805, 12 waived)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
-     - 155 of 155 hit, none waived, none missed
+     - 166 of 166 hit, none waived, none missed
      - ``make coverage``
    * - RTL cover properties hit, every instance in every bench merged
      - every one, or waived with a reason
-     - 111 of 111 hit (230 instances), none waived
+     - 117 of 117 hit (245 instances), none waived
      - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 117
+The figures come from one ``.ci/run`` on a clean checkout, in which all 127
 entries of the list passed. ``scene_small`` and ``scene_window`` run on a
 build without coverage (they are marked ``nocoverage`` in the list), because
 the codec traffic of ``scene_small`` makes a coverage build much slower, so
@@ -1073,12 +1073,9 @@ Status
 ------
 
 In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (117 of 117, 796 s for ``make test``), all 71
+``dv/regress.list`` passed (127 of 127, 1,367 s for ``make test``), all 71
 proofs of ``make formal`` passed, and ``make mutants`` printed 37 killed,
-4 proved equivalent and 2 waived of 43 rows. The whole run took 1,086 s,
-beside a gate-level build on the same machine. The command unit bench was
-changed after that run (one function now draws its random AXI errors), and
-``unit/cmd`` passed again with the same log.
+4 proved equivalent and 2 waived of 43 rows. The whole run took 2,012 s.
 
 The model self-test (``tb_model_selftest``) is the unit entry
 ``model_selftest``. It instantiates no RTL module and
@@ -1451,10 +1448,10 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
      - Pass
    * - ``fill_chunk_reads``
      - 1
-     - Fail
+     - Pass
    * - ``walk_chunk_reads``
      - 1
-     - Fail
+     - Pass
    * - ``qchannel_reset_stopped``
      - 1
      - Pass
@@ -1528,14 +1525,6 @@ No other entry was run at those commits, and the model self-test was not run.
 
 The write strobe check, the read window of the AXI memory and the Q-channel
 reset rules of the power controller model are on in every top-level test.
-``fill_chunk_reads`` and ``walk_chunk_reads`` fail on the current RTL and are
-listed in ``dv/known_failures.list``. A fill and RESUMMARIZE read each chunk
-row of a tile as one burst from the first to the last block that needs the
-row, and DECOMPRESS reads chunk row 0 from the first to the last block it
-decodes, so chunks of a CLEARED block, or of a block whose state holds fewer
-chunks, lying between them are read. With block 2 CLEARED a fill reads four
-chunks a tile where the states hold three, and with blocks 0 and 2 RAW it
-reads 13 where they hold 10.
 
 Protocol model counterexamples
 ------------------------------

@@ -490,14 +490,15 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-The last complete ``.ci/run`` on a clean clone took 1,086 s. Its steps took
-16 s (lint), 33 s (elab), 796 s (test), 4 s (coverage) and 237 s (mutants),
+The last complete ``.ci/run`` on a clean clone took 2,012 s. Its steps took
+29 s (lint), 84 s (elab), 1,367 s (test), 9 s (coverage) and 523 s (mutants),
 with ``make formal`` beside them in its own process group. In the test step
-the top build with coverage took 287 s of wall clock (472 processor seconds)
-and the one without coverage 232 s. All 117 entries passed, every one with
+the top build with coverage took 424 s of wall clock (823 processor seconds)
+and the one without coverage 329 s. All 127 entries passed, every one with
 coverage except the two scene tests. Each log ends with the time of its
-simulation as Verilator reports it at ``$finish``, and the 117 runs took
-881 processor seconds in all. The longest are listed below.
+simulation as Verilator reports it at ``$finish``. The table below lists the
+longest runs of an earlier complete run of 117 entries, which took 881
+processor seconds in all.
 
 .. list-table::
    :header-rows: 1

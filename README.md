@@ -35,8 +35,8 @@ one 450 MHz clock on ASAP7.
   pending widenings. Bounds tighten to the exact contents of every tile the
   tile cache evicts or writes back, and at RESUMMARIZE.
 - Tile cache of 64 KiB of depth in eight banks plus a stencil array, with
-  tile reservation, non-blocking fills that read the chunk rows that each
-  block's state needs (see Known issues), clear-value fills and compressed write-back of dirty tiles.
+  tile reservation, non-blocking fills that read only the chunks of each
+  block's state, clear-value fills and compressed write-back of dirty tiles.
   A 48-record state history corrects block states read before a write-back,
   and metadata lookups are admitted only while the history can cover them.
 - Lossless DDPCM compression of 64-sample blocks to QUARTER (one plane) or
@@ -106,15 +106,16 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Fine test on cache-resident traffic, stencil off (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Fine test on cache-resident traffic, stencil on (`dr7_fine_rate`) | 32 samples per clock | 32.00 | `make test` |
 | Tiles rejected by HiZ, metadata resident, 1x and 4x (`dr6_hiz_rate`) | 1 per clock | 1.000 | `make test` |
-| DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.314 (floor of the formats and cache on the run's visits: 2.266) | `make test`, floor by `make perf PERF_SCENE=window` |
-| DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.28 | `make test` |
-| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
+| DRAM bytes per fine-tested sample, 512 x 512 window of the full-size two-layer scene, 4x, D32F (`scene_window`) | at most 1.0 | 2.309 (floor of the formats and cache on the visits of an earlier run: 2.266) | `make test`, floor by `make perf PERF_SCENE=window` on the RTL before the fill read planner |
+| DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.24 | `make test` |
+| DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes, RTL before the fill read planner) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
 | Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` on the RTL before the latest changes (see Known issues) (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.5 mW (tile cache 151.0, metadata cache 94.9, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, metadata resident, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
-| Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.997 | `make test` |
+| Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
 | Late-Z quads per clock, zero-latency shader (`late_rate_zero_latency`) | 1 | 1.000 | `make test` |
+| Late-Z quads per clock, zero-latency shader, 512 x 256 D24, ALWAYS with depth writes, at 1x, 2x and 4x (`late_rate_zero_latency_write`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
 | Scoreboard late quads and early packets per clock (unit test `sb`) | 1 | 1.000 and 1.000 | `make test` |
 | DDPCM encoder and decoder blocks per clock (unit tests) | 1 | 1.000 and 1.000 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
@@ -126,9 +127,9 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,700,318 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
-| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % (12 branches waived) | `make coverage` |
-| Test plan cover points hit | every one, or waived with a reason | 155 of 155, none waived | `make coverage` |
-| RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 111 of 111, none waived | `make coverage` |
+| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,805 (12 branches waived) | `make coverage` |
+| Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
+| RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 117 of 117, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +443 ps | `make synth` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,077,090, 125,793, +101 ps | `make synth` |
@@ -139,14 +140,15 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 269,272, 20,383, +536 ps | `make synth UNIT=codec` |
 | DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 170,882, 22,132, +744 ps | `make synth UNIT=codec` |
 
-The `scene_window` figure splits into 0.506 bytes of tile reads, 1.700 of
+The `scene_window` figure splits into 0.501 bytes of tile reads, 1.701 of
 tile writes (0.725 in QUARTER, 0.639 in HALF and 0.325 in RAW blocks, and
-0.011 in write beats with no strobes) and 0.107 of metadata, clear and query
+0.011 in write beats with no strobes) and 0.108 of metadata, clear and query
 traffic per sample (`make test`). Of the written blocks in the final
 metadata, 69.3 percent are QUARTER, 24.0 percent HALF and 6.7 percent RAW.
-`make perf PERF_SCENE=window` gives the same split from the scene trace and
-checks that the last written format of every block is the state in its
-metadata entry. The `scene_small` figure splits into 5.15 bytes of tile
+`make perf PERF_SCENE=window`, run on the RTL before the fill read planner,
+gave the same split from the scene trace and
+checked that the last written format of every block is the state in its
+metadata entry. The `scene_small` figure splits into 5.11 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
 percent of the written blocks in its final metadata RAW (`make test`).
 
@@ -203,8 +205,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 
 ## Known issues
 
-- Bytes per sample misses its target of 1.0 (2.314 on `scene_window` and
-  11.28 on `scene_small` in `make test`, 2.396 at full size in `make perf`),
+- Bytes per sample misses its target of 1.0 (2.309 on `scene_window` and
+  11.24 on `scene_small` in `make test`, 2.396 at full size in `make perf` on
+  the RTL before the fill read planner),
   because nearly every tile visit that is not rejected ends in its own
   write-back, and the formats and cache allow no less than 2.266 on the
   window's visits (`make perf PERF_SCENE=window`).
@@ -235,7 +238,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   waits for a gather.
 - The HiZ proof covers one tile without forwarding or widening, and the
   Q-channel rules are checked by simulation assertions only.
-- Late-Z quads reach 0.997 per clock with the random-latency shader, below
+- Late-Z quads reach 0.998 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints for only the five rows of the Layout table. OpenSTA takes
@@ -243,8 +246,8 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   is pessimistic by the corners' difference in four checks (synthesis notes,
   "Port clock").
 - Not yet laid out on the current constraints: `tile_bank` (whose read gate
-  changed), `pwr` (whose Q-channel reset and idle changed), `clear_walk`
-  (whose metadata strobes now come from a shared function), `export`,
+  changed), `clear_walk` (whose metadata strobes now come from a shared
+  function), `export`,
   `sb_release`, `hiz`, `axi_rd`, `axi_wr`, `cmd`, `clear_wr`, `tile_group`,
   `dec`, `enc` and `ds_fwd`. Their earlier passing runs had minimum port
   delays of 111 ps and are not sign-off on the current constraints.
@@ -253,7 +256,11 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   buffers at 45 percent (it now runs at 35 percent), `meta_maint` missed hold
   by 0.7 ps at 73 paths from inputs to outputs at both corners (it now has a
   10 ps hold margin), and `join` stopped in global routing with congestion
-  after 1,329 hold buffers (`make pnr RUN=<run>`).
+  after 1,329 hold buffers (`make pnr RUN=<run>`). `pwr`, on its current
+  RTL, misses hold at BC by 45.0 ps at eight `unit_clk_o` ports and at WC by
+  0.7 ps at one input. The gated clocks are timed as data against the -6 ps
+  minimum output delay with the port clock's WC latency, although in the chip
+  they stay inside the block, so they need an exception of their own.
 - `tile_bank` missed hold after two runs on the earlier constraints, and
   `sb_lookup` missed hold in CTS by 382.0 ps at BC, because the port clock
   counted its WC latency and the 211.2 ps skew of its wide die. So no
@@ -263,14 +270,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   halves, `axi_rd` and `axi_wr`.
 - `make synth`, `make power` and the gate-level checks were run on the RTL
   before the changes to the metadata write strobes, the tile bank read gate,
-  the power controller and the top's idle, and have not been run again. Their
+  the fill and clear engine read planner, the power controller and the top's
+  idle, and have not been run again. Their
   figures below and in the synthesis notes are of that RTL.
-- `fill_chunk_reads` and `walk_chunk_reads` fail (`make test`, listed in
-  `dv/known_failures.list`): tile fills, RESUMMARIZE and DECOMPRESS read each
-  chunk row as one burst from the first to the last block that needs it, so
-  chunks of CLEARED blocks and of blocks whose state holds fewer chunks are
-  read too. The data is unused, but the reads cost DRAM traffic and touch
-  memory that software need not have written.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
   it needed one (register file clock pins up to 320 ps after its last
   register, `make pnr RUN=sb_release`). The other macro rows would need
