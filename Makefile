@@ -346,6 +346,9 @@ PNR_HOLD_MARGIN_meta_tag := 10
 # endpoint, the register that defines the port clock, on a path from the
 # decoder.
 PNR_HOLD_MARGIN_cmd := 10
+# With no margin the power controller missed hold at WC by 0.7 ps at one
+# input after extraction.
+PNR_HOLD_MARGIN_pwr := 10
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc

@@ -53,3 +53,12 @@ set_false_path -from [get_ports rst_ni]
 if {[llength [get_ports -quiet qreq_ni]] > 0} {
   set_false_path -from [get_ports qreq_ni]
 }
+
+# The power controller's gated unit clocks are clocks, not data. In the chip
+# they are nets inside the block that root the units' clock trees, and their
+# enables are timed by the clock gate cells' own setup and hold checks. Only
+# a unit run of the power controller has them as ports, so the output delays
+# above do not apply to them.
+if {[llength [get_ports -quiet unit_clk_o*]] > 0} {
+  set_false_path -to [get_ports unit_clk_o*]
+}
