@@ -318,6 +318,9 @@ PNR_HOLD_MARGIN_DEFAULT := 0
 # The job FIFO's register file pins of the packet join lose up to 15 ps of
 # hold slack from the estimated wires of repair to the extracted ones.
 PNR_HOLD_MARGIN_join := 20
+# At 45 percent global routing failed with congestion after 1,329 hold
+# buffers.
+PNR_UTIL_join := 35
 # With no margin the depth stage's counters missed hold at BC by 2.4 ps at
 # the register that defines the port clock, whose paths from the other
 # registers carry the port clock's uncertainty.
