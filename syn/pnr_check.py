@@ -30,8 +30,10 @@ PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -(?:rise_|fall_)?from
 PORT_DIRECTION = {"clk_port": "input", "clk_i": "output"}
 PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
 PORT_USED = re.compile(r"^used (input hold|output setup) ([-0-9.]+)$")
-# Tree ranges and uncertainties are printed to 0.1 ps.
-PRINT_STEP = 0.1
+# Tree ranges and uncertainties are printed to 0.01 ps. A range taken from two
+# rounded ends can exceed the rounded uncertainty of the same range by 0.015 ps.
+PRINT_STEP = 0.01
+ROUNDING = 2 * PRINT_STEP
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
                      r"(?: wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+))?$")
 LIB_CELL = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)')
@@ -152,7 +154,7 @@ def read_corners(path, check):
         skew = sinks[1] - sinks[0]
         for key in used:
             value = port_clock.get(key)
-            if value is not None and value < skew - PRINT_STEP:
+            if value is not None and value < skew - ROUNDING:
                 check.fail(f"{path}: {key[5:]} uncertainty {value:.1f} ps is below the "
                            f"finished tree's {corner} range of {skew:.1f} ps")
     return routing, summary, recovery_enabled, port_clock

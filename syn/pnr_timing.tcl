@@ -64,12 +64,12 @@ foreach line [split [read $sdc_file] "\n"] {
 }
 close $sdc_file
 lassign [cz_register_sinks] sink_count sink_wc sink_bc
-emit [format "tree WC sinks %.1f to %.1f" {*}$sink_wc]
-emit [format "tree BC sinks %.1f to %.1f" {*}$sink_bc]
+emit [format "tree WC sinks %.2f to %.2f" {*}$sink_wc]
+emit [format "tree BC sinks %.2f to %.2f" {*}$sink_bc]
 if { [string index $stage 0] >= 4 } {
   set final_skew [cz_update_port_uncertainty "final timing"]
-  emit [format "used input hold %.1f" $final_skew]
-  emit [format "used output setup %.1f" $final_skew]
+  emit [format "used input hold %.2f" $final_skew]
+  emit [format "used output setup %.2f" $final_skew]
 }
 
 # CHECKS PER CORNER
