@@ -242,8 +242,8 @@ Top-level testbench notes, section "Tests".
        where ``rst_ni`` rises. ``qaccept_no`` and ``qdeny_o`` must be low in
        every reset cycle. With ``qreq_ni`` low at the release the block must
        stay in Q_STOPPED without AXI traffic until ``qreq_ni`` rises, and after
-       the reset of the drain ``qaccept_no`` must be high by the eighth cycle
-       after the rise of ``rst_ni``. A checked frame follows each reset
+       the reset of the drain ``qaccept_no`` must be high from the sixth cycle
+       after the rise of ``rst_ni`` and not before. A checked frame follows each reset
      - Reset in every Q-channel state, access in the first cycle after reset
    * - ``qchannel_reset_stopped``
      - Four rounds on 56 x 40 (2x D32F) of a checked frame, a request accepted
@@ -318,7 +318,8 @@ Top-level testbench notes, section "Tests".
        the command FIFO full. Each reset is followed by an APB read on the
        edge where ``rst_ni`` rises, every register at its reset value, an idle
        AXI memory, ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
-       ``qaccept_no`` high by the eighth cycle after the rise of ``rst_ni``,
+       ``qaccept_no`` high from the sixth cycle after the rise of ``rst_ni``
+       and not before,
        and a checked frame
      - Reset in every kind of work
    * - ``late_discard_then_early``
@@ -554,8 +555,8 @@ Top-level testbench notes, section "Tests".
        and ``qactive_o`` stay low for three cycles after the rise, that the
        first access completes in the fourth, and that every port moves data.
        It also checks that ``qaccept_no`` and ``qdeny_o`` are low in every
-       reset cycle, that ``qaccept_no`` is high by the eighth cycle after the
-       rise, and that no tile and no AXI address is taken before it is high.
+       reset cycle, that ``qaccept_no`` is high from the sixth cycle after the
+       rise and not before, and that no tile and no AXI address is taken before it is high.
        The model checks the results and the image after DECOMPRESS
      - First transfer on every port after reset, at the earliest cycle the
        specification allows

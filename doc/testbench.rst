@@ -315,10 +315,10 @@ is taken as a change on that edge. These rules are checked in every cycle:
   (``answer_limit``) or fewer. An accept may take as long as the drain, up to
   ``accept_limit`` cycles (100,000).
 - With ``qreq_ni`` high at the release of ``rst_ni`` the block is in Q_EXIT,
-  and ``qaccept_no`` must be high by cycle ``ResetAcceptCycle`` (8) after the
-  rise of ``rst_ni``, cycle 1 being the first with ``rst_ni`` high, and in the
-  same cycle after every such reset of the run. ``ResetAcceptCycle`` is a
-  bound, because the specification does not yet give the exact cycle.
+  and ``qaccept_no`` must be high from cycle ``ResetAcceptCycle`` (6) after
+  the rise of ``rst_ni``, cycle 1 being the first with ``rst_ni`` high. This
+  is the cycle the interface specification gives under "Reset", and a rise in
+  any earlier or later cycle is an error.
 - With ``qreq_ni`` low at the release the block is in Q_STOPPED. It must stay
   there, neither accepting nor denying, until ``qreq_ni`` rises, and then exit
   as from any Q_STOPPED.

@@ -27,9 +27,9 @@ class cz_qchannel_model;
   cz_quiesce_check accept_check;  // null for none
   cz_work_record record;  // commands and draws not yet seen to complete
 
-  // Cycle after the rst_ni rise in which qaccept_no is high at the latest, qreq_ni high.
-  // A bound: set it to the exact cycle once the specification's Reset section gives one.
-  localparam int unsigned ResetAcceptCycle = 8;
+  // Cycle after the rst_ni rise in which qaccept_no is first high with qreq_ni
+  // high, two after the ports open (cycle 1 is the first with rst_ni high)
+  localparam int unsigned ResetAcceptCycle = 6;
 
   // KNOBS
   int unsigned answer_limit = 4;  // cycles from a qreq_ni edge to deny, deny release or exit
@@ -276,7 +276,7 @@ class cz_qchannel_model;
   endfunction
 
   // The block leaves reset in Q_STOPPED when qreq_ni is low, and in Q_EXIT
-  // otherwise, from which qaccept_no rises by ResetAcceptCycle
+  // otherwise, from which qaccept_no rises in cycle ResetAcceptCycle
   local function void on_release();
     reset_active = 1'b0;
     fresh_request = !qreq_level;
@@ -363,7 +363,7 @@ class cz_qchannel_model;
         && !timeout_reported) begin
       timeout_reported = 1'b1;
       violation($sformatf(
-                "qaccept_no still low in cycle %0d after the rst_ni rise with qreq_ni high, limit %0d",
+                "qaccept_no still low in cycle %0d after the rst_ni rise with qreq_ni high, expected high from cycle %0d",
                 cycles_out_of_reset,
                 ResetAcceptCycle
                 ));
@@ -396,24 +396,19 @@ class cz_qchannel_model;
     end
   endfunction
 
-  // The exit from reset takes a fixed number of cycles
+  // The exit from reset takes exactly ResetAcceptCycle cycles, so an early
+  // rise is an error as well as a late one
   local function void note_reset_exit();
     reset_exit_pending = 1'b0;
     reset_accept_cycle = cycles_out_of_reset;
     reset_exits++;
-    if (reset_accept_cycle > ResetAcceptCycle && !timeout_reported)
+    if (reset_accept_cycle != ResetAcceptCycle && !timeout_reported)
       violation($sformatf(
-                "qaccept_no rose in cycle %0d after the rst_ni rise, limit %0d",
+                "qaccept_no rose in cycle %0d after the rst_ni rise with qreq_ni high, expected cycle %0d",
                 reset_accept_cycle,
                 ResetAcceptCycle
                 ));
     if (reset_accept_first == 0) reset_accept_first = reset_accept_cycle;
-    else if (reset_accept_cycle != reset_accept_first)
-      violation($sformatf(
-                "qaccept_no rose in cycle %0d after the rst_ni rise, in cycle %0d after the first reset",
-                reset_accept_cycle,
-                reset_accept_first
-                ));
   endfunction
 
   // The controller lowers qreq_ni only in Q_RUN and raises it only in Q_STOPPED

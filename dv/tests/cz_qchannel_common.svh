@@ -247,7 +247,7 @@ function automatic void qchannel_finish(cz_env env);
 endfunction
 
 // After a reset with qreq_ni high: qaccept_no and qdeny_o low in every reset
-// cycle, then qaccept_no high by the model's bound and the channel in Q_RUN
+// cycle, then qaccept_no high from the model's exit cycle and the channel in Q_RUN
 task automatic qchannel_check_reset_exit(cz_env env, string what);
   int unsigned waited;
   waited = 0;
@@ -261,15 +261,12 @@ task automatic qchannel_check_reset_exit(cz_env env, string what);
             what,
             env.qchannel.reset_outputs_high
             ));
-  env.check(
-      env.qchannel.reset_accept_cycle != 0 &&
-            env.qchannel.reset_accept_cycle <= cz_qchannel_model::ResetAcceptCycle,
-      $sformatf(
-      "%s: qaccept_no high in cycle %0d after the rst_ni rise, expected 1 to %0d",
-      what,
-      env.qchannel.reset_accept_cycle,
-      cz_qchannel_model::ResetAcceptCycle
-      ));
+  env.check(env.qchannel.reset_accept_cycle == cz_qchannel_model::ResetAcceptCycle, $sformatf(
+            "%s: qaccept_no high from cycle %0d after the rst_ni rise, expected cycle %0d",
+            what,
+            env.qchannel.reset_accept_cycle,
+            cz_qchannel_model::ResetAcceptCycle
+            ));
   env.check(env.qchannel.state == cz_qchannel_model::QRun, $sformatf(
             "%s: channel in %s after the reset, expected Q_RUN", what, env.qchannel.state.name()));
 endtask

@@ -9,7 +9,8 @@ task automatic qchannel_stopped_work(cz_env env, cz_model_flow flow, ref int uns
   bytes_before   = env.mem.read_bytes_total + env.mem.write_bytes_total;
   answers_before = flow.answers_taken();
 
-  // Nothing survives the reset, and no surface is set
+  // Still stopped past the cycle of a reset exit, nothing survives the reset
+  // and no surface is set
   env.wait_cycles(cz_qchannel_model::ResetAcceptCycle);
   env.check(env.qchannel.quiesced() && env.qchannel.accepts == accepts_before, $sformatf(
             "%s: channel in %s after the reset with %0d accepts since, expected Q_STOPPED",

@@ -202,15 +202,14 @@ task automatic first_cycle_round(cz_env env, cz_model_flow flow, cz_port_window 
             ));
 
   // Q-channel as the AMBA Low Power Interface resets it: both outputs low in
-  // reset, Q_EXIT with qreq_ni high, and Q_RUN by the bound. No tile and no
+  // reset, Q_EXIT with qreq_ni high, and Q_RUN in the exit cycle. No tile and no
   // AXI address is taken before qaccept_no is high.
   env.check(
       window.reset_channel_high == 0, $sformatf(
       "%s: qaccept_no or qdeny_o high in %0d cycles of the reset", what, window.reset_channel_high
       ));
-  env.check(window.accept_cycle != 0 && window.accept_cycle <= cz_qchannel_model::ResetAcceptCycle,
-            $sformatf(
-            "%s: qaccept_no high first in cycle %0d after the rst_ni rise, expected by cycle %0d",
+  env.check(window.accept_cycle == cz_qchannel_model::ResetAcceptCycle, $sformatf(
+            "%s: qaccept_no high first in cycle %0d after the rst_ni rise, expected cycle %0d",
             what,
             window.accept_cycle,
             cz_qchannel_model::ResetAcceptCycle
