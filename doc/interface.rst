@@ -337,10 +337,11 @@ register returns zero without error. Offsets are in bytes.
    * - 0x004
      - STATUS
      - RO
-     - 0x00000002
+     - 0x0000000A
      - [0] busy (block not idle), [1] command FIFO empty, [2] command FIFO full,
        [3] stopped (from the start of a quiescence drain until exit), [4] surface
-       set, [15:8] contexts in use (bit per context)
+       set, [15:8] contexts in use (bit per context). The reset value is read
+       until ``qaccept_no`` rises and does not depend on ``qreq_ni``
    * - 0x010
      - CMD_PUSH
      - WO
