@@ -411,11 +411,15 @@ name stops the run with ``$fatal``.
    dv/tb/run_test.sh cmd_errors 7
 
 The script builds ``build/tb`` with Verilator when a source is newer than the
-binary, runs with ``+verilator+rand+reset+2`` and the seed, and keeps the log
-in ``build/tb/logs/<test>_<seed>.log``. Its exit code is 0 only when the log
-holds ``TEST PASSED`` and no error, assertion failure or fatal message.
-Errors do not stop the run, so one log shows every failing check. Parallel
-runs share one build, which a lock file serializes.
+binary, runs with ``+verilator+rand+reset+2``, the seed and
+``+verilator+error+limit+100``, and keeps the log in
+``build/tb/logs/<test>_<seed>.log``. Its exit code is 0 only when the log
+holds ``TEST PASSED`` and no error, assertion failure or fatal message. A run
+of the script goes on until its hundredth error, so one log shows every
+failing check up to that count. ``scripts/regress.py`` sets no error limit,
+and Verilator's default of one stops each of its runs at the first ``$error``
+or failed assertion. Parallel runs share one build, which a lock file
+serializes.
 
 .. list-table:: Directed tests
    :header-rows: 1
