@@ -355,9 +355,10 @@ PNR_HOLD_MARGIN_pwr := 10
 PNR_TOP = $(PNR_TOP_$(RUN))
 PNR_DIR = $(PNR_WORK)/$(RUN)
 PNR_SDC = $(PNR_DIR)/$(PNR_TOP).sdc
+PNR_BUDGET = $(PNR_DIR)/port_budget.tcl
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
-	CZ_SYN_TOP=$(PNR_TOP) CZ_SYN_UNIT_SDC=$(PNR_SDC) \
+	CZ_SYN_TOP=$(PNR_TOP) CZ_SYN_UNIT_SDC=$(PNR_SDC) CZ_PNR_PORT_BUDGET=$(PNR_BUDGET) \
 	CZ_PNR_UTIL=$(or $(PNR_UTIL_$(RUN)),$(PNR_UTIL_DEFAULT)) \
 	CZ_PNR_DENSITY=$(or $(PNR_DENSITY_$(RUN)),$(PNR_DENSITY_DEFAULT)) \
 	CZ_PNR_PARAMS="$(PNR_PARAMS_$(RUN))" \
@@ -393,6 +394,8 @@ pnr-check:
 
 # The chip's false path on rst_ni is dropped, and the rule fails unless
 # exactly that one line was there to drop.
+# The port budgets are copied to a Tcl file, from which the layout sets the
+# port delays again once the clock tree is built.
 pnr-sdc:
 	@test -n "$(PNR_TOP)" || { echo "unknown RUN '$(RUN)'"; exit 1; }
 	@mkdir -p $(PNR_DIR)
@@ -402,6 +405,11 @@ pnr-sdc:
 	    -e '/^set_false_path -from \[get_ports rst_ni\]$$/d' syn/constraints.sdc; \
 	  cat syn/pnr_reset.sdc; } > $(PNR_SDC).tmp
 	@cmp -s $(PNR_SDC).tmp $(PNR_SDC) && rm $(PNR_SDC).tmp || mv $(PNR_SDC).tmp $(PNR_SDC)
+	@grep -hE '^set (clk_period|port_max|port_min_in|port_min_out|reset_max|reset_min) ' \
+	  syn/constraints.sdc syn/pnr_reset.sdc > $(PNR_BUDGET).tmp
+	@test "$$(cut -d' ' -f2 $(PNR_BUDGET).tmp | sort -u | wc -l)" = 6 -a "$$(wc -l < $(PNR_BUDGET).tmp)" = 6 \
+	  || { echo "the layout SDC does not set each port budget once"; exit 1; }
+	@cmp -s $(PNR_BUDGET).tmp $(PNR_BUDGET) && rm $(PNR_BUDGET).tmp || mv $(PNR_BUDGET).tmp $(PNR_BUDGET)
 
 # GATE-LEVEL CHECKS (outside CI)
 # make gate runs two checks on the chip netlist of make synth. gate-reset

@@ -2,10 +2,11 @@
 """Check a finished layout run and print its summary table.
 
 The run fails on any unrouted net, any router DRC violation, any negative
-setup, hold, recovery or removal slack at a corner, on a final port clock
-uncertainty below the finished clock tree's skew at either corner, and on any
-report, metric or section that is missing or cannot be read. Recovery and removal endpoints
-are required unless the final netlist has no asynchronous reset or set pin.
+setup, hold, recovery or removal slack at a corner, on a final port delay
+margin below what the finished clock tree asks for at either corner, and on
+any report, metric or section that is missing or cannot be read. Recovery and
+removal endpoints are required unless the final netlist has no asynchronous
+reset or set pin.
 """
 
 import argparse
@@ -21,17 +22,15 @@ ROLES = ("setup", "hold", "recovery", "removal")
 ASYNC_ROLES = ("recovery", "removal")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
-PORT_GENERATED = re.compile(r"^sdc create_generated_clock -name clk_port .*-source \[get_ports \{clk_i\}\] "
-                            r"-divide_by 1 .*\[get_pins \{(.+)\}\]$")
-# One value for both checks, or one line per check and clock edge pair.
-PORT_UNCERTAINTY = re.compile(r"^sdc set_clock_uncertainty -(?:rise_|fall_)?from \[get_clocks \{(clk_i|clk_port)\}\] "
-                              r"-(?:rise_|fall_)?to \[get_clocks \{(?:clk_i|clk_port)\}\]\s+"
-                              r"(?:-(setup|hold) )?([-0-9.]+)$")
-PORT_DIRECTION = {"clk_port": "input", "clk_i": "output"}
-PORT_TREE = re.compile(r"^tree (\S+) sinks ([-0-9.]+) to ([-0-9.]+)$")
-PORT_USED = re.compile(r"^used (input hold|output setup) ([-0-9.]+)$")
-# Tree ranges and uncertainties are printed to 0.01 ps. A range taken from two
-# rounded ends can exceed the rounded uncertainty of the same range by 0.015 ps.
+PORT_REPAIR = re.compile(r"^repair (input|output|reset) (min|max) ([-0-9.]+) clock (\S+) reference (.+)$")
+PORT_BUDGET = re.compile(r"^budget port_max ([-0-9.]+) port_min_in ([-0-9.]+) port_min_out ([-0-9.]+) "
+                         r"reset_max ([-0-9.]+) reset_min ([-0-9.]+)$")
+PORT_TREE = re.compile(r"^tree (\S+) early ([-0-9.]+) to ([-0-9.]+) late ([-0-9.]+) to ([-0-9.]+)$")
+PORT_REFERENCE = re.compile(r"^reference (\S+) early ([-0-9.]+) late ([-0-9.]+)$")
+PORT_USED = re.compile(r"^used (input setup|input hold|output setup|output hold) ([-0-9.]+)$")
+MARGINS = ("input setup", "input hold", "output setup", "output hold")
+# Arrivals and margins are printed to 0.01 ps. A margin taken from two rounded
+# arrivals can exceed the rounded margin of the same arrivals by 0.015 ps.
 PRINT_STEP = 0.01
 ROUNDING = 2 * PRINT_STEP
 SUMMARY = re.compile(r"^corner (\S+) (\S+) endpoints (\d+)"
@@ -83,7 +82,7 @@ def read_corners(path, check):
         check.fail(f"cannot read {path}: {error}")
         return routing, summary, False, {}
     recovery_enabled = False
-    port_clock = {}
+    port = {}
     section = None
     for line in lines:
         if line.startswith("== "):
@@ -98,25 +97,33 @@ def read_corners(path, check):
                 recovery_enabled = line.split()[-1] == "1"
             elif line.strip():
                 check.fail(f"{path}: unparsed line '{line}'")
-        elif section == "PORT CLOCK":
-            generated = PORT_GENERATED.match(line)
-            uncertainty = PORT_UNCERTAINTY.match(line)
+        elif section == "PORT DELAYS":
+            repair = PORT_REPAIR.match(line)
+            budget = PORT_BUDGET.match(line)
             tree = PORT_TREE.match(line)
+            reference = PORT_REFERENCE.match(line)
             used = PORT_USED.match(line)
-            if generated:
-                port_clock["sink"] = generated.group(1)
-            elif uncertainty:
-                direction = PORT_DIRECTION[uncertainty.group(1)]
-                value = float(uncertainty.group(3))
-                for role in (uncertainty.group(2),) if uncertainty.group(2) else ("setup", "hold"):
-                    key = f"{direction} {role}"
-                    if port_clock.get(key, value) != value:
-                        check.fail(f"{path}: port clock {key} uncertainty differs between clock edges")
-                    port_clock[key] = value
+            if repair:
+                direction, bound, value, clock, pin = repair.groups()
+                if clock != "clk_i":
+                    check.fail(f"{path}: repair {direction} {bound} delay counts from {clock}")
+                port.setdefault("repair reference", set()).add(pin)
+                port.setdefault(f"repair {direction} {bound}", set()).add(float(value))
+            elif line == "repair delay without a reference pin":
+                check.fail(f"{path}: the stage SDC has a port delay without the reference pin")
+            elif budget:
+                port["budget"] = dict(zip(("port_max", "port_min_in", "port_min_out", "reset_max", "reset_min"),
+                                          map(float, budget.groups())))
+            elif line.startswith("registers "):
+                port["registers"] = int(line.split()[1])
             elif tree:
-                port_clock[f"tree {tree.group(1)}"] = (float(tree.group(2)), float(tree.group(3)))
+                port[f"tree {tree.group(1)}"] = tuple(map(float, tree.groups()[1:]))
+            elif reference:
+                port[f"reference {reference.group(1)}"] = (float(reference.group(2)), float(reference.group(3)))
+            elif line.startswith("reference "):
+                port["reference"] = line.split(" ", 1)[1]
             elif used:
-                port_clock[f"used {used.group(1)}"] = float(used.group(2))
+                port[f"used {used.group(1)}"] = float(used.group(2))
             elif line.strip():
                 check.fail(f"{path}: unparsed line '{line}'")
         elif section == "SUMMARY":
@@ -133,31 +140,40 @@ def read_corners(path, check):
                 entry.update(wns=float(match.group(4)), tns=float(match.group(5)),
                              violators=int(match.group(6)))
             summary[(corner, role)] = entry
-    for name in ("ROUTING", "PORT CLOCK", "SUMMARY"):
+    for name in ("ROUTING", "PORT DELAYS", "SUMMARY"):
         if name not in sections:
             check.fail(f"{path} lacks section '{name}'")
     for key in ("routed", "unrouted"):
         if key not in routing:
             check.fail(f"{path} lacks the {key} net count")
-    uncertainties = tuple(f"{direction} {role}" for direction in ("input", "output") for role in ("setup", "hold"))
-    used = ("used input hold", "used output setup")
-    for key in ("sink",) + uncertainties + used + tuple(f"tree {corner}" for corner in CORNERS):
-        if key not in port_clock:
-            check.fail(f"{path} lacks the port clock's {key} value")
+    keys = (("budget", "registers", "reference", "repair reference")
+            + tuple(f"used {margin}" for margin in MARGINS)
+            + tuple(f"{kind} {corner}" for kind in ("tree", "reference") for corner in CORNERS))
+    for key in keys:
+        if key not in port:
+            check.fail(f"{path} lacks the port delays' {key} value")
+    for key, values in port.items():
+        if key.startswith("repair ") and len(values) != 1:
+            check.fail(f"{path}: the stage SDC holds more than one {key[7:]} value")
 
-    # The final timing must carry at least the finished tree's skew at both
-    # corners in the two checks that a neighbour's register can make worse.
+    # Each margin must cover, at every corner, what separates the reference
+    # register from the worst placed neighbour between our earliest and latest
+    # register: tree is early_min, early_max, late_min, late_max.
     for corner in CORNERS:
-        sinks = port_clock.get(f"tree {corner}")
-        if sinks is None:
+        tree = port.get(f"tree {corner}")
+        reference = port.get(f"reference {corner}")
+        if tree is None or reference is None:
             continue
-        skew = sinks[1] - sinks[0]
-        for key in used:
-            value = port_clock.get(key)
-            if value is not None and value < skew - ROUNDING:
-                check.fail(f"{path}: {key[5:]} uncertainty {value:.1f} ps is below the "
-                           f"finished tree's {corner} range of {skew:.1f} ps")
-    return routing, summary, recovery_enabled, port_clock
+        early_min, _, _, late_max = tree
+        ref_early, ref_late = reference
+        needed = {"input setup": late_max - ref_late, "input hold": ref_early - early_min,
+                  "output setup": ref_late - early_min, "output hold": late_max - ref_early}
+        for margin, value in needed.items():
+            used = port.get(f"used {margin}")
+            if used is not None and used < value - ROUNDING:
+                check.fail(f"{path}: {margin} margin {used:.2f} ps is below the finished tree's "
+                           f"{value:.2f} ps at {corner}")
+    return routing, summary, recovery_enabled, port
 
 
 def read_async_pins(paths, check):
@@ -314,7 +330,7 @@ def main():
     if listed:
         check.fail(f"DRC report lists {listed} violations")
 
-    routing, summary, recovery_enabled, port_clock = read_corners(
+    routing, summary, recovery_enabled, port = read_corners(
         os.path.join(reports, "6_final_corners.rpt"), check)
     if routing.get("unrouted", 0) != 0:
         check.fail(f"{routing['unrouted']} unrouted nets")
@@ -366,19 +382,34 @@ def main():
         ("Utilization", "missing" if util is None else f"{100 * util:.1f} %"),
         ("Macros", shown(macros, "d")),
         ("Asynchronous reset pins", shown(async_pins, ",")),
-        ("Port clock sink", port_clock.get("sink", "missing")),
+        ("Port delay reference register", port.get("reference", "missing")),
     ]
-    for direction in ("input", "output"):
-        rows.append((f"Port clock uncertainty at an {direction} in repair ps",
-                     f"setup {shown(port_clock.get(f'{direction} setup'), '.1f')}, "
-                     f"hold {shown(port_clock.get(f'{direction} hold'), '.1f')}"))
-    rows.append(("Port clock uncertainty in final timing ps",
-                 f"input hold {shown(port_clock.get('used input hold'), '.1f')}, "
-                 f"output setup {shown(port_clock.get('used output setup'), '.1f')}"))
+    repair = port.get("repair reference", set())
+    rows.append(("Reference register in repair",
+                 "missing" if not repair else ("the same" if repair == {port.get("reference")}
+                                               else ", ".join(sorted(repair)))))
+    budget = port.get("budget", {})
+
+    def repair_value(key):
+        values = port.get(f"repair {key}")
+        return "missing" if not values else f"{min(values):.1f}"
+
+    rows.append(("Port delays in repair ps",
+                 f"input {repair_value('input min')} to {repair_value('input max')}, "
+                 f"output {repair_value('output min')} to {repair_value('output max')}"))
+    rows.append(("Port budgets ps", "missing" if not budget else
+                 f"{budget['port_min_in']:.1f} and {budget['port_max']:.1f} in, "
+                 f"{budget['port_min_out']:.1f} and {budget['port_max']:.1f} out"))
+    rows.append(("Final margins ps", ", ".join(f"{margin} {shown(port.get(f'used {margin}'), '.1f')}"
+                                               for margin in MARGINS)))
     for corner in CORNERS:
-        sinks = port_clock.get(f"tree {corner}")
-        rows.append((f"{corner} clock tree sinks ps",
-                     "missing" if sinks is None else f"{sinks[0]:.1f} to {sinks[1]:.1f}"))
+        tree = port.get(f"tree {corner}")
+        reference = port.get(f"reference {corner}")
+        rows.append((f"{corner} register clock arrival ps",
+                     "missing" if tree is None else
+                     f"early {tree[0]:.1f} to {tree[1]:.1f}, late {tree[2]:.1f} to {tree[3]:.1f}"))
+        rows.append((f"{corner} reference register arrival ps",
+                     "missing" if reference is None else f"early {reference[0]:.1f}, late {reference[1]:.1f}"))
     for corner in CORNERS:
         for role in ROLES:
             rows.append((f"{corner} {role} WNS / TNS ps (endpoints failing)", slack(corner, role)))

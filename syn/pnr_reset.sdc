@@ -6,5 +6,7 @@
 # its output AND gate, about 150 ps at SS and no less than 30 ps at FF.
 # Recovery and removal are then checked at every asynchronous reset pin of
 # the unit.
-set_input_delay -max 150 -clock clk_port [get_ports rst_ni]
-set_input_delay -min 30 -clock clk_port [get_ports rst_ni]
+set reset_max 150
+set reset_min 30
+set_input_delay -max $reset_max -clock clk_port [get_ports rst_ni]
+set_input_delay -min $reset_min -clock clk_port [get_ports rst_ni]

@@ -50,26 +50,48 @@ emit "routed nets $routed"
 emit "unrouted nets $unrouted"
 emit "recovery removal checks $::sta_recovery_removal_checks_enabled"
 
-# PORT CLOCK
-# The port clock that CTS generated and its uncertainty, as the stage SDC
-# holds them (the value hold repair last aimed at), beside the clock arrival
-# at the registers of the finished tree at each corner. The checks below use
-# the finished tree's skew as the uncertainty.
-emit "== PORT CLOCK"
+# PORT DELAYS
+# The port delays that the stage SDC holds (the values hold repair last aimed
+# at), then the finished tree's arrivals at every corner, from which the
+# delays of the checks below are set again.
+emit "== PORT DELAYS"
 set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc]
 foreach line [split [read $sdc_file] "\n"] {
-  if { [regexp {^(create_generated_clock|set_clock_uncertainty) .*clk_port} $line] } {
-    emit "sdc $line"
+  if { [regexp {^set_(input|output)_delay ([-0-9.]+) -clock \[get_clocks \{(\S+)\}\] -(min|max) .*-reference_pin \[get_pins \{(.+)\}\] \[get_ports \{(.+)\}\]$} \
+          $line -> direction value clock bound ref port] } {
+    if { $port eq "rst_ni" } {
+      set direction reset
+    }
+    set repair($direction,$bound,$clock,$ref,[format %.2f $value]) 1
+  } elseif { [regexp {^set_(input|output)_delay } $line] } {
+    set repair(unreferenced) 1
   }
 }
 close $sdc_file
-lassign [cz_register_sinks] sink_count sink_wc sink_bc
-emit [format "tree WC sinks %.2f to %.2f" {*}$sink_wc]
-emit [format "tree BC sinks %.2f to %.2f" {*}$sink_bc]
+foreach key [lsort [array names repair]] {
+  if { $key eq "unreferenced" } {
+    emit "repair delay without a reference pin"
+  } else {
+    lassign [split $key ,] direction bound clock ref value
+    emit "repair $direction $bound $value clock $clock reference $ref"
+  }
+}
 if { [string index $stage 0] >= 4 } {
-  set final_skew [cz_update_port_uncertainty "final timing"]
-  emit [format "used input hold %.2f" $final_skew]
-  emit [format "used output setup %.2f" $final_skew]
+  lassign [cz_set_port_delays "final timing"] sink_count ranges last margins
+  source $::env(CZ_PNR_PORT_BUDGET)
+  emit [format "budget port_max %.2f port_min_in %.2f port_min_out %.2f reset_max %.2f reset_min %.2f" \
+    $port_max $port_min_in $port_min_out $reset_max $reset_min]
+  emit "registers $sink_count"
+  foreach {scene range} $ranges {
+    emit [format "tree %s early %.2f to %.2f late %.2f to %.2f" $scene {*}$range]
+  }
+  emit "reference $last"
+  foreach {scene range} $ranges {
+    emit [format "reference %s early %.2f late %.2f" $scene {*}[cz_clock_pin_arrival [get_pins $last] $scene]]
+  }
+  foreach name {input_setup input_hold output_setup output_hold} margin $margins {
+    emit [format "used %s %.2f" [string map {_ " "} $name] $margin]
+  }
 }
 
 # CHECKS PER CORNER
@@ -131,10 +153,8 @@ close $out
 
 foreach name [sta::scenes] {
   foreach delay {max min} {
-    foreach group {clk_i clk_port} {
-      report_checks -scenes $name -path_delay $delay -path_group $group \
-        -fields {slew cap fanout} -format full_clock_expanded >> $report
-    }
+    report_checks -scenes $name -path_delay $delay -path_group clk_i \
+      -fields {slew cap fanout} -format full_clock_expanded >> $report
     report_checks -scenes $name -path_delay $delay -path_group asynchronous \
       -fields {slew cap fanout} -format full_clock_expanded >> $report
   }
