@@ -38,15 +38,18 @@ if {[info procs cz_flow_repair_timing_helper] eq ""} {
 # writes to the file named by CZ_PNR_PORT_BUDGET. The flow writes the delays
 # into the SDC of each step, so later steps read them too.
 proc cz_clock_pin_arrival { pin scene } {
-  set text [with_output_to_variable report {
-    report_arrival -scene $scene -digits 3 $pin
-  }]
+  sta::redirect_string_begin
+  set failed [catch { report_arrival -scene $scene -digits 3 $pin } message]
+  set report [sta::redirect_string_end]
+  if { $failed } {
+    error "report_arrival at [get_full_name $pin] in $scene: $message"
+  }
   foreach line [split $report "\n"] {
     if { [regexp {^\(clk_i \^\) r ([-0-9.]+):([-0-9.]+) } $line -> early late] } {
       return [list $early $late]
     }
   }
-  error "no clk_i rise arrival at $pin in $scene"
+  error "no clk_i rise arrival at [get_full_name $pin] in $scene"
 }
 
 proc cz_register_sinks { } {
