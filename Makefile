@@ -299,6 +299,10 @@ PNR_UTIL_tile_bank := 30
 # take the edge pins' nets across them (overflow on M5 to M7 over the RAMs,
 # which block M1 to M4). A 10 um halo leaves channels between and beside them.
 PNR_MACRO_HALO_tile_bank := 10 10
+# The write buffer's registers drive the forwarding outputs, and the tree
+# reaches them over about 100 ps. Hold repair in CTS stopped at 20 percent
+# (6,146 buffers) when the port clock still took its WC latency at BC.
+PNR_HOLD_BUFFERS_tile_bank := 40
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
