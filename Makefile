@@ -326,8 +326,8 @@ PNR_HOLD_MARGIN_join := 20
 # buffers.
 PNR_UTIL_join := 35
 # With no margin the depth stage's counters missed hold at BC by 2.4 ps at
-# the register that defines the port clock, whose paths from the other
-# registers carry the port clock's uncertainty.
+# the register that then defined the port clock, whose paths from the other
+# registers carried the port clock's uncertainty.
 PNR_HOLD_MARGIN_ds_count := 10
 # The layer walk's outputs missed hold at BC by up to 4.9 ps after extraction
 # with no margin.
@@ -350,7 +350,7 @@ PNR_HOLD_MARGIN_hiz := 20
 # endpoints after extraction with no margin.
 PNR_HOLD_MARGIN_meta_tag := 10
 # With no margin the command front end missed hold at BC by 1.3 ps at one
-# endpoint, the register that defines the port clock, on a path from the
+# endpoint, the register that then defined the port clock, on a path from the
 # decoder.
 PNR_HOLD_MARGIN_cmd := 10
 # With no margin the power controller missed hold at WC by 0.7 ps at one

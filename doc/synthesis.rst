@@ -204,50 +204,49 @@ gate. The flow then buffers the reset net like any other high-fanout net.
 ``syn/pnr_platform.tcl``, which the flow sources wherever it loads the design,
 enables recovery and removal checks, so timing repair sees them too.
 
-Port clock
-~~~~~~~~~~
+Port delays in layout
+~~~~~~~~~~~~~~~~~~~~~
 
 The neighbours' registers sit on the chip's clock tree, as ours do. Once CTS
 has built the tree and before its timing repair, ``syn/pnr_platform.tcl``
-reads the clock arrival at every register of the run at both corners. It then
-redefines ``clk_port`` as a clock generated from ``clk_i`` at the clock pin of
-the register that the tree reaches last at WC, so that the port clock arrives
-with the tree's insertion delay. The skew is the larger of the two corners'
-arrival ranges over the registers, and it is the uncertainty in one check per
-direction.
-
-===================  ==========  ==========
-Path                 Setup       Hold
-===================  ==========  ==========
-Input to register    0           skew
-Register to output   skew        0
-===================  ==========  ==========
+reads the early and late clock arrival at every register of the run at both
+corners. It then sets every port delay again with the budgets of the table
+above, counted from ``clk_i`` at the clock pin of the register that the tree
+reaches last at WC (the reference register, ``-reference_pin``). OpenSTA takes
+that pin's arrival in each corner, so a corner is timed with its own insertion
+delay. A clock generated at that pin would take its early latency from BC and
+its late latency from WC in both corners, which at WC and BC differ by up to
+150 ps on the wider rows.
 
 A neighbour's register can sit anywhere between our earliest and our latest
-register, and the port clock already arrives with the latest. A neighbour can
-only launch an input earlier, which tightens the input's hold check, or
-capture an output earlier, which tightens the output's setup check, so only
-these two checks carry the skew. The register that defines ``clk_port`` is
-clocked by it, so its paths to and from the other registers carry the same
-uncertainties. Macro clock pins are left out of the arrival range, because
-their liberty arcs count from the clock pin. The flow writes the clock into
-the SDC of the CTS step, so later steps read it too.
+register, so four margins widen the budgets. Each is the largest over the
+corners of what separates the reference register from the worst placed
+neighbour.
+
+================  ========================================================  ==================
+Check             Margin                                                    Applied to
+================  ========================================================  ==================
+Input setup       latest late arrival less the reference's late arrival     maximum input delay
+Input hold        reference's early arrival less the earliest early arrival minimum input delay
+Output setup      reference's late arrival less the earliest early arrival  maximum output delay
+Output hold       latest late arrival less the reference's early arrival    minimum output delay
+================  ========================================================  ==================
+
+The input hold margin is subtracted from the minimum input delay, and the
+other three are added to their delays. Macro clock pins are left out of the
+arrivals, because their liberty arcs count from the clock pin. The flow writes
+the delays into the SDC of each step, so later steps read them too. The
+budgets come from the layout SDC through ``build/pnr/<run>/port_budget.tcl``,
+which ``make pnr-sdc`` copies from the ``set`` lines of
+``syn/constraints.sdc`` and ``syn/pnr_reset.sdc``.
 
 The tree changes after CTS, as repair resizes and moves cells and the clock
-nets are routed. Global routing therefore measures the skew again, with its
-own parasitics, and sets the uncertainty to it before its hold repair. The
-final timing (``syn/pnr_timing.tcl``) measures the finished tree with the
-extracted parasitics and times every check with its skew as the uncertainty.
-``syn/pnr_check.py`` prints both values and fails a run whose final
-uncertainty is below the finished tree's arrival range at either corner.
-
-One SDC serves both corners. OpenSTA takes the generated clock's early latency
-from BC and its late latency from WC in both corners, which is safe and
-pessimistic by the difference between the corners in four checks: hold of an
-input and setup of an output at WC, and setup of an input and hold of an
-output at BC. On ``join`` the last register is reached at 206.3 ps at WC and
-109.4 ps at BC (``make pnr RUN=join``). A latency per corner would need one
-OpenSTA mode per corner, and the flow defines its corners in one mode.
+nets are routed. Global routing therefore sets the delays again from the tree
+with its own parasitics before its hold repair, and the final timing
+(``syn/pnr_timing.tcl``) sets them from the finished tree with the extracted
+parasitics. ``syn/pnr_check.py`` reads the arrivals and margins that the final
+timing printed, works out each margin again at each corner, and fails a run
+whose margin is short of it.
 
 Layout
 ------
@@ -258,7 +257,7 @@ AXI manager is also laid out as its read and write sides. Every run reads
 ``syn/config.mk``, so synthesis inside a layout run is a unit run of ``make
 synth``. The rest is the flow's default for the platform (routing layers M2 to
 M7, timing repair to 100 percent of TNS, hold repair after CTS and after
-global routing, OpenRCX extraction), except for the port clock, the CTS
+global routing, OpenRCX extraction), except for the port delays, the CTS
 options and the per-run settings below.
 
 ``make pnr RUN=<run>`` runs one row into ``build/pnr/<run>`` on ``PNR_CORES``
@@ -266,10 +265,10 @@ cores (four by default), and ``make pnr`` runs every row in turn. The flow
 runs to its ``finish`` target. ``syn/pnr_timing.tcl`` then loads the final
 layout with its extracted parasitics and writes ``6_final_corners.rpt`` with
 the unrouted signal nets, the worst path of every endpoint by check and
-corner, the port clock and the registers' arrival range at each corner.
+corner, the port delays and the registers' arrivals at each corner.
 ``syn/pnr_check.py`` prints the run's table and fails on an unrouted net, a
 router DRC violation, a negative slack of any check at WC or BC, a missing
-port clock figure and any report, metric or line it cannot read. It counts
+port delay figure or margin and any report, metric or line it cannot read. It counts
 the asynchronous reset and set pins of the final netlist from the liberty
 files, and a layout with such pins must have recovery and removal endpoints at
 both corners, while one without them must have none.

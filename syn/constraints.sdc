@@ -7,9 +7,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # A neighbouring block's register at one of our ports is clocked from the
 # chip's clock tree like our own, so port delays count from clk_port, a
 # virtual copy of clk_i. Both clocks are ideal here and in synthesis. After
-# CTS the layout flow generates clk_port from clk_i at a sink of the tree, so
-# that it arrives with the tree's insertion delay, and gives it the tree's
-# skew as uncertainty in input hold and output setup.
+# CTS the layout flow sets every port delay again from these budgets, counted
+# from the clock pin of one register of the tree and widened by the tree's
+# spread, so that each corner sees its own insertion delay.
 create_clock -name clk_port -period $clk_period
 
 # PORT DELAYS
