@@ -343,7 +343,7 @@ at the reset pins. Each margin was set after the row missed without one in
 - ``join``, 20 ps. Its job FIFO's register file pins lost up to 15 ps of hold
   slack at BC from the repair's wires to the extracted ones.
 - ``ds_count``, 10 ps. It missed hold at BC by 2.4 ps at the register that
-  defines the port clock.
+  then defined the port clock.
 - ``clear_walk``, 20 ps. Its outputs missed hold at BC by up to 4.9 ps.
 - ``sb_release``, 30 ps. It lost 21.4 ps of hold at WC at register file
   inputs from CTS to global routing.
