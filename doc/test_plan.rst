@@ -258,6 +258,16 @@ Top-level testbench notes, section "Tests".
        and the image is checked after DECOMPRESS. A request after the last
        round must be accepted
      - Reset in Q_STOPPED with ``qreq_ni`` held low, work held until exit
+   * - ``qchannel_raise_first_cycle``
+     - Six resets on 56 x 40 (2x D32F) with ``qreq_ni`` low through the reset
+       and raised 1 % to 99 % of a period after ``rst_ni`` rises, once before
+       and once after the falling edge of that cycle. Odd rounds reset in
+       Q_STOPPED after an accepted request, even rounds from Q_RUN. A STATUS
+       read set up on the release edge must return 0x0000000A, and
+       ``qaccept_no`` must be high from the sixth cycle after the rise of
+       ``rst_ni`` and not before. STATUS must then read 0x00000002, and a
+       checked frame follows each reset
+     - Reset, ``qreq_ni`` raised in the first cycle after reset
    * - ``qchannel_exit_traffic``
      - Six rounds of an accept followed by FLUSH, state, a draw and its tiles
        pushed while quiesced. FENCE must not move, no tile may be answered and
@@ -797,7 +807,8 @@ or from the test's own checks.
    * - Reset against traffic on every port and in every Q-channel state
      - Reset
      - ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
-       ``reset_first_cycle``, ``qchannel_reset``, ``qchannel_reset_stopped``
+       ``reset_first_cycle``, ``qchannel_reset``, ``qchannel_reset_stopped``,
+       ``qchannel_raise_first_cycle``
      - ``reset_with_traffic_all_ports``, ``q_reset_*``
    * - Write of 1 to an IRQ_STATUS bit in the clock in which its source sets
        it. The set wins
@@ -1523,6 +1534,16 @@ and again on a coverage build, whose cover property counts appear under
 ``decompress_interleaved``, ``axi_errors``, ``queries``, ``cmd_errors``,
 ``compress_resummarize`` and ``reset_mid_traffic`` passed on the same build.
 No other entry was run at those commits, and the model self-test was not run.
+
+``qchannel_raise_first_cycle`` passed with ``scripts/regress.py`` (seed 1,
+build without coverage) at the commit that added it, in 3.1 s, so it is not
+part of the ``.ci/run`` result above. It came with the power controller
+model's rule for ``qreq_ni`` raised in the first cycle after reset. Copies
+that were not committed failed with the exit cycle expected one later, in
+the model or in the test, and with STATUS 0x0000000B expected before the
+exit. A copy without the new rule failed as well, because the model then
+holds a rise late in cycle 1 to the four-cycle exit bound of Q_STOPPED and
+reports ``qaccept_no`` rising five cycles after ``qreq_ni``.
 
 The write strobe check, the read window of the AXI memory and the Q-channel
 reset rules of the power controller model are on in every top-level test.

@@ -322,6 +322,11 @@ is taken as a change on that edge. These rules are checked in every cycle:
 - With ``qreq_ni`` low at the release the block is in Q_STOPPED. It must stay
   there, neither accepting nor denying, until ``qreq_ni`` rises, and then exit
   as from any Q_STOPPED.
+- A rise of ``qreq_ni`` after the rise of ``rst_ni`` and before the rising
+  edge that ends cycle 1 is held to the rule for ``qreq_ni`` high at the
+  release, so ``qaccept_no`` must rise exactly in cycle ``ResetAcceptCycle``.
+  The model times both rises as they happen, because its falling-edge samples
+  cannot tell a rise late in cycle 1 from one in cycle 2.
 - ``qreq_ni`` falls only in Q_RUN and rises only in Q_STOPPED or Q_DENIED,
   the power controller's side of the handshake. A change while ``rst_ni`` is
   low is not checked.
@@ -362,7 +367,9 @@ it never sees a command finish inside the block.
 The controller is taken to be reset with the block, so the model raises
 ``qreq_ni`` as soon as it sees ``rst_ni`` low. A test that wants a request
 pending at the release sets ``keep_request_in_reset``, and lowers ``qreq_ni``
-during the reset with ``lower_in_reset`` when it is high.
+during the reset with ``lower_in_reset`` when it is high. Called during such a
+reset, ``raise_in_first_cycle(percent)`` raises ``qreq_ni`` that percentage of
+a period after ``rst_ni`` rises.
 
 Tests use ``lower``, ``wait_answer``, ``raise`` and ``wait_run`` for single
 steps (``wait_run`` also waits out a reset and the exit from it), or

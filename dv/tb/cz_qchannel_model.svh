@@ -53,6 +53,7 @@ class cz_qchannel_model;
   longint unsigned cmd_pushes;  // CMD_PUSH words taken without PSLVERR
   longint unsigned violations;
   longint unsigned reset_exits;  // resets left with qreq_ni high, qaccept_no risen
+  longint unsigned first_cycle_raises;  // resets left with qreq_ni low, raised in cycle 1
   int unsigned reset_accept_cycle;  // cycle of that rise after the last reset, 0 before it
   int unsigned reset_accept_first;  // the same after the first such reset of the run
   int unsigned reset_outputs_high;  // cycles of the last reset with qaccept_no or qdeny_o high
@@ -64,6 +65,9 @@ class cz_qchannel_model;
   local bit qreq_at_edge;  // that change fell on a rising edge
   local bit qreq_sampled;  // qreq_ni at the last falling edge, for the controller rules
   local bit reset_exit_pending;  // out of reset with qreq_ni high, qaccept_no not yet high
+  local realtime release_time;  // last rise of rst_ni
+  local realtime qreq_rise_time;  // last rise of qreq_ni
+  local realtime first_cycle_end;  // rising edge that ends cycle 1 after the last reset
   local bit answered;  // the block responded to the last change
   bit drain_decided;  // no deny came within the limit
   local bit tile_after_decision;
@@ -140,7 +144,23 @@ class cz_qchannel_model;
   task run();
     fork
       monitor();
+      watch_rises();
       random_requests();
+    join_none
+  endtask
+
+  // The falling-edge samples cannot place a change within its cycle, so the
+  // rises of rst_ni and qreq_ni are timed here
+  local task watch_rises();
+    fork
+      forever begin
+        @(posedge ctrl.rst_n);
+        release_time = $realtime;
+      end
+      forever begin
+        @(posedge ctrl.qreq_n);
+        qreq_rise_time = $realtime;
+      end
     join_none
   endtask
 
@@ -163,6 +183,7 @@ class cz_qchannel_model;
       if (!reset_active && ctrl.qreq_n !== qreq_sampled) check_controller(ctrl.qreq_n);
       qreq_sampled = ctrl.qreq_n;
       if (reset_active) on_release();
+      else if (fresh_request && qreq_level && raised_in_first_cycle()) note_first_cycle_raise();
       cycles_out_of_reset++;
 
       if ($isunknown({ctrl.qaccept_n, ctrl.qdeny, ctrl.qactive})) begin
@@ -279,6 +300,8 @@ class cz_qchannel_model;
   // otherwise, from which qaccept_no rises in cycle ResetAcceptCycle
   local function void on_release();
     reset_active = 1'b0;
+    first_cycle_end = last_edge_time + period;
+    if (qreq_level && raised_in_first_cycle()) first_cycle_raises++;
     fresh_request = !qreq_level;
     reset_exit_pending = qreq_level;
     axi_since_release = 1'b0;
@@ -290,6 +313,20 @@ class cz_qchannel_model;
       fresh_requests++;
       pushes_at_request = cmd_pushes;
     end
+  endfunction
+
+  // A change exactly on the edge that ends cycle 1 belongs to cycle 2, as in
+  // the timing rules above
+  local function bit raised_in_first_cycle();
+    return qreq_rise_time > release_time && qreq_rise_time < first_cycle_end;
+  endfunction
+
+  // qreq_ni raised in cycle 1 counts as high through the reset, so the exit
+  // is held to cycle ResetAcceptCycle as well
+  local function void note_first_cycle_raise();
+    fresh_request = 1'b0;
+    reset_exit_pending = 1'b1;
+    first_cycle_raises++;
   endfunction
 
   local function void check_handshake(bit accepted, bit denied);
@@ -500,6 +537,19 @@ class cz_qchannel_model;
     drive(1'b0);
   endtask
 
+  // Raises qreq_ni the given percentage of a period after the next rise of
+  // rst_ni. Call it while rst_ni is low, with qreq_ni held low in the reset.
+  task raise_in_first_cycle(int unsigned percent);
+    @(posedge ctrl.rst_n);
+    #(period * real'(percent) / 100.0);
+    qreq_at_edge = at_clock_edge();
+    ctrl.qreq_n  = 1'b1;
+    qreq_level   = 1'b1;
+    first_edge   = last_edge_time + period;
+    note_change();
+    cz_cover_pkg::cz_cover::hit(qreq_at_edge ? "qreq_change_on_edge" : "qreq_change_mid_cycle");
+  endtask
+
   // Waits for the answer; both outputs low means a reset cut the request
   task wait_answer(output bit accepted, output bit denied);
     do wait_sample(); while (state == QRequest && !reset_active);
@@ -581,7 +631,7 @@ class cz_qchannel_model;
         "Q-channel: %0d requests, %0d accepted, %0d denied, %0d cut by reset, %0d pending at reset release, %0d violations",
         requests, accepts, denies, requests_cut_by_reset, fresh_requests, violations);
     $display(
-        "Q-channel: %0d resets left with qreq_ni high, qaccept_no high in cycle %0d after the first",
-        reset_exits, reset_accept_first);
+        "Q-channel: %0d resets left with qreq_ni high (%0d raised in cycle 1), qaccept_no high in cycle %0d after the first",
+        reset_exits, first_cycle_raises, reset_accept_first);
   endfunction
 endclass

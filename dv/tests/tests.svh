@@ -11,6 +11,7 @@
 `include "test_qchannel_during_ops.svh"
 `include "test_qchannel_reset.svh"
 `include "test_qchannel_reset_stopped.svh"
+`include "test_qchannel_raise_first_cycle.svh"
 `include "test_qchannel_exit_traffic.svh"
 `include "test_qchannel_random.svh"
 `include "test_qchannel_tile_ahead.svh"
