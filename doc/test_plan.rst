@@ -238,12 +238,14 @@ Top-level testbench notes, section "Tests".
    * - ``qchannel_reset``
      - Reset while quiesced and while denied with ``qreq_ni`` kept low, reset
        with ``qreq_ni`` lowered during the reset, and reset during a drain with
-       300 to 400 cycles of memory latency. An APB read starts on the edge
-       where ``rst_ni`` rises. ``qaccept_no`` and ``qdeny_o`` must be low in
-       every reset cycle. With ``qreq_ni`` low at the release the block must
-       stay in Q_STOPPED without AXI traffic until ``qreq_ni`` rises, and after
-       the reset of the drain ``qaccept_no`` must be high from the sixth cycle
-       after the rise of ``rst_ni`` and not before. A checked frame follows each reset
+       300 to 400 cycles of memory latency. A STATUS read starts on the edge
+       where ``rst_ni`` rises and must return 0x0000000A, because it
+       completes before ``qaccept_no`` rises. ``qaccept_no`` and ``qdeny_o``
+       must be low in every reset cycle. With ``qreq_ni`` low at the release
+       the block must stay in Q_STOPPED without AXI traffic until ``qreq_ni``
+       rises, and after the reset of the drain ``qaccept_no`` must be high
+       from the sixth cycle after the rise of ``rst_ni`` and not before. A
+       checked frame follows each reset
      - Reset in every Q-channel state, access in the first cycle after reset
    * - ``qchannel_reset_stopped``
      - Four rounds on 56 x 40 (2x D32F) of a checked frame, a request accepted

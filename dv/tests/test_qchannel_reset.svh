@@ -13,10 +13,19 @@ task automatic qchannel_hold_reset(cz_env env, cz_model_flow flow, bit low_at_re
   env.ctrl.cb.rst_n <= 1'b1;
   env.qchannel.keep_request_in_reset = 1'b0;
 
-  // An access in the first cycle after reset
+  // Set up on the release edge, the read completes in cycle 4. qaccept_no is
+  // still low then, in Q_STOPPED or before the exit cycle, so STATUS holds
+  // its reset value.
   env.apb.read(RegStatus, status, slverr);
-  env.check(!slverr && (status & ~32'h8) == 32'h2, $sformatf(
-            "first access after reset: STATUS 0x%08h, PSLVERR %0d", status, slverr));
+  env.check(
+      env.qchannel.state == cz_qchannel_model::QStopped ||
+                env.qchannel.state == cz_qchannel_model::QExit,
+      $sformatf(
+      "first access after reset completed in %s, after qaccept_no rose", env.qchannel.state.name()
+      ));
+  env.check(
+      !slverr && status == 32'h0000_000A, $sformatf(
+      "first access after reset: STATUS 0x%08h, PSLVERR %0d, expected 0x0000000A", status, slverr));
 endtask
 
 // Clear, a few draws, image after DECOMPRESS
