@@ -328,8 +328,9 @@ Top-level testbench notes, section "Tests".
      - Reset during a draw with fills outstanding, during a depth-only CLEAR
        that writes back dirty stencil, during DECOMPRESS, during FLUSH and with
        the command FIFO full. Each reset is followed by an APB read on the
-       edge where ``rst_ni`` rises, every register at its reset value, an idle
-       AXI memory, ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
+       edge where ``rst_ni`` rises, every register at its reset value except
+       STATUS, which is read after the reset exit (0x00000002), an idle AXI
+       memory, ``qaccept_no`` and ``qdeny_o`` low in every reset cycle,
        ``qaccept_no`` high from the sixth cycle after the rise of ``rst_ni``
        and not before,
        and a checked frame
@@ -546,9 +547,10 @@ Top-level testbench notes, section "Tests".
      - The setup of ``decompress_interleaved``, then DECOMPRESS, RESUMMARIZE and
        FLUSH, and a reset after the twelfth clear-stream burst while the fence
        is not yet posted and AXI transactions are outstanding. An APB read
-       starts on the edge where reset ends, registers read their reset values,
-       and a checked frame and the whole command sequence on a new surface
-       follow, with the image after DECOMPRESS
+       starts on the edge where reset ends, registers read their reset values
+       (STATUS as after the reset exit), and a checked frame and the whole
+       command sequence on a new surface follow, with the image after
+       DECOMPRESS
      - Reset in the layer walk
    * - ``writeback_reset``
      - One sweep of the ``writeback_backpressure`` storm at 4x D32F, reset
@@ -1546,6 +1548,12 @@ the model or in the test, and with STATUS 0x0000000B expected before the
 exit. A copy without the new rule failed as well, because the model then
 holds a rise late in cycle 1 to the four-cycle exit bound of Q_STOPPED and
 reports ``qaccept_no`` rising five cycles after ``qreq_ni``.
+With that model and the STATUS expectations of the reset tests stated
+against the reset exit, ``smoke``, ``qchannel_raise_first_cycle``,
+``qchannel_reset``, ``qchannel_reset_stopped``, ``qchannel_random`` (all
+seven seeds), ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
+``regs``, ``decompress_reset``, ``writeback_reset`` and ``reset_first_cycle``
+passed with ``scripts/regress.py`` on one build without coverage.
 
 The write strobe check, the read window of the AXI memory and the Q-channel
 reset rules of the power controller model are on in every top-level test.

@@ -434,8 +434,9 @@ serializes.
    * - Test
      - Covers
    * - ``regs``
-     - Reset value and access type of every register, PSLVERR on undefined
-       offsets and read-only writes, IRQ enable, status and W1C for the fence,
+     - Reset value and access type of every register (STATUS as it reads
+       after the reset exit), PSLVERR on undefined offsets and read-only
+       writes, IRQ enable, status and W1C for the fence,
        AXI error and command error sources, AXI error capture of a failed
        metadata write, byte counters against the memory model, PERF_CLEAR,
        reset of every register, accesses started on the edge where ``rst_ni``

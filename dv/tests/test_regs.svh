@@ -1,6 +1,8 @@
 task automatic regs_expect_reset_values(cz_env env);
   env.expect_reg(RegId, IdValue, '1, "ID");
-  env.expect_reg(RegStatus, 32'h0000_0002, '1, "STATUS");
+  // STATUS holds its reset value 0x0000000A only until qaccept_no rises, in
+  // cycle 6 after the reset, and no read here completes before that cycle
+  env.expect_reg(RegStatus, 32'h0000_0002, '1, "STATUS after the reset exit");
   env.expect_reg(RegCmdSpace, CmdFifoDepth, '1, "CMD_SPACE");
   env.expect_reg(RegIrqStatus, 0, '1, "IRQ_STATUS");
   env.expect_reg(RegIrqEnable, 0, '1, "IRQ_ENABLE");

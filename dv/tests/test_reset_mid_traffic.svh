@@ -26,7 +26,9 @@ task automatic test_reset_mid_traffic(cz_env env);
   // APB access in the first cycle after reset
   env.read_reg(RegId, id_value);
   env.check(id_value == IdValue, $sformatf("ID after reset reads %08h", id_value));
-  env.expect_reg(RegStatus, 32'h0000_0002, '1, "STATUS after reset");
+  // This read completes in cycle 6, the first with qaccept_no high, so STATUS
+  // has left its reset value 0x0000000A
+  env.expect_reg(RegStatus, 32'h0000_0002, '1, "STATUS after the reset exit");
   qchannel_check_reset_exit(env, "reset_mid_traffic");
   flow.model.reset();
   flow.model.name = "reset_mid_traffic after reset";

@@ -59,7 +59,9 @@ task automatic test_reset_with_quads(cz_env env);
     env.check(value == IdValue, $sformatf("reset_with_quads: ID after reset reads %08h", value));
     env.check(env.irq.cycles() - start < 64,
               "reset_with_quads: first APB read after reset was late");
-    env.expect_reg(RegStatus, 32'h0000_0002, '1, "reset_with_quads: STATUS after reset");
+    // This read completes in cycle 6, the first with qaccept_no high, so
+    // STATUS has left its reset value 0x0000000A
+    env.expect_reg(RegStatus, 32'h0000_0002, '1, "reset_with_quads: STATUS after the reset exit");
     env.check(env.mem.quiet(), "reset_with_quads: AXI memory holds bursts after reset");
     qchannel_check_reset_exit(env, "reset_with_quads");
     flow.model.reset();

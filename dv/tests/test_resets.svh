@@ -26,7 +26,8 @@ class cz_axi_count;
   endfunction
 endclass
 
-// Reset with work in flight, then registers at their reset values and a checked frame
+// Reset with work in flight, then registers at their reset values, STATUS as
+// after the reset exit, and a checked frame
 task automatic reset_and_check(cz_env env, cz_model_flow flow, string what);
   bit [31:0] value;
   longint unsigned start;
@@ -38,7 +39,9 @@ task automatic reset_and_check(cz_env env, cz_model_flow flow, string what);
   env.check(value == IdValue, $sformatf("%s: ID after reset reads %08h", what, value));
   env.check(env.irq.cycles() - start < 64, $sformatf(
             "%s: first APB read after reset took until cycle %0d", what, env.irq.cycles() - start));
-  env.expect_reg(RegStatus, 32'h0000_0002, '1, {what, ": STATUS after reset"});
+  // This read completes in cycle 6, the first with qaccept_no high, so STATUS
+  // has left its reset value 0x0000000A
+  env.expect_reg(RegStatus, 32'h0000_0002, '1, {what, ": STATUS after the reset exit"});
   env.expect_reg(RegCmdSpace, CmdFifoDepth, '1, {what, ": CMD_SPACE after reset"});
   env.expect_reg(RegIrqStatus, 0, '1, {what, ": IRQ_STATUS after reset"});
   env.expect_reg(RegFence, 0, '1, {what, ": FENCE after reset"});
