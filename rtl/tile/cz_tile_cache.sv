@@ -151,6 +151,9 @@ module cz_tile_cache
   logic banks_idle;
   logic hist_idle;
 
+  msaa_e msaa_q;
+  logic bank_traffic;  // bank access offered, taken or in flight
+
   // Reads wait for the slot's fills and for room in the bank's write buffer
   assign rd_ready_o = rd_slot_ready && rd_space;
   assign rd_accept  = rd_valid_i && rd_ready_o;
@@ -340,10 +343,21 @@ module cz_tile_cache
   // ===========================================================================
   // BANKS
   // ===========================================================================
+  // The bank routing takes the quasi-static MSAA mode from a register to keep
+  // surface_i off the timing path to rd_ready_o, since the surface changes only
+  // once the cache is flushed and invalidated with no bank traffic.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msaa_q <= MSAA_1X;
+    end else begin
+      msaa_q <= surface_i.msaa;
+    end
+  end
+
   cz_tile_banks u_banks (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .msaa_i          (surface_i.msaa),
+      .msaa_i          (msaa_q),
       .rd_accept_i     (rd_accept),
       .rd_addr_i       (rd_addr_i),
       .rd_space_o      (rd_space),
@@ -379,6 +393,9 @@ module cz_tile_cache
 
   assign idle_o = slots_idle && fill_empty && ev_empty && banks_idle && hist_idle;
 
+  assign bank_traffic = rd_valid_i || wr_valid_i || (gat_req != '0) || (fdw_req != '0) ||
+      (cdw_req != '0) || !banks_idle;
+
   // ===========================================================================
   // CHECKS
   // ===========================================================================
@@ -386,6 +403,7 @@ module cz_tile_cache
   `CZ_ASSERT_KNOWN(idle_known, idle_o)
   `CZ_ASSERT_KNOWN(maint_done_known, maint_done_o)
   `CZ_ASSERT(read_latency, rd_accept |-> ##TcReadLatency rd_data_valid_o)
+  `CZ_ASSERT(msaa_settled, bank_traffic |-> (msaa_q == surface_i.msaa))
   `CZ_COVER(read_stalled_by_fill, rd_valid_i && !rd_slot_ready)
   `CZ_COVER(read_stalled_by_buffer, rd_valid_i && rd_slot_ready && !rd_space)
 
