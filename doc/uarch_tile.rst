@@ -546,7 +546,12 @@ write buffer with its drain, the forwarding match of the buffer against the
 read row, the priority above and the owner register that marks gather data.
 ``cz_tile_banks`` holds what the banks share. It registers the datapath read,
 sends each datapath write to the bank of its word, and selects the forwarding
-result and the RAM output of the bank being read. Every register of the
+result and the RAM output of the bank being read. Its MSAA mode comes from a
+register in ``cz_tile_cache`` that loads the surface's mode on every edge, so
+that the surface port has no combinational path to ``rd_ready_o``. The surface
+changes only after both caches are flushed and invalidated, and the assertion
+``msaa_settled`` checks that the copy equals the surface whenever a bank access
+is offered, taken or in flight. Every register of the
 read pipeline below is in ``cz_tile_banks``, apart from the RAM read itself.
 
 .. list-table::
