@@ -104,9 +104,10 @@ Shared state (``surface_o``, ``ctx_o``) is a level from the command front end.
 A unit copies it into a register outside a valid transfer only where the
 register loads on every edge of the unit's clock and the surface changes only
 with the unit's caches flushed and invalidated. These are the tile cache's MSAA
-copy for the bank routing and the metadata miss handler's surface end address.
-A unit that is gated while the surface changes takes the new value at its first
-edge, before any transfer that uses it.
+copy for the bank routing (one stage) and the metadata miss handler's surface
+end address (three stages). A unit that is gated while the surface changes
+takes the new value within those edges of its own clock, before any transfer
+that uses it, and assertions in both units check it.
 
 The tile-cache banks, the metadata tag and entry arrays and the AXI address
 rings have their chip enables (``ce_i`` of ``cz_ram_sp``, ``re_i`` and
