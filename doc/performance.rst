@@ -490,8 +490,7 @@ The figures below were measured by ``make power`` with every unit. The
 netlists of the nine units that the chip run synthesizes on their own
 (``tile`` with the encoder and decoder inside it, ``clear``, ``sb``,
 ``meta``, ``ds``, ``axi``, ``cmd``, ``hiz`` and ``export``) are the unit runs
-of one ``make synth`` on the RTL before the latest changes to the metadata
-write strobes, the tile bank read gate and the power controller, read through ``POWER_SYN_BUILD``.
+of one ``make synth`` on the current RTL, read through ``POWER_SYN_BUILD``.
 The chip run synthesizes ``join`` and ``pwr`` inside the top, so their netlists
 come from ``make synth UNIT=join`` and ``make synth UNIT=pwr`` on the same
 RTL, read through ``POWER_SYN_BUILD_join`` and ``POWER_SYN_BUILD_pwr``.
@@ -516,11 +515,11 @@ power step took about 6 minutes after the activity run.
      - 99.5 % of 6,322
      - 100.0 %
    * - ``meta`` (``u_meta_cache``)
-     - 89.109
-     - 1.159
-     - 4.633
-     - 94.901
-     - 100.0 % of 18,822
+     - 89.178
+     - 1.220
+     - 4.638
+     - 95.037
+     - 100.0 % of 18,906
      - 98.9 %
    * - ``hiz`` (``u_hiz``)
      - 1.539
@@ -530,21 +529,21 @@ power step took about 6 minutes after the activity run.
      - 100.0 % of 3,632
      - 95.3 %
    * - ``tile`` (``u_tile_cache``)
-     - 131.150
-     - 11.595
-     - 8.251
-     - 150.996
-     - 99.9 % of 136,509
+     - 130.822
+     - 11.680
+     - 8.281
+     - 150.783
+     - 99.9 % of 136,508
      - 97.9 %
    * - ``join`` (``u_pkt_join``)
      - 3.681
      - 0.212
      - 0.157
-     - 4.050
+     - 4.051
      - 99.1 % of 2,508
      - 95.7 %
    * - ``ds`` (``u_ds``)
-     - 10.327
+     - 10.326
      - 1.205
      - 0.240
      - 11.772
@@ -558,42 +557,42 @@ power step took about 6 minutes after the activity run.
      - 100.0 % of 3,290
      - 95.7 %
    * - ``sb`` (``u_sb``)
-     - 66.822
+     - 66.819
      - 0.808
      - 3.446
-     - 71.076
+     - 71.072
      - 100.0 % of 26,729
      - 95.7 %
    * - ``clear`` (``u_clear``)
-     - 0.395
-     - 0.042
-     - 1.020
-     - 1.457
-     - 99.8 % of 16,445
+     - 0.389
+     - 0.036
+     - 1.018
+     - 1.443
+     - 99.8 % of 16,446
      - 1.8 %
    * - ``axi`` (``u_axi_mst``)
-     - 7.281
-     - 0.189
-     - 0.367
+     - 7.280
+     - 0.190
+     - 0.366
      - 7.837
      - 100.0 % of 5,339
-     - 99.8 %
+     - 99.7 %
    * - ``pwr`` (``u_pwr``)
-     - 0.014
+     - 0.016
      - 0.001
      - 0.000
-     - 0.016
+     - 0.017
      - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 316.510
-     - 15.618
-     - 18.411
-     - 350.539
+     - 316.242
+     - 15.759
+     - 18.444
+     - 350.445
      -
      -
 
-With the clock always on the units take 378.550 mW. Most of the difference
+With the clock always on the units take 378.459 mW. Most of the difference
 (21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data

@@ -192,7 +192,10 @@ pin rises, and ``qreq_ni`` is asynchronous under the Q-channel protocol and
 sampled only by a two-flop synchronizer. A unit run uses the same SDC with the
 unit as the current design, so a path from a unit input to a unit output has
 40 percent of the cycle (889 ps). The exception on ``qreq_ni`` is skipped when
-the port is absent.
+the port is absent. The power controller's gated clocks (``unit_clk_o``) are ports only
+in its own unit run, where a false path keeps them out of the output delays,
+because in the chip they are clock nets inside the block and their enables
+are timed at the clock gate cells' own checks.
 
 The synchronized reset drives asynchronous reset pins only. Logic that must
 know whether the block is out of reset reads a flag register that is set one
@@ -292,10 +295,10 @@ Run             Top module              Parameters (chip value)                 
 ``export``      ``cz_ds_export``        defaults                                24,036  25 %         20 ps
 ``cmd``         ``cz_cmd``              defaults                                37,222  45 %         10 ps
 ``axi``         ``cz_axi_mst``          defaults                                48,500  45 %         0
-``join``        ``cz_pkt_join``         defaults                                11,474  45 %         20 ps
-``pwr``         ``cz_pwr``              defaults                                213     45 %         0
-``sb_table``    ``cz_sb_table``         ``NumEntries`` 64 (256)                 11,451  45 %         0
-``meta_maint``  ``cz_meta_maint``       defaults                                2,902   9 %          0
+``join``        ``cz_pkt_join``         defaults                                11,474  35 %         20 ps
+``pwr``         ``cz_pwr``              defaults                                213     45 %         10 ps
+``sb_table``    ``cz_sb_table``         ``NumEntries`` 64 (256)                 11,451  35 %         0
+``meta_maint``  ``cz_meta_maint``       defaults                                2,902   9 %          10 ps
 ``ds_count``    ``cz_ds_count``         defaults                                2,341   45 %         10 ps
 ``tile_hist``   ``cz_tile_hist``        defaults                                11,533  45 %         0
 ``clear_mul``   ``cz_clear_mul``        ``AWidth`` 27, ``BWidth`` 10,           505     45 %         0
@@ -314,7 +317,8 @@ Run             Top module              Parameters (chip value)                 
 ``ds_fwd``      ``cz_ds_fwd``           defaults                                33,366  35 %         0
 ``ds_lane``     ``cz_ds_lane``          defaults                                897     45 %         0
 ``clear_wr``    ``cz_clear_wr``         defaults                                17,603  45 %         0
-``tile_bank``   ``cz_tile_bank``        defaults, macro halo 10 um              16,348  30 %         0
+``tile_bank``   ``cz_tile_bank``        defaults, macro halo 10 um,             16,348  30 %         0
+                                        hold buffers 40 %
 ==============  ======================  ======================================  ======  ===========  ======
 
 A lower utilization widens the die for the pins or for hold buffers.
@@ -324,7 +328,12 @@ need a die about twice as wide. ``ds_fwd`` (3,895 ports) and ``tile_bank``
 (5,217 ports) would take 86 and 84 percent of the die edge at 45 percent, and
 at 35 percent detailed placement of ``tile_bank`` found no site for a hold
 buffer on ``rst_ni``. ``axi_rd`` and ``axi_wr`` run at 35 percent to leave
-room for the hold buffers at their channel inputs.
+room for the hold buffers at their channel inputs. At 45 percent, detailed
+placement in CTS found no site for some of ``sb_table``'s 2,232 hold buffers,
+and global routing of ``join`` failed with congestion after 1,329 hold
+buffers, so both run at 35 percent. ``tile_bank`` may use 40 percent of its
+instances as hold buffers, because at the flow's 20 percent hold repair in
+CTS stopped at the limit (6,146 buffers) on the earlier port clock.
 
 The macros' halo is the platform's 2 um except for ``tile_bank``, whose four
 depth RAMs the macro placer put in one row along the top edge, 4 um apart.
@@ -352,6 +361,10 @@ at the reset pins. Each margin was set after the row missed without one in
   at two reset pins each.
 - ``meta_tag``, 10 ps. Its run before the tag pipeline change missed hold
   at BC by 0.9 ps at two endpoints.
+- ``meta_maint``, 10 ps. It missed hold by 0.7 ps at 73 paths from inputs to
+  outputs at both corners on the earlier port clock.
+- ``pwr``, 10 ps. It missed hold at WC by 0.7 ps at one input on the earlier
+  port clock.
 
 Macro clock tree
 ~~~~~~~~~~~~~~~~
@@ -467,136 +480,158 @@ Layout
 
 Every figure of these two tables was printed by ``syn/pnr_check.py`` in
 ``make pnr RUN=<run>`` for the row's run, on the current constraints, from the
-final layout with extracted parasitics. Every row passed with no router DRC
-violation, no unrouted net and a TNS of 0. Pins are the asynchronous reset
-pins of the final netlist. The uncertainty is the finished tree's skew, at
-input hold and output setup, and the registers' arrival ranges are those of
-the finished tree. Run times are a rough guide, because runs shared the
-machine.
+final layout with extracted parasitics. Every row had no router DRC violation
+and no unrouted net. Pins are the asynchronous reset pins of the final
+netlist. The margins are those of the finished tree, at input hold, output
+setup and output hold (input setup is at most 0.1 ps in every row), and the
+registers' arrivals run from the earliest early arrival to the latest late
+arrival of the finished tree. Run times are a rough guide, because runs
+shared the machine. ``tile_bank`` and ``sb_table`` missed hold, and every other row
+passed with a TNS of 0.
 
-==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
-Run             Cells   Util.   Macros  Pins    Uncertainty ps  Registers WC ps  Registers BC ps  Nets    Time     Memory
-==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
-``ds_lane``     1,197   52.6 %  0       0       2.0             83.3 to 85.3     39.7 to 40.8     1,264   6 min    1.20 GB
-``clear_mul``   704     51.4 %  0       130     1.4             89.5 to 90.9     41.2 to 42.2     647     5 min    1.16 GB
-``ds_count``    4,088   61.1 %  0       670     4.7             129.9 to 134.6   60.4 to 63.7     3,910   12 min   1.71 GB
-``tile_hist``   12,076  46.6 %  0       176     14.2            171.0 to 185.2   89.2 to 97.5     11,360  58 min   4.33 GB
-``meta_tag``    41,419  58.8 %  2       3,912   58.4            192.8 to 251.2   105.4 to 148.9   40,535  154 min  10.46 GB
-==============  ======  ======  ======  ======  ==============  ===============  ===============  ======  =======  ========
+==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
+Run             Cells   Util.   Macros  Pins   Margins ps         Registers WC ps  Registers BC ps  Nets    Time     Memory
+==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
+``pwr``         342     56.4 %  0       64     4.8, 22.3, 17.4    80.1 to 102.4    38.6 to 46.8     306     5 min    0.92 GB
+``join``        14,627  39.4 %  1       76     48.2, 58.9, 10.7   157.4 to 216.3   89.5 to 125.1    14,836  45 min   5.40 GB
+``ds_lane``     1,197   52.6 %  0       0      2.1, 6.7, 4.7      78.6 to 85.3     39.6 to 42.8     1,264   9 min    0.93 GB
+``clear_mul``   703     51.3 %  0       130    1.4, 8.0, 6.6      82.9 to 90.9     41.3 to 45.1     646     7 min    0.92 GB
+``ds_count``    3,335   53.5 %  0       670    3.5, 15.5, 12.0    118.8 to 134.3   60.3 to 69.3     3,157   21 min   1.21 GB
+``meta_maint``  4,032   11.0 %  0       46     0.9, 3.5, 2.6      49.6 to 53.1     27.4 to 29.4     5,086   25 min   2.69 GB
+``clear_walk``  15,344  49.3 %  6       654    68.4, 81.6, 13.1   153.7 to 235.2   87.1 to 141.0    15,311  67 min   5.04 GB
+``tile_hist``   12,004  46.4 %  0       176    11.7, 26.2, 14.5   159.2 to 185.4   89.8 to 105.6    11,288  97 min   4.03 GB
+``tile_group``  14,807  46.8 %  0       1,484  12.6, 26.5, 13.9   156.3 to 182.8   87.4 to 105.1    14,161  48 min   5.03 GB
+``clear_wr``    18,443  46.9 %  0       48     11.4, 26.9, 15.5   161.1 to 187.9   90.0 to 107.9    18,056  48 min   5.95 GB
+``hiz``         24,915  47.3 %  0       342    17.3, 33.8, 16.5   161.8 to 195.6   91.2 to 117.5    24,784  72 min   7.39 GB
+``tile_bank``   41,346  34.8 %  5       5,154  86.3, 98.1, 11.8   231.2 to 329.4   140.7 to 214.9   40,422  114 min  17.27 GB
+``sb_table``    14,305  38.2 %  8       832    102.4, 111.3, 8.9  159.4 to 270.7   88.6 to 131.2    13,336  51 min   5.86 GB
+==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
 
-==============  ========  ======  =========  =======  ========  ======  =========  =======
-Slack (ps)      WC setup  hold    recovery   removal  BC setup  hold    recovery   removal
-==============  ========  ======  =========  =======  ========  ======  =========  =======
-``ds_lane``     +461.4    +23.3   none       none     +1,014.8  +9.9    none       none
-``clear_mul``   +1,167.8  +4.3    +1,874.2   +13.0    +1,322.3  +11.0   +1,943.7   +36.4
-``ds_count``    +744.3    +12.2   +1,582.9   +29.3    +1,113.3  +4.4    +1,777.0   +60.6
-``tile_hist``   +17.0     +0.1    +1,897.2   +7.7     +417.9    +1.9    +1,898.9   +42.3
-``meta_tag``    +39.1     +25.4   +1,252.7   +25.0    +647.4    +3.8    +1,543.6   +49.4
-==============  ========  ======  =========  =======  ========  ======  =========  =======
+==============  ========  =====  ========  =======  ========  =====  ========  =======
+Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  removal
+==============  ========  =====  ========  =======  ========  =====  ========  =======
+``pwr``         +577.4    +17.4  +1,886.5  +18.1    +736.7    +25.9  +1,991.1  +24.2
+``join``        +570.7    +46.6  +1,900.1  +45.0    +1,048.0  +19.8  +1,986.6  +18.6
+``ds_lane``     +461.2    +63.2  none      none     +1,057.1  +44.6  none      none
+``clear_mul``   +1,160.0  +46.8  +1,897.2  +33.0    +1,359.5  +35.7  +2,001.6  +25.3
+``ds_count``    +744.0    +37.3  +1,593.3  +21.8    +1,178.1  +31.8  +1,834.0  +24.0
+``meta_maint``  +275.1    +25.8  +2,007.6  +54.3    +604.7    +25.8  +2,046.3  +35.2
+``clear_walk``  +400.7    +62.4  +1,572.7  +62.7    +616.3    +13.6  +1,816.5  +25.4
+``tile_hist``   +63.6     +42.6  +1,875.0  +20.2    +473.4    +27.5  +1,962.6  +15.8
+``tile_group``  +200.1    +73.3  +1,622.7  +21.6    +515.7    +34.5  +1,840.0  +21.5
+``clear_wr``    +467.5    +53.4  +1,921.4  +33.0    +1,028.0  +33.5  +1,999.5  +22.4
+``hiz``         +453.9    +47.2  +1,714.0  +35.0    +689.5    +27.9  +1,883.2  +25.8
+``tile_bank``   +33.5     +27.5  +1,282.7  +126.1   +393.7    -0.6   +1,649.3  +47.7
+``sb_table``    +357.2    +26.9  +1,394.8  +142.2   +613.2    -6.7   +1,736.3  +26.2
+==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
-check. The minimum port delays of 30 ps and -6 ps ask for many more hold
-buffers than the earlier 111 ps did, at inputs whose launch carries the skew
-and at outputs of early registers. ``meta_tag`` grew from 28,804 to 41,419
-cells with them, and ``ds_count`` from 3,341 to 4,088. The ``meta_tag`` row
-registers each operation's first and second victim choice a stage before
-the tag check, so only the choice between the two victims and the allocating
+check. The minimum port delays of 30 ps and -6 ps ask for more hold buffers
+than the earlier 111 ps did, most of them at inputs launched by a neighbour
+as early as our earliest register and at outputs of early registers. With
+the port delays counted from the reference register in each corner,
+``ds_count`` has 3,335 cells, against 4,088 with the generated port clock
+and 3,341 with the earlier minimum delays.
+
+- ``tile_bank`` missed hold at BC by 0.6 ps at one endpoint, the data input
+  of ``wb_q[102]`` from ``wr_sten_i[102]``, after 10,101 hold buffers in
+  CTS. Its first run on the current minimum delays, with the generated port
+  clock, stopped in CTS at the hold buffer limit of 20 percent (6,146
+  buffers) with -155 ps left at the forwarding outputs, because at BC the
+  generated clock took its WC latency (483 ps against 333 ps).
+- ``sb_table`` missed hold at BC by 6.7 ps at 11 endpoints, the register
+  file inputs of its ready queue, on paths from its write pointer. Its first
+  run stopped in CTS at 45 percent.
+
+``meta_tag`` passed on the current minimum delays with the generated port
+clock, which bounds every port check of the current delays from the
+pessimistic side: an input's launch and an output's capture took the early
+latency of BC and the late latency of WC with the tree's skew added, where
+the current delays take each corner's own arrivals with margins no larger
+than that skew plus the corners' difference. Its figures: 41,419 cells,
+58.8 % utilization, 2 macros, 3,912 reset pins, 58.4 ps uncertainty, WC
+registers 192.8 to 251.2 ps, BC 105.4 to 148.9 ps, 40,535 nets, 154 minutes,
+10.46 GB, WC setup +39.1, hold +25.4, recovery +1,252.7, removal +25.0, BC
+setup +647.4, hold +3.8, recovery +1,543.6, removal +49.4 ps. Its row
+registers each operation's first and second victim choice a stage before the
+tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
-These rows have not passed on the current constraints.
-
-- ``sb_table`` stopped in CTS at 45 percent, because detailed placement found
-  no site for some of its 2,232 hold buffers. It now runs at 35 percent and
-  has not been run again.
-- ``meta_maint`` missed hold by 0.7 ps at 73 paths from inputs straight to
-  outputs, at both corners, because the port clock's WC latency at the
-  capture exceeds its BC latency at the launch. It now has a 10 ps hold
-  margin and has not been run again.
-- ``join`` stopped in global routing with congestion after 1,329 hold
-  buffers.
-- ``pwr`` misses hold at BC by 45.0 ps at eight ``unit_clk_o`` ports and at
-  WC by 0.7 ps at one input. Its gated clocks are timed as data against the
-  -6 ps minimum output delay with the port clock's WC latency at the capture,
-  although in the chip they stay inside the block, so they need an exception
-  of their own.
-- ``tile_bank``, ``clear_walk``, ``export``, ``sb_release``,
-  ``hiz``, ``axi_rd``, ``axi_wr``, ``cmd``, ``clear_wr``, ``tile_group``,
-  ``dec``, ``enc`` and ``ds_fwd`` have not been laid out on the current
-  constraints. Their earlier runs, with minimum port delays of 111 ps, are in
-  the commit history of this file. ``tile_bank`` had missed hold after two
-  runs there, at WC by 32.0 ps at 479 endpoints.
-- ``sb_lookup`` missed hold in CTS by 382.0 ps at BC at ``early_o`` on the
-  earlier constraints. On its wide die the registers were reached over
-  211.2 ps, which became the uncertainty, and at BC the port clock took its
-  WC latency (698 ps).
-- ``axi`` came through CTS and global routing on the earlier constraints and
-  was stopped in detailed routing for memory, so it has no result.
+These rows have not been laid out on the current constraints:
+``export``, ``sb_release``, ``axi_rd``, ``axi_wr``, ``cmd``, ``dec``,
+``enc``, ``ds_fwd`` and ``sb_lookup``. Their earlier runs, with minimum port
+delays of 111 ps, are in the commit history of this file. ``sb_lookup`` had
+missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
+the registers were reached over 211.2 ps, which became the uncertainty, and
+at BC the generated port clock took its WC latency (698 ps). ``axi`` came
+through CTS and global routing on the earlier constraints and was stopped in
+detailed routing for memory, so it has no result.
 
 Chip synthesis
 ~~~~~~~~~~~~~~
 
 These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
-the RTL before the changes to the metadata write strobes, the tile bank read
-gate, the fill and clear engine read planner, the power controller and the
-top's idle, and were not taken again. The run took 43 minutes from the first unit to the top's
-netlist on a shared machine. In an earlier run of the same target the
-largest process (OpenSTA timing the chip) held 5.49 GB and the largest Yosys
-process (the tile cache) 2.74 GB.
+the current RTL. The run took 69 minutes on a machine shared with layout runs,
+and its largest process (OpenSTA timing the chip) held 5.52 GB.
 
 =================================  ====================================================
 Figure (``make synth``)            Chip
 =================================  ====================================================
-Cells                              1,700,434
-Area (um2, macros included)        305,575
-Register bits                      222,159
+Cells                              1,709,900
+Area (um2, macros included)        306,481
+Register bits                      222,243
 Macros                             40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``,
                                    8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
-Worst setup slack, WC              +46.0 ps
+Worst setup slack, WC              +64.1 ps
 TNS (violating endpoints)          0.0 ps (0)
 =================================  ====================================================
 
 The worst path runs from the fill engine's clear pointer
 (``u_tile_cache/u_fill/clr_ptr_q``) through the bank enables and the APB read
 multiplexer to ``apb_prdata_o[6]``. The worst register endpoints are the
-slot groups' ``readable_q`` registers (+171.8 ps), on paths from the same
+slot groups' ``readable_q`` registers (+292.2 ps), on paths from the same
 clear pointer.
 
 Each unit row is the unit run inside the chip run, the same run as ``make
 synth UNIT=<unit>``, timed against the unit's own SDC. Chip slack is that of
 the instance's registers and outputs in the chip run. The codec rows are an
 earlier ``make synth UNIT=codec``, and no codec file has changed since.
-``join`` and ``pwr`` are ``make synth UNIT=join`` and ``UNIT=pwr``, and no
-file of theirs has changed since, while the chip run maps them inside the top
-(10,968 and 205 cells).
+``join`` and ``pwr`` are ``make synth UNIT=join`` and ``UNIT=pwr`` on the
+current RTL, while the chip run maps them inside the top (11,142 and 212
+cells). The tile cache's worst unit path starts at ``surface_i`` and runs
+through the fill engine's bank decode to ``bank_ce_o``. Its bank routing takes
+the MSAA mode from a register (tile cache notes), because the combinational
+path from ``surface_i`` through the bank read gate to ``rd_ready_o`` missed the
+unit's 889 ps input-to-output budget by 49.3 ps.
 
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 Unit        Cells      Area (um2)    Register bits  Macros  Unit slack (ps)  Chip slack (ps)  Run time
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
-``tile``    1,077,090  203,008       125,793        48      +100.7           +171.8           33 min
-``sb``      144,283    26,921        25,193         24      +422.0           +720.3           4 min
-``meta``    133,097    25,899        16,646         34      +353.3           +267.6           3 min
-``ds``      106,104    15,269        17,488         0       +564.2           +781.8           2 min
-``clear``   95,542     13,537        16,169         6       +121.5           +790.4           2 min
-``axi``     48,500     7,138         5,211          2       +656.7           +830.1           2 min
-``cmd``     37,222     5,385         6,258          1       +442.8           +933.0           1 min
-``export``  24,036     3,241         3,290          0       +694.1           +976.5           1 min
-``hiz``     23,253     3,231         3,632          0       +585.1           +336.1           1 min
-``join``    11,474     1,935         2,444          1       +1,191.9         +1,174.6         1 min
-``pwr``     213        29            32             0       +404.2           +902.1           under 1 min
+``tile``    1,085,585  203,664       125,792        48      +224.3           +292.2           64 min
+``sb``      144,283    26,921        25,193         24      +422.0           +720.3           9 min
+``meta``    135,417    26,207        16,730         34      +346.4           +346.4           7 min
+``ds``      106,104    15,269        17,488         0       +564.2           +781.8           6 min
+``clear``   94,016     13,471        16,170         6       +368.8           +861.4           4 min
+``axi``     48,500     7,138         5,211          2       +656.7           +849.8           6 min
+``cmd``     37,222     5,385         6,258          1       +442.8           +933.0           3 min
+``export``  24,036     3,241         3,290          0       +694.1           +728.5           2 min
+``hiz``     23,253     3,231         3,632          0       +585.1           +458.6           2 min
+``join``    11,474     1,935         2,444          1       +1,191.9         +1,139.0         1 min
+``pwr``     210        28            32             0       +658.7           +1,031.7         1 min
 encoder     269,272    not recorded  20,383         0       +536.0                            29 min
 decoder     170,882    not recorded  22,132         0       +744.0                            19 min
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 
 The gate-level checks and ``make power`` ran on the chip netlist of this
-``make synth`` run. ``gate-reset`` built in 2.3 minutes at 18.29 GB in
-Icarus and ran in 1.8 minutes. ``gate-smoke`` took 17.0 minutes in
-Verilator (6.25 GB) and 19.1 minutes to compile, beside a CI run.
+``make synth`` run. ``gate-reset`` built in 4.5 minutes at 18.38 GB in
+Icarus and ran in 3.6 minutes. ``gate-smoke`` built in Verilator in 18.2
+minutes (6.29 GB) and compiled in 35.5 minutes, beside layout runs.
 
 =======================================  ===============================  ========================================
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
-``make gate-cells``                      76 cell types, 1,700,318 cells   every model matches the platform's
-``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.25 GB)
+``make gate-cells``                      78 cell types, 1,709,784 cells   every model matches the platform's
+``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.29 GB)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================
 

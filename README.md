@@ -110,7 +110,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.24 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes, RTL before the fill read planner) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` on the RTL before the latest changes (see Known issues) (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.5 mW (tile cache 151.0, metadata cache 94.9, scoreboard 71.1); 378.6 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.4 mW (tile cache 150.8, metadata cache 95.0, scoreboard 71.1); 378.5 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, metadata resident, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
@@ -122,20 +122,20 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,700,434 cells, 222,159 register bits, +46.0 ps, none | `make synth` |
+| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,709,900 cells, 222,243 register bits, +64.1 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
-| Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 76 of 76 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist of `make synth` (1,700,318 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.25 GB) | `make gate-smoke` |
+| Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 78 of 78 match | `make gate-cells` |
+| Top-level test `smoke` on the whole chip netlist of `make synth` (1,709,784 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,805 (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
 | RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 117 of 117, none waived | `make coverage` |
-| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +303, +585, +443 ps | `make synth` |
+| Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +564, +585, +443 ps | `make synth` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth` |
-| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,077,090, 125,793, +101 ps | `make synth` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,085,585, 125,792, +224 ps | `make synth` |
 | Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 144,283, 25,193, +422 ps | `make synth` |
-| Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 133,097, 16,646, +353 ps | `make synth` |
-| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 95,528, 16,169, +122 ps | `make synth` |
+| Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 135,417, 16,730, +346 ps | `make synth` |
+| Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 94,016, 16,170, +369 ps | `make synth` |
 | Depth export stage alone (`export`): cells, register bits, worst setup slack | slack 0 or more | 24,036, 3,290, +694 ps | `make synth` |
 | DDPCM encoder alone: cells, register bits, worst setup slack | slack 0 or more | 269,272, 20,383, +536 ps | `make synth UNIT=codec` |
 | DDPCM decoder alone: cells, register bits, worst setup slack | slack 0 or more | 170,882, 22,132, +744 ps | `make synth UNIT=codec` |
@@ -152,30 +152,53 @@ metadata entry. The `scene_small` figure splits into 5.11 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
 percent of the written blocks in its final metadata RAW (`make test`).
 
-The block synthesizes to 1,700,434 cells and 222,159 register bits
-(`make synth`). The tile cache is 1,077,090 of them, of which the write-back
-engine with the DDPCM encoder is 427,637 and the fill engine with the shared
-decoder 341,554 (`make synth`), because both codecs take a whole 64-sample
+The block synthesizes to 1,709,900 cells and 222,243 register bits
+(`make synth`). The tile cache is 1,085,585 of them, of which the write-back
+engine with the DDPCM encoder is 427,833 and the fill engine with the shared
+decoder 346,528 (`make synth`), because both codecs take a whole 64-sample
 block per clock.
 
 ### Layout
 
 Each row was measured by `make pnr RUN=<run>` at 2,222 ps on the current
-constraints and passed: minimum port delays of 30 ps at inputs and -6 ps at
-outputs, and the finished clock tree's skew as the port clock's uncertainty
-at input hold and output setup, which `syn/pnr_check.py` checks against the
-tree. The target is no unrouted net, no router DRC violation and every slack
-0 or more, and slacks are in ps from the final layout with extracted
-parasitics. Besides what the table names, every run leaves out the rest of
-the chip. None of these rows contains RTL changed since its run.
+constraints and passed. The minimum port delays are 30 ps at inputs and -6 ps
+at outputs. Once the clock tree is built, every port delay counts from the
+clock pin of the register that the tree reaches last at WC, in each corner
+with its own arrival, and is widened by the margins that separate that
+register from our earliest and latest register at the worst corner (input
+hold, output setup and output hold in ps in the table, and input setup, which is
+at most 0.1 ps).
+`syn/pnr_check.py` works the margins out again from the finished tree and
+fails a run that is short of them. The target is no unrouted net, no router
+DRC violation and every slack 0 or more, and slacks are in ps from the final
+layout with extracted parasitics. Besides what the table names, every run
+leaves out the rest of the chip. None of these rows contains RTL changed
+since its run.
 
-| Run | Top and parameters | Leaves out | Cells | Uncertainty | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted | DRC |
+| Run | Top and settings | Leaves out | Cells | Margins (in hold, out setup, out hold) | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted | DRC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `ds_lane` | `cz_ds_lane` | the other 31 lanes and the rest of the depth stage | 1,197 | 2.0 | +461.4 | +23.3 | none | none | +1,014.8 | +9.9 | none | none | 0 | 0 |
-| `clear_mul` | `cz_clear_mul` at its instance widths | the rest of the clear engine | 704 | 1.4 | +1,167.8 | +4.3 | +1,874.2 | +13.0 | +1,322.3 | +11.0 | +1,943.7 | +36.4 | 0 | 0 |
-| `ds_count` | `cz_ds_count`, hold margin 10 ps | the forward stage, lanes, result FIFO and stage control | 4,088 | 4.7 | +744.3 | +12.2 | +1,582.9 | +29.3 | +1,113.3 | +4.4 | +1,777.0 | +60.6 | 0 | 0 |
-| `tile_hist` | `cz_tile_hist` | the rest of the tile cache | 12,076 | 14.2 | +17.0 | +0.1 | +1,897.2 | +7.7 | +417.9 | +1.9 | +1,898.9 | +42.3 | 0 | 0 |
-| `meta_tag` | `cz_meta_tag` with 2 register files, hold margin 10 ps | the maintenance side, the execute pipeline and the miss handling | 41,419 | 58.4 | +39.1 | +25.4 | +1,252.7 | +25.0 | +647.4 | +3.8 | +1,543.6 | +49.4 | 0 | 0 |
+| `pwr` | `cz_pwr`, hold margin 10 ps | the rest of the chip | 342 | 4.8, 22.3, 17.4 | +577.4 | +17.4 | +1,886.5 | +18.1 | +736.7 | +25.9 | +1,991.1 | +24.2 | 0 | 0 |
+| `join` | `cz_pkt_join`, 35 %, hold margin 20 ps | the rest of the chip | 14,627 | 48.2, 58.9, 10.7 | +570.7 | +46.6 | +1,900.1 | +45.0 | +1,048.0 | +19.8 | +1,986.6 | +18.6 | 0 | 0 |
+| `ds_lane` | `cz_ds_lane` | the other 31 lanes and the rest of the depth stage | 1,197 | 2.1, 6.7, 4.7 | +461.2 | +63.2 | none | none | +1,057.1 | +44.6 | none | none | 0 | 0 |
+| `clear_mul` | `cz_clear_mul` at its instance widths | the rest of the clear engine | 703 | 1.4, 8.0, 6.6 | +1,160.0 | +46.8 | +1,897.2 | +33.0 | +1,359.5 | +35.7 | +2,001.6 | +25.3 | 0 | 0 |
+| `ds_count` | `cz_ds_count`, hold margin 10 ps | the forward stage, lanes, result FIFO and stage control | 3,335 | 3.5, 15.5, 12.0 | +744.0 | +37.3 | +1,593.3 | +21.8 | +1,178.1 | +31.8 | +1,834.0 | +24.0 | 0 | 0 |
+| `meta_maint` | `cz_meta_maint`, 9 %, hold margin 10 ps | the tag pipeline, the execute pipeline and the miss handling | 4,032 | 0.9, 3.5, 2.6 | +275.1 | +25.8 | +2,007.6 | +54.3 | +604.7 | +25.8 | +2,046.3 | +35.2 | 0 | 0 |
+| `clear_walk` | `cz_clear_walk`, hold margin 20 ps | the rest of the clear engine | 15,344 | 68.4, 81.6, 13.1 | +400.7 | +62.4 | +1,572.7 | +62.7 | +616.3 | +13.6 | +1,816.5 | +25.4 | 0 | 0 |
+| `tile_hist` | `cz_tile_hist` | the rest of the tile cache | 12,004 | 11.7, 26.2, 14.5 | +63.6 | +42.6 | +1,875.0 | +20.2 | +473.4 | +27.5 | +1,962.6 | +15.8 | 0 | 0 |
+| `tile_group` | `cz_tile_slot_group` | the other seven slot groups and the rest of the tile cache | 14,807 | 12.6, 26.5, 13.9 | +200.1 | +73.3 | +1,622.7 | +21.6 | +515.7 | +34.5 | +1,840.0 | +21.5 | 0 | 0 |
+| `clear_wr` | `cz_clear_wr` | the rest of the clear engine | 18,443 | 11.4, 26.9, 15.5 | +467.5 | +53.4 | +1,921.4 | +33.0 | +1,028.0 | +33.5 | +1,999.5 | +22.4 | 0 | 0 |
+| `hiz` | `cz_hiz`, hold margin 20 ps | the rest of the chip | 24,915 | 17.3, 33.8, 16.5 | +453.9 | +47.2 | +1,714.0 | +35.0 | +689.5 | +27.9 | +1,883.2 | +25.8 | 0 | 0 |
+
+`meta_tag` passed on the current minimum delays with the earlier port clock,
+a clock generated at the last register with the tree's skew as uncertainty,
+which takes the clock's early latency from BC and its late latency from WC in
+both corners. That bounds every port check of the current delays from the
+pessimistic side, so the row stands: 41,419 cells, 58.4 ps uncertainty, WC
+setup +39.1, hold +25.4, recovery +1,252.7, removal +25.0, BC setup +647.4,
+hold +3.8, recovery +1,543.6, removal +49.4, nothing unrouted and no DRC
+violation (`make pnr RUN=meta_tag`, `cz_meta_tag` with 2 register files, hold
+margin 10 ps, without the maintenance side, the execute pipeline and the miss
+handling).
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
 check. The other rows of the layout table in the Makefile have not passed on
@@ -241,38 +264,29 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - Late-Z quads reach 0.998 per clock with the random-latency shader, below
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
-  port constraints for only the five rows of the Layout table. OpenSTA takes
-  the port clock's early latency from BC and its late latency from WC, which
-  is pessimistic by the corners' difference in four checks (synthesis notes,
-  "Port clock").
-- Not yet laid out on the current constraints: `tile_bank` (whose read gate
-  changed), `clear_walk` (whose metadata strobes now come from a shared
-  function), `export`,
-  `sb_release`, `hiz`, `axi_rd`, `axi_wr`, `cmd`, `clear_wr`, `tile_group`,
-  `dec`, `enc` and `ds_fwd`. Their earlier passing runs had minimum port
-  delays of 111 ps and are not sign-off on the current constraints.
-- First runs on the current constraints that failed: `sb_table` stopped in
-  CTS when detailed placement found no site for some of its 2,232 hold
-  buffers at 45 percent (it now runs at 35 percent), `meta_maint` missed hold
-  by 0.7 ps at 73 paths from inputs to outputs at both corners (it now has a
-  10 ps hold margin), and `join` stopped in global routing with congestion
-  after 1,329 hold buffers (`make pnr RUN=<run>`). `pwr`, on its current
-  RTL, misses hold at BC by 45.0 ps at eight `unit_clk_o` ports and at WC by
-  0.7 ps at one input. The gated clocks are timed as data against the -6 ps
-  minimum output delay with the port clock's WC latency, although in the chip
-  they stay inside the block, so they need an exception of their own.
-- `tile_bank` missed hold after two runs on the earlier constraints, and
-  `sb_lookup` missed hold in CTS by 382.0 ps at BC, because the port clock
-  counted its WC latency and the 211.2 ps skew of its wide die. So no
-  `fakeram7_64x256` has a passing layout.
+  port constraints only for the rows of the Layout table.
+- Not laid out on the current constraints: `export`, `sb_release`, `axi_rd`,
+  `axi_wr`, `cmd`, `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
+  had minimum port delays of 111 ps and a port clock generated at the last
+  register, and are not sign-off now.
+- `tile_bank` misses hold at BC by 0.6 ps at one endpoint (`wr_sten_i[102]`
+  to `wb_q[102]`), with WC setup +33.5 ps, after two runs on the current
+  constraints (`make pnr RUN=tile_bank`, 114 minutes, 17.27 GB). In the first,
+  on the generated port clock, hold repair in CTS stopped at its limit of 20
+  percent (6,146 buffers) with -155 ps left at the forwarding outputs. A hold
+  margin of about 5 ps is the proposed next step. So no `fakeram7_64x256`
+  has a passing layout.
+- `sb_table` misses hold at BC by 6.7 ps at 11 endpoints, the register file
+  inputs of its ready queue (`make pnr RUN=sb_table`), after two runs on the
+  current constraints. The first stopped in CTS when detailed placement found
+  no site for some of its 2,232 hold buffers at 45 percent. A hold margin of
+  10 ps is the proposed next step.
+- `sb_lookup` missed hold in CTS by 382.0 ps at BC on the earlier
+  constraints, because the generated port clock counted its WC latency and
+  the 211.2 ps skew of its wide die.
 - `axi` whole came through CTS and global routing and was stopped in
   detailed routing for memory, so the AXI manager is laid out as its two
   halves, `axi_rd` and `axi_wr`.
-- `make synth`, `make power` and the gate-level checks were run on the RTL
-  before the changes to the metadata write strobes, the tile bank read gate,
-  the fill and clear engine read planner, the power controller and the top's
-  idle, and have not been run again. Their
-  figures below and in the synthesis notes are of that RTL.
 - Only `sb_release` gives its macros' clock pins a tree of their own, because
   it needed one (register file clock pins up to 320 ps after its last
   register, `make pnr RUN=sb_release`). The other macro rows would need
