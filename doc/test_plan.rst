@@ -1039,11 +1039,11 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 100.0 % (2,091 of 2,091, 13 waived)
+     - 100.0 % (2,092 of 2,092, 13 waived)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 100.0 % (1,805 of 1,805, 12 waived)
+     - 100.0 % (1,807 of 1,807, 12 waived)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
@@ -1054,7 +1054,7 @@ every source line. Continuous assignments without ``?:`` have no point.
      - 117 of 117 hit (245 instances), none waived
      - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 127
+The figures come from one ``.ci/run`` on a clean checkout, in which all 128
 entries of the list passed. ``scene_small`` and ``scene_window`` run on a
 build without coverage (they are marked ``nocoverage`` in the list), because
 the codec traffic of ``scene_small`` makes a coverage build much slower, so
@@ -1089,9 +1089,9 @@ Status
 ------
 
 In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (127 of 127, 1,367 s for ``make test``), all 71
+``dv/regress.list`` passed (128 of 128, 1,597 s for ``make test``), all 71
 proofs of ``make formal`` passed, and ``make mutants`` printed 37 killed,
-4 proved equivalent and 2 waived of 43 rows. The whole run took 2,012 s.
+4 proved equivalent and 2 waived of 43 rows. The whole run took 2,090 s.
 
 The model self-test (``tb_model_selftest``) is the unit entry
 ``model_selftest``. It instantiates no RTL module and
@@ -1540,8 +1540,8 @@ and again on a coverage build, whose cover property counts appear under
 No other entry was run at those commits, and the model self-test was not run.
 
 ``qchannel_raise_first_cycle`` passed with ``scripts/regress.py`` (seed 1,
-build without coverage) at the commit that added it, in 3.1 s, so it is not
-part of the ``.ci/run`` result above. It came with the power controller
+build without coverage) at the commit that added it, in 3.1 s, and in the
+``.ci/run`` result above. It came with the power controller
 model's rule for ``qreq_ni`` raised in the first cycle after reset. Copies
 that were not committed failed with the exit cycle expected one later, in
 the model or in the test, and with STATUS 0x0000000B expected before the

@@ -502,11 +502,11 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-The last complete ``.ci/run`` on a clean clone took 2,012 s. Its steps took
-29 s (lint), 84 s (elab), 1,367 s (test), 9 s (coverage) and 523 s (mutants),
-with ``make formal`` beside them in its own process group. In the test step
-the top build with coverage took 424 s of wall clock (823 processor seconds)
-and the one without coverage 329 s. All 127 entries passed, every one with
+The last complete ``.ci/run`` on a clean clone took 2,090 s, beside a layout
+run on three cores. Its steps took 30 s (lint), 62 s (elab), 1,597 s (test),
+6 s (coverage) and 395 s (mutants), with ``make formal`` beside them in its
+own process group. The test step took 5,309 processor seconds. All 128
+entries passed, every one with
 coverage except the two scene tests. Each log ends with the time of its
 simulation as Verilator reports it at ``$finish``. The table below lists the
 longest runs of an earlier complete run of 117 entries, which took 881

@@ -127,7 +127,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 78 of 78 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,709,784 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
-| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,805 (12 branches waived) | `make coverage` |
+| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,807 (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
 | RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 117 of 117, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +564, +585, +443 ps | `make synth` |
