@@ -503,6 +503,7 @@ Run             Cells   Util.   Macros  Pins   Margins ps         Registers WC p
 ``tile_group``  14,807  46.8 %  0       1,484  12.6, 26.5, 13.9   156.3 to 182.8   87.4 to 105.1    14,161  48 min   5.03 GB
 ``clear_wr``    18,443  46.9 %  0       48     11.4, 26.9, 15.5   161.1 to 187.9   90.0 to 107.9    18,056  48 min   5.95 GB
 ``hiz``         24,915  47.3 %  0       342    17.3, 33.8, 16.5   161.8 to 195.6   91.2 to 117.5    24,784  72 min   7.39 GB
+``axi_rd``      19,748  38.3 %  2       176    65.8, 73.3, 7.5    153.6 to 227.0   88.4 to 144.2    20,696  76 min   7.10 GB
 ``tile_bank``   41,346  34.8 %  5       5,154  86.3, 98.1, 11.8   231.2 to 329.4   140.7 to 214.9   40,422  114 min  17.27 GB
 ``sb_table``    14,305  38.2 %  8       832    102.4, 111.3, 8.9  159.4 to 270.7   88.6 to 131.2    13,336  51 min   5.86 GB
 ==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
@@ -521,6 +522,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``tile_group``  +200.1    +73.3  +1,622.7  +21.6    +515.7    +34.5  +1,840.0  +21.5
 ``clear_wr``    +467.5    +53.4  +1,921.4  +33.0    +1,028.0  +33.5  +1,999.5  +22.4
 ``hiz``         +453.9    +47.2  +1,714.0  +35.0    +689.5    +27.9  +1,883.2  +25.8
+``axi_rd``      +134.4    +44.4  +1,790.6  +62.7    +668.2    +14.2  +1,919.7  +29.0
 ``tile_bank``   +33.5     +27.5  +1,282.7  +126.1   +393.7    -0.6   +1,649.3  +47.7
 ``sb_table``    +357.2    +26.9  +1,394.8  +142.2   +613.2    -6.7   +1,736.3  +26.2
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -558,8 +560,8 @@ tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
 These rows have not been laid out on the current constraints:
-``export``, ``sb_release``, ``axi_rd``, ``axi_wr``, ``cmd``, ``dec``,
-``enc``, ``ds_fwd`` and ``sb_lookup``. Their earlier runs, with minimum port
+``export``, ``sb_release``, ``axi_wr``, ``cmd``, ``dec``, ``enc``,
+``ds_fwd`` and ``sb_lookup``. Their earlier runs, with minimum port
 delays of 111 ps, are in the commit history of this file. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and

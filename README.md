@@ -188,6 +188,7 @@ since its run.
 | `tile_group` | `cz_tile_slot_group` | the other seven slot groups and the rest of the tile cache | 14,807 | 12.6, 26.5, 13.9 | +200.1 | +73.3 | +1,622.7 | +21.6 | +515.7 | +34.5 | +1,840.0 | +21.5 | 0 | 0 |
 | `clear_wr` | `cz_clear_wr` | the rest of the clear engine | 18,443 | 11.4, 26.9, 15.5 | +467.5 | +53.4 | +1,921.4 | +33.0 | +1,028.0 | +33.5 | +1,999.5 | +22.4 | 0 | 0 |
 | `hiz` | `cz_hiz`, hold margin 20 ps | the rest of the chip | 24,915 | 17.3, 33.8, 16.5 | +453.9 | +47.2 | +1,714.0 | +35.0 | +689.5 | +27.9 | +1,883.2 | +25.8 | 0 | 0 |
+| `axi_rd` | `cz_axi_rd`, 35 %, hold margin 20 ps | the write side of the AXI manager | 19,748 | 65.8, 73.3, 7.5 | +134.4 | +44.4 | +1,790.6 | +62.7 | +668.2 | +14.2 | +1,919.7 | +29.0 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -265,8 +266,8 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- Not laid out on the current constraints: `export`, `sb_release`, `axi_rd`,
-  `axi_wr`, `cmd`, `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
+- Not laid out on the current constraints: `export`, `sb_release`, `axi_wr`,
+  `cmd`, `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
   had minimum port delays of 111 ps and a port clock generated at the last
   register, and are not sign-off now.
 - `tile_bank` misses hold at BC by 0.6 ps at one endpoint (`wr_sten_i[102]`
