@@ -4,7 +4,6 @@ task automatic qchannel_first_cycle_reset(cz_env env, cz_model_flow flow, int un
                                           string what);
   bit [31:0] status;
   bit slverr;
-  int unsigned waited;
   longint unsigned raises_before;
   longint unsigned exits_before;
   longint unsigned violations_before;
@@ -39,27 +38,11 @@ task automatic qchannel_first_cycle_reset(cz_env env, cz_model_flow flow, int un
             "%s: STATUS 0x%08h before qaccept_no rose, expected 0x0000000A", what, status));
 
   // Exit in the model's reset cycle, judged as for qreq_ni high through the reset
-  waited = 0;
-  while (env.qchannel.state != cz_qchannel_model::QRun &&
-         waited < cz_qchannel_model::ResetAcceptCycle + 8) begin
-    env.wait_cycles(1);
-    waited++;
-  end
+  qchannel_check_reset_exit(env, what);
   env.check(env.qchannel.first_cycle_raises == raises_before + 1, $sformatf(
             "%s: the model did not take the rise as one in cycle 1", what));
   env.check(env.qchannel.reset_exits == exits_before + 1, $sformatf(
             "%s: no exit from reset seen (channel in %s)", what, env.qchannel.state.name()));
-  env.check(env.qchannel.reset_accept_cycle == cz_qchannel_model::ResetAcceptCycle, $sformatf(
-            "%s: qaccept_no high from cycle %0d after the rst_ni rise, expected cycle %0d",
-            what,
-            env.qchannel.reset_accept_cycle,
-            cz_qchannel_model::ResetAcceptCycle
-            ));
-  env.check(env.qchannel.reset_outputs_high == 0, $sformatf(
-            "%s: qaccept_no or qdeny_o high in %0d cycles of the reset",
-            what,
-            env.qchannel.reset_outputs_high
-            ));
   env.check(env.qchannel.violations == violations_before, $sformatf(
             "%s: %0d Q-channel rule violations in the reset and exit",
             what,
