@@ -251,6 +251,9 @@ PNR_PARAMS_sb_table := NumEntries 64
 # At 45 percent detailed placement in CTS found no site for some of the 2,232
 # hold buffers that its ports' minimum delays ask for.
 PNR_UTIL_sb_table := 35
+# With no margin the ready queue's register file inputs missed hold at BC by
+# 6.7 ps after extraction.
+PNR_HOLD_MARGIN_sb_table := 10
 PNR_TOP_meta_maint := cz_meta_maint
 # The walk reads the valid and dirty bits of every line, and its 2,237 ports
 # need a die about twice as wide as 45 percent utilization gives.
@@ -303,6 +306,9 @@ PNR_MACRO_HALO_tile_bank := 10 10
 # reaches them over about 100 ps. Hold repair in CTS stopped at 20 percent
 # (6,146 buffers) when the port clock still took its WC latency at BC.
 PNR_HOLD_BUFFERS_tile_bank := 40
+# With no margin one write data input missed hold at BC by 0.6 ps after
+# extraction.
+PNR_HOLD_MARGIN_tile_bank := 10
 PNR_RUNS += $(PNR_RUNS_REDUCED)
 
 # Core utilization in percent and the placement density margin default to
