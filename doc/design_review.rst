@@ -75,7 +75,7 @@ each top-level one.
        about one packet in eight, capping the fine test near 28 samples per
        clock, and a 4x block fill needs all eight banks at once.
      - high
-     - Each bank has a two-word write buffer with read forwarding and read
+     - Each bank has a three-word write buffer with read forwarding and read
        priority. Fills and evictions move whole blocks in the bank cycles the
        datapath leaves free.
      - ``dr7_fine_rate``, unit test of the tile cache

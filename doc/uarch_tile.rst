@@ -495,9 +495,9 @@ Tables that are read at one index per clock and written whole sit behind
      - flops
      - a beat takes bytes of four banks, and the array is too small for a macro
    * - bank write buffers
-     - 8 x 2 x 1,288
+     - 8 x 3 x 1,288
      - flops
-     - every write and read compares its row with both entries, and a drain writes the bank in the clock it is chosen
+     - every write and read compares its row with all three entries, and a drain writes the bank in the clock it is chosen
 
 The two tables read a clock ahead must not be written in the clock before
 the read is used. A job's bounds are written at least two clocks before its
@@ -520,26 +520,29 @@ Gather and fill operations that touch several banks proceed bank by bank as
 banks become free. Only a bank with an empty write buffer is given to them,
 so a gather never misses a buffered write.
 
-Each bank has a two-entry write buffer. A write to a row already in the
+Each bank has a three-entry write buffer. A write to a row already in the
 buffer merges into that entry, so a bank never holds two entries for one row.
 A read checks its bank's buffer in the cycle it accesses the bank and takes
 the buffered depth word, and the buffered stencil word when the entry has
 one. A write presented in the same cycle as a read of the same word is seen
 by that read. Because a read blocks the drain of its bank, a read is accepted
-only when its bank will hold at most one entry after this cycle, so it could
+only when its bank will hold at most two entries after this cycle, so it could
 still take one more write. A write to a row that is still buffered after this
 cycle's drain merges and takes no entry, so it is not counted. The quads of a
 packet read and write one bank word back to back, and each write after the
-first merges, so these reads are not held off. The row match compares the
-write's row with both entries and enters the grant beside the write valid,
-in its last gate.
+first merges. When the next packet reads another row of the same bank, the
+first packet's entry cannot drain while those reads go on, and the next
+packet's first write takes a second entry. The third entry keeps the read
+after that write from being held off, and both entries drain once the reads
+move to another bank. The row match compares the write's row with every entry
+and enters the grant beside the write valid, in its last gate.
 
-It follows that a bank never holds two entries in a clock with a read
+It follows that a bank never holds three entries in a clock with a read
 (assertion ``read_leaves_room``), and without a read the oldest entry
-drains. A write therefore never meets two entries without a drain, and the
-merge into the second entry in ``cz_tile_bank`` is never taken. We keep it,
-because without it such a write would replace the entry and lose its
-stencil, and it is waived in coverage.
+drains. A write therefore never meets three entries without a drain, and the
+merge into the third entry in ``cz_tile_bank`` is never taken. We keep it in
+the loop over the entries, because without it such a write would take a new
+entry for a row already held.
 
 The per-bank part of this is kept in ``cz_tile_bank``: the two RAMs, the
 write buffer with its drain, the forwarding match of the buffer against the
@@ -734,8 +737,11 @@ checked against the reference image.
 A second testbench (``tb_cz_tile_banks``) drives the bank array alone. In
 each mode it first streams 400 reads of one word, each followed by a write
 of that word four or nine clocks after the read, and fails if any of these
-reads is refused. A random phase in each mode then reads and writes six to
-twelve words that share banks. At 4x it keeps its own model of every write
+reads is refused. It then streams packets of eight reads of one word, two
+packets in a row on one bank with different rows and then two on another
+bank, with the same writes, and fails if any read is refused. A random phase
+in each mode then reads and writes twelve words, six rows on each of two
+banks. At 4x it keeps its own model of every write
 buffer, built from the rules above, and checks the read grant in every
 clock. Every read word is compared with a reference that takes every write
 presented up to the clock of the read's accept.

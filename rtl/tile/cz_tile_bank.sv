@@ -48,7 +48,7 @@ module cz_tile_bank
 );
   `include "cz_assert.svh"
 
-  localparam int unsigned WbDepth = 2;
+  localparam int unsigned WbDepth = 3;
 
   typedef struct packed {
     logic valid;
@@ -72,57 +72,61 @@ module cz_tile_bank
   logic [1:0] wb_kept;  // entries left after this cycle's drain
   logic drain;
   logic wr_merge;
+  logic wr_placed;
 
-  assign wb_count = 2'(wb_q[0].valid) + 2'(wb_q[1].valid);
+  assign wb_count = 2'(wb_q[0].valid) + 2'(wb_q[1].valid) + 2'(wb_q[2].valid);
   assign drain = wb_q[0].valid && !rd_i;
 
   assign wb_kept = wb_count - 2'(drain);
 
   // Row of a write still buffered after the drain
   assign wr_merge = (wb_q[0].valid && rd_i && (wb_q[0].row == wr_row_i)) ||
-      (wb_q[1].valid && (wb_q[1].row == wr_row_i));
+      (wb_q[1].valid && (wb_q[1].row == wr_row_i)) || (wb_q[2].valid && (wb_q[2].row == wr_row_i));
 
   // Reads are held off while the buffer could not absorb one more write
   // without draining, because a read blocks the drain. A write takes an entry
   // unless it merges. The write and the row match enter last, so the match
-  // stays off the path of the write valid.
-  assign rd_space_o = (wb_kept == 2'd0) || ((wb_kept == 2'd1) && (!wr_i || wr_merge));
+  // stays off the path of the write valid. The third entry lets a packet's
+  // row wait behind the next packet's reads of the same bank.
+  assign rd_space_o = (wb_kept <= 2'd1) || ((wb_kept == 2'd2) && (!wr_i || wr_merge));
 
   always_comb begin
     wb_d = wb_q;
+    wr_placed = 1'b0;
 
     // Pop
     if (drain) begin
-      wb_d[0] = wb_q[1];
-      wb_d[1].valid = 1'b0;
+      for (int unsigned e = 0; e < WbDepth - 1; e++) begin
+        wb_d[e] = wb_q[e+1];
+      end
+      wb_d[WbDepth-1].valid = 1'b0;
     end
 
-    // Merge or append
+    // Merge
     if (wr_i) begin
-      if (wb_d[0].valid && wb_d[0].row == wr_row_i) begin
-        wb_d[0].depth = wr_depth_i;
-        if (wr_sten_we_i) begin
-          wb_d[0].sten = wr_sten_i;
-          wb_d[0].sten_valid = 1'b1;
+      for (int unsigned e = 0; e < WbDepth; e++) begin
+        if (!wr_placed && wb_d[e].valid && wb_d[e].row == wr_row_i) begin
+          wb_d[e].depth = wr_depth_i;
+          if (wr_sten_we_i) begin
+            wb_d[e].sten = wr_sten_i;
+            wb_d[e].sten_valid = 1'b1;
+          end
+          wr_placed = 1'b1;
         end
-      end else if (wb_d[1].valid && wb_d[1].row == wr_row_i) begin
-        wb_d[1].depth = wr_depth_i;
-        if (wr_sten_we_i) begin
-          wb_d[1].sten = wr_sten_i;
-          wb_d[1].sten_valid = 1'b1;
+      end
+    end
+
+    // Append
+    if (wr_i) begin
+      for (int unsigned e = 0; e < WbDepth; e++) begin
+        if (!wr_placed && !wb_d[e].valid) begin
+          wb_d[e].valid = 1'b1;
+          wb_d[e].row = wr_row_i;
+          wb_d[e].depth = wr_depth_i;
+          wb_d[e].sten = wr_sten_i;
+          wb_d[e].sten_valid = wr_sten_we_i;
+          wr_placed = 1'b1;
         end
-      end else if (!wb_d[0].valid) begin
-        wb_d[0].valid = 1'b1;
-        wb_d[0].row = wr_row_i;
-        wb_d[0].depth = wr_depth_i;
-        wb_d[0].sten = wr_sten_i;
-        wb_d[0].sten_valid = wr_sten_we_i;
-      end else begin
-        wb_d[1].valid = 1'b1;
-        wb_d[1].row = wr_row_i;
-        wb_d[1].depth = wr_depth_i;
-        wb_d[1].sten = wr_sten_i;
-        wb_d[1].sten_valid = wr_sten_we_i;
       end
     end
   end
@@ -273,14 +277,17 @@ module cz_tile_bank
   // ===========================================================================
   // CHECKS
   // ===========================================================================
-  `CZ_ASSERT(
-      wb_no_overflow,
-      wr_i && wb_q[1].valid && !drain |-> (wb_q[0].row == wr_row_i) || (wb_q[1].row == wr_row_i))
-  `CZ_ASSERT(wb_ordered, wb_q[1].valid |-> wb_q[0].valid)
-  `CZ_ASSERT(read_leaves_room, rd_i |-> wb_count <= 2'd1)
-  `CZ_ASSERT(wb_rows_unique, wb_q[1].valid |-> wb_q[0].row != wb_q[1].row)
+  `CZ_ASSERT(wb_no_overflow, wr_i && wb_q[2].valid && !drain |-> wr_merge)
+  `CZ_ASSERT(wr_taken, wr_i |-> wr_placed)
+  `CZ_ASSERT(wb_ordered_1, wb_q[1].valid |-> wb_q[0].valid)
+  `CZ_ASSERT(wb_ordered_2, wb_q[2].valid |-> wb_q[1].valid)
+  `CZ_ASSERT(read_leaves_room, rd_i |-> wb_count <= 2'd2)
+  `CZ_ASSERT(wb_rows_unique_1, wb_q[1].valid |-> wb_q[0].row != wb_q[1].row)
+  `CZ_ASSERT(wb_rows_unique_2,
+             wb_q[2].valid |-> (wb_q[0].row != wb_q[2].row) && (wb_q[1].row != wb_q[2].row))
   `CZ_ASSERT(bank_one_user, $onehot0({rd_i, drain, gat_grant_o, fdw_grant_o}))
   `CZ_COVER(write_merged, wr_i && wb_q[0].valid && wb_q[0].row == wr_row_i)
   `CZ_COVER(read_beside_merge, rd_i && wr_i && wr_merge && rd_space_o)
+  `CZ_COVER(third_entry_taken, wr_i && !wr_merge && rd_i && wb_count == 2'd2)
 
 endmodule

@@ -80,8 +80,8 @@ module tb_cz_tile_banks;
   // Write buffer of each bank at 4x, where packet slot p sits in bank p and
   // slot s in row s. Rows are held oldest first. A bank drains its oldest
   // entry in every clock without a datapath read, a write to a row still held
-  // merges into it, and a read is accepted only if the bank holds at most one
-  // entry after the clock.
+  // merges into it, and a read is accepted only if the bank holds at most two
+  // entries after the clock.
   int buf_rows[NumBanks][$];
   logic prev_rd;
   int prev_rd_bank;
@@ -154,7 +154,7 @@ module tb_cz_tile_banks;
           if (!holds(rows, int'(wr_addr.slot))) rows.push_back(int'(wr_addr.slot));
           else if (prev_rd && prev_rd_bank == rd_bank) merged_with_read++;
         end
-        exp_space = (rows.size() <= 1);
+        exp_space = (rows.size() <= 2);
         if (rd_space !== exp_space)
           fail($sformatf(
                "bank %0d read space %b, expected %b (%0d entries after the clock)",
@@ -177,7 +177,7 @@ module tb_cz_tile_banks;
             buf_rows[wr_bank].push_back(int'(wr_addr.slot));
         end
         for (int b = 0; b < NumBanks; b++) begin
-          if (buf_rows[b].size() > 2) fail($sformatf("bank %0d write buffer overflow", b));
+          if (buf_rows[b].size() > 3) fail($sformatf("bank %0d write buffer overflow", b));
         end
       end
       prev_rd <= rd_accept;
@@ -314,12 +314,59 @@ module tb_cz_tile_banks;
     if (refused != 0) fail("read refused beside a merging write");
   endtask
 
+  // Two packets in a row on one bank with different rows, then two on
+  // another bank. The first packet's entry waits behind the second packet's
+  // reads, and drains while the other bank is read.
+  task automatic bank_pair_stream(msaa_e m, int lat);
+    tc_addr_t pick[NumBanks][$];
+    int banks[$];
+    real rate;
+    msaa = m;
+    for (int p = 0; p < (2 << m); p++) begin
+      for (int s = 0; s < 64; s++) begin
+        tc_addr_t a;
+        int b;
+        logic other_row;
+        a.slot = 8'(s);
+        a.pkt_slot = 3'(p);
+        b = int'(word_bank(m, a));
+        other_row = pick[b].size() == 1 && slot_row(m, pick[b][0].slot) != slot_row(m, a.slot);
+        if (pick[b].size() == 0 || other_row) pick[b].push_back(a);
+        if (pick[b].size() == 2 && banks.size() < 2 && !(b inside {banks})) banks.push_back(b);
+      end
+    end
+    if (banks.size() < 2) fail("no two banks with two rows each");
+    words.delete();
+    foreach (banks[k]) words = {words, pick[banks[k]]};
+    load_words();
+    stream_q.delete();
+    for (int n = 0; n < StreamReads / 32; n++) begin
+      foreach (words[w]) repeat (8) stream_q.push_back(words[w]);
+    end
+    latency = lat;
+    model_on = (m == MSAA_4X);
+    wanted = 0;
+    granted = 0;
+    refused = 0;
+    last_progress = cycle;
+    mode = MODE_STREAM;
+    wait (stream_q.size() == 0);
+    settle();
+    rate = real'(granted) / real'(wanted);
+    $display(
+        "%0dx, bank pairs, write %0d clocks after the read: %0d of %0d read clocks granted (%.3f)",
+        1 << m, lat, granted, wanted, rate);
+    $display("METRIC bank_pair_stream_%0dx_lat%0d %.3f", 1 << m, lat, rate);
+    if (refused != 0) fail("read refused while a packet's entry waits behind the next packet");
+  endtask
+
   task automatic random_phase(msaa_e m);
     msaa = m;
     words.delete();
-    // Packet slots of a tile: two at 1x, four at 2x, eight at 4x
-    for (int s = 0; s < 3; s++) begin
-      for (int p = 0; p < 4 && p < (2 << m); p++) begin
+    // Six rows on each of two banks, so that reads often hold a bank while
+    // writes to three rows wait in its buffer
+    for (int s = 0; s < 6; s++) begin
+      for (int p = 0; p < 2; p++) begin
         tc_addr_t a;
         a.slot = 8'(s * 8 + (m == MSAA_4X ? 0 : 64));
         a.pkt_slot = 3'(p);
@@ -362,6 +409,8 @@ module tb_cz_tile_banks;
     for (int m = 0; m < 3; m++) begin
       one_word_stream(msaa_e'(m), 4);
       one_word_stream(msaa_e'(m), 9);
+      bank_pair_stream(msaa_e'(m), 4);
+      bank_pair_stream(msaa_e'(m), 9);
     end
     for (int m = 0; m < 3; m++) random_phase(msaa_e'(m));
 
