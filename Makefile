@@ -245,7 +245,7 @@ PNR_TOP_pwr := $(SYN_TOP_pwr)
 # Reduced and submodule runs of the units above 40,000 cells. A submodule's
 # ports get the chip's port budgets in place of its neighbours in the unit.
 PNR_RUNS_REDUCED := sb_table meta_maint ds_count tile_hist clear_mul clear_walk axi_rd axi_wr \
-  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd ds_lane clear_wr tile_bank
+  tile_group meta_tag sb_lookup sb_release enc dec ds_fwd ds_lane clear_wr tile_bank meta_miss
 PNR_TOP_sb_table := cz_sb_table
 PNR_PARAMS_sb_table := NumEntries 64
 # At 45 percent detailed placement in CTS found no site for some of the 2,232
@@ -261,6 +261,8 @@ PNR_UTIL_meta_maint := 9
 # With no margin 73 paths from inputs to outputs missed hold by up to 0.7 ps
 # after extraction at both corners.
 PNR_HOLD_MARGIN_meta_maint := 10
+# The metadata cache's miss queue with its line fills and write-backs
+PNR_TOP_meta_miss := cz_meta_miss
 PNR_TOP_ds_count := cz_ds_count
 PNR_TOP_tile_hist := cz_tile_hist
 PNR_TOP_clear_mul := cz_clear_mul
