@@ -405,6 +405,17 @@ Top-level testbench notes, section "Tests".
        checked in each mode
      - Design review row 9 with depth writes, one late quad per clock in every
        MSAA mode
+   * - ``late_rate_random_resident``
+     - As ``late_rate_zero_latency_write``, repeated in each mode on sets of
+       resident tiles drawn at random over the surface, where a position may
+       come up twice. There are six sets of 100 tiles at 1x, three of 100 at
+       2x and three of 48 at 4x. The early draw takes the tiles of a set in
+       raster order, and the late draw visits them in the order they were
+       drawn, over and over, for 2,000 tile beats, with each tile's packets in
+       random slot order. Pass masks and the image after DECOMPRESS are
+       checked after each set
+     - One late quad per clock with depth writes when consecutive packets of
+       two tiles use one tile cache bank at different rows
    * - ``shader_req_fields``
      - Late Z draws on 4,096 x 16 (1x D24, two layers), 200 x 40 (2x D32F,
        three layers) and 64 x 64 (4x D24), corner, edge and random tiles with
@@ -923,6 +934,10 @@ functional check in the same test still applies.
      - ``late_rate_zero_latency_write``. A figure below the target fails the
        test
      - 1.0
+   * - ``late_quads_per_clock_random_1x``, ``_2x``, ``_4x``
+     - ``late_rate_random_resident``, worst set of each mode. A figure below
+       the target in any set fails the test
+     - 1.0
 
 The late Z rate is counted from the 256th result to the last shader request,
 so the shader's own latency at the start and end of the stream stays out of
@@ -932,10 +947,13 @@ rate in the same window (``late_returns_per_clock_steady``), because results
 cannot leave faster than the shader returns, and the request and return rates
 over their own first and last transfers.
 
-``late_rate_zero_latency_write`` takes the cycle of every quad result
-handshake at the result port and counts from the 200th quad result to the one
-200 before the last. It checks the figure as printed, to three decimals,
-against the target.
+``late_rate_zero_latency_write`` and ``late_rate_random_resident`` take the
+cycle of every quad result handshake at the result port and count from the
+200th quad result to the one 200 before the last. They check the figure as
+printed, to three decimals, against the target. ``late_rate_random_resident``
+prints each set's rate to four decimals, because a loss of up to 15 cycles in
+the window of 31,600 results still prints 1.000, and checks every set after
+the last one has run.
 
 Cover points
 ------------

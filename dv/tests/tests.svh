@@ -52,6 +52,7 @@
 `include "test_late_rate.svh"
 `include "test_late_rate_zero_latency.svh"
 `include "test_late_rate_zero_latency_write.svh"
+`include "test_late_rate_random_resident.svh"
 `include "test_shader_req_fields.svh"
 `include "cz_compress_check.svh"
 `include "test_compress_formats.svh"
