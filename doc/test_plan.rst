@@ -1492,6 +1492,9 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
    * - ``late_rate_zero_latency_write``
      - 1
      - Pass
+   * - ``late_rate_random_resident``
+     - 1
+     - Not in that run, passed alone (see below)
    * - ``status_idle_quiesced``
      - 1
      - Pass
@@ -1572,6 +1575,14 @@ against the reset exit, ``smoke``, ``qchannel_raise_first_cycle``,
 seven seeds), ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
 ``regs``, ``decompress_reset``, ``writeback_reset`` and ``reset_first_cycle``
 passed with ``scripts/regress.py`` on one build without coverage.
+
+``late_rate_random_resident`` came after the ``.ci/run`` result above. It
+passed with ``scripts/regress.py`` (seed 1, build without coverage) at the
+commit that added it, in 78 s, with all twelve sets at 1.0000 quads per clock,
+and ``late_rate_zero_latency_write`` passed on the same build at 1.000 in every
+mode. On the RTL with a two-entry bank write buffer the test failed at 1x,
+with the six sets at 0.9942, 0.9917, 0.9917, 0.9939, 0.9896 and 0.9927 quads
+per clock, while every set at 2x and 4x gave 1.0000.
 
 The write strobe check, the read window of the AXI memory and the Q-channel
 reset rules of the power controller model are on in every top-level test.
