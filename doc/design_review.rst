@@ -96,7 +96,9 @@ each top-level one.
      - ``late_rate_zero_latency`` (``METRIC late_quads_per_clock_zero_latency``),
        measured 1.000 by the ``make test`` runner,
        ``late_rate_zero_latency_write`` (1.000 at 1x, 2x and 4x with depth
-       writes), and ``late_rate`` (``METRIC late_quads_per_clock``), measured
+       writes), ``late_rate_random_resident`` (1.000 at 1x, 2x and 4x with
+       depth writes on resident tiles drawn at random, packets in random slot
+       order), and ``late_rate`` (``METRIC late_quads_per_clock``), measured
        0.998 with the random-latency shader
    * - 10
      - A fully covered cleared or accepted 4x tile costs exactly 1.0 byte per

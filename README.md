@@ -116,6 +116,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
 | Late-Z quads per clock, zero-latency shader (`late_rate_zero_latency`) | 1 | 1.000 | `make test` |
 | Late-Z quads per clock, zero-latency shader, 512 x 256 D24, ALWAYS with depth writes, at 1x, 2x and 4x (`late_rate_zero_latency_write`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
+| Late-Z quads per clock as above, on 100 resident tiles (48 at 4x) drawn at random and visited in a fixed cyclic order for 2,000 beats, each tile's packets in random slot order, worst of six sets at 1x and three at 2x and 4x (`late_rate_random_resident`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
 | Scoreboard late quads and early packets per clock (unit test `sb`) | 1 | 1.000 and 1.000 | `make test` |
 | DDPCM encoder and decoder blocks per clock (unit tests) | 1 | 1.000 and 1.000 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
