@@ -572,26 +572,26 @@ detailed routing for memory, so it has no result.
 Chip synthesis
 ~~~~~~~~~~~~~~
 
-These figures come from one run of ``make synth SYN_JOBS=2 SYN_CORES=1`` on
-the current RTL. The run took 69 minutes on a machine shared with layout runs,
-and its largest process (OpenSTA timing the chip) held 5.52 GB.
+These figures come from one run of ``make synth`` (``SYN_JOBS=2``,
+``SYN_CORES=2``) on the current RTL. The run took 42 minutes on a machine
+shared with layout runs, and its largest process held 5.55 GB.
 
 =================================  ====================================================
 Figure (``make synth``)            Chip
 =================================  ====================================================
-Cells                              1,709,900
-Area (um2, macros included)        306,481
-Register bits                      222,243
+Cells                              1,798,901
+Area (um2, macros included)        316,770
+Register bits                      232,547
 Macros                             40 ``fakeram7_64x256``, 66 ``fakeregfile_128x64``,
                                    8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
-Worst setup slack, WC              +64.1 ps
+Worst setup slack, WC              +87.2 ps
 TNS (violating endpoints)          0.0 ps (0)
 =================================  ====================================================
 
 The worst path runs from the fill engine's clear pointer
 (``u_tile_cache/u_fill/clr_ptr_q``) through the bank enables and the APB read
 multiplexer to ``apb_prdata_o[6]``. The worst register endpoints are the
-slot groups' ``readable_q`` registers (+292.2 ps), on paths from the same
+slot groups' ``readable_q`` registers (+328.0 ps), on paths from the same
 clear pointer.
 
 Each unit row is the unit run inside the chip run, the same run as ``make
@@ -609,17 +609,17 @@ unit's 889 ps input-to-output budget by 49.3 ps.
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 Unit        Cells      Area (um2)    Register bits  Macros  Unit slack (ps)  Chip slack (ps)  Run time
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
-``tile``    1,085,585  203,664       125,792        48      +224.3           +292.2           64 min
-``sb``      144,283    26,921        25,193         24      +422.0           +720.3           9 min
-``meta``    135,417    26,207        16,730         34      +346.4           +346.4           7 min
-``ds``      106,104    15,269        17,488         0       +564.2           +781.8           6 min
-``clear``   94,016     13,471        16,170         6       +368.8           +861.4           4 min
-``axi``     48,500     7,138         5,211          2       +656.7           +849.8           6 min
-``cmd``     37,222     5,385         6,258          1       +442.8           +933.0           3 min
-``export``  24,036     3,241         3,290          0       +694.1           +728.5           2 min
-``hiz``     23,253     3,231         3,632          0       +585.1           +458.6           2 min
-``join``    11,474     1,935         2,444          1       +1,191.9         +1,139.0         1 min
-``pwr``     210        28            32             0       +658.7           +1,031.7         1 min
+``tile``    1,174,586  213,954       136,096        48      +86.1            +328.0           37 min
+``sb``      144,283    26,921        25,193         24      +422.0           +720.3           5 min
+``meta``    135,417    26,207        16,730         34      +346.4           +346.4           4 min
+``ds``      106,104    15,269        17,488         0       +564.2           +781.8           3 min
+``clear``   94,016     13,471        16,170         6       +368.8           +809.7           3 min
+``axi``     48,500     7,138         5,211          2       +656.7           +784.4           2 min
+``cmd``     37,222     5,385         6,258          1       +442.8           +933.0           1 min
+``export``  24,036     3,241         3,290          0       +694.1           +811.7           1 min
+``hiz``     23,253     3,231         3,632          0       +585.1           +486.7           1 min
+``join``    11,474     1,935         2,444          1       +1,191.9         +1,139.0         under 1 min
+``pwr``     210        28            32             0       +658.7           +1,138.6         under 1 min
 encoder     269,272    not recorded  20,383         0       +536.0                            29 min
 decoder     170,882    not recorded  22,132         0       +744.0                            19 min
 ==========  =========  ============  =============  ======  ===============  ===============  ===========

@@ -123,7 +123,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Metadata cache lookups with a widening each, per clock (unit test) | 1 | 0.985 | `make test` |
 | Cycles from the block going idle to every unit clock enable off, worst over the top-level tests (`cz_pwr` monitor line) | at most 16 | 8 (command front end), at most 4 for the others | `make test` |
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
-| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,709,900 cells, 222,243 register bits, +64.1 ps, none | `make synth` |
+| Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,798,901 cells, 232,547 register bits, +87.2 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 78 of 78 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,709,784 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
@@ -133,7 +133,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 117 of 117, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +564, +585, +443 ps | `make synth` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth` |
-| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,085,585, 125,792, +224 ps | `make synth` |
+| Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,174,586, 136,096, +86 ps | `make synth` |
 | Scoreboard alone (`sb`): cells, register bits, worst setup slack | slack 0 or more | 144,283, 25,193, +422 ps | `make synth` |
 | Metadata cache alone (`meta`, with the lookup limit): cells, register bits, worst setup slack | slack 0 or more | 135,417, 16,730, +346 ps | `make synth` |
 | Clear engine alone (`clear`, decoding in the tile cache): cells, register bits, worst setup slack | slack 0 or more | 94,016, 16,170, +369 ps | `make synth` |
@@ -153,10 +153,10 @@ metadata entry. The `scene_small` figure splits into 5.11 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
 percent of the written blocks in its final metadata RAW (`make test`).
 
-The block synthesizes to 1,709,900 cells and 222,243 register bits
-(`make synth`). The tile cache is 1,085,585 of them, of which the write-back
-engine with the DDPCM encoder is 427,833 and the fill engine with the shared
-decoder 346,528 (`make synth`), because both codecs take a whole 64-sample
+The block synthesizes to 1,798,901 cells and 232,547 register bits
+(`make synth`). The tile cache is 1,174,586 of them, of which the write-back
+engine with the DDPCM encoder is 432,362 and the fill engine with the shared
+decoder 350,475 (`make synth`), because both codecs take a whole 64-sample
 block per clock.
 
 ### Layout
