@@ -365,6 +365,12 @@ at the reset pins. Each margin was set after the row missed without one in
   outputs at both corners on the earlier port clock.
 - ``pwr``, 10 ps. It missed hold at WC by 0.7 ps at one input on the earlier
   port clock.
+- ``cmd``, 10 ps. It missed hold at BC by 1.3 ps at one endpoint on a path
+  from the decoder, on the earlier port clock.
+- ``sb_table``, 10 ps. It missed hold at BC by 6.7 ps at 11 register file
+  inputs of its ready queue, on paths from its write pointer.
+- ``tile_bank``, 10 ps. With a two-entry write buffer it missed hold at BC
+  by 0.6 ps at one write data input of the buffer.
 
 Macro clock tree
 ~~~~~~~~~~~~~~~~
@@ -486,27 +492,26 @@ netlist. The margins are those of the finished tree, at input hold, output
 setup and output hold (input setup is at most 0.1 ps in every row), and the
 registers' arrivals run from the earliest early arrival to the latest late
 arrival of the finished tree. Run times are a rough guide, because runs
-shared the machine. ``tile_bank`` and ``sb_table`` missed hold, and every other row
-passed with a TNS of 0.
+shared the machine. Every row passed with a TNS of 0.
 
-==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
-Run             Cells   Util.   Macros  Pins   Margins ps         Registers WC ps  Registers BC ps  Nets    Time     Memory
-==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
-``pwr``         342     56.4 %  0       64     4.8, 22.3, 17.4    80.1 to 102.4    38.6 to 46.8     306     5 min    0.92 GB
-``join``        14,627  39.4 %  1       76     48.2, 58.9, 10.7   157.4 to 216.3   89.5 to 125.1    14,836  45 min   5.40 GB
-``ds_lane``     1,197   52.6 %  0       0      2.1, 6.7, 4.7      78.6 to 85.3     39.6 to 42.8     1,264   9 min    0.93 GB
-``clear_mul``   703     51.3 %  0       130    1.4, 8.0, 6.6      82.9 to 90.9     41.3 to 45.1     646     7 min    0.92 GB
-``ds_count``    3,335   53.5 %  0       670    3.5, 15.5, 12.0    118.8 to 134.3   60.3 to 69.3     3,157   21 min   1.21 GB
-``meta_maint``  4,032   11.0 %  0       46     0.9, 3.5, 2.6      49.6 to 53.1     27.4 to 29.4     5,086   25 min   2.69 GB
-``clear_walk``  15,344  49.3 %  6       654    68.4, 81.6, 13.1   153.7 to 235.2   87.1 to 141.0    15,311  67 min   5.04 GB
-``tile_hist``   12,004  46.4 %  0       176    11.7, 26.2, 14.5   159.2 to 185.4   89.8 to 105.6    11,288  97 min   4.03 GB
-``tile_group``  14,807  46.8 %  0       1,484  12.6, 26.5, 13.9   156.3 to 182.8   87.4 to 105.1    14,161  48 min   5.03 GB
-``clear_wr``    18,443  46.9 %  0       48     11.4, 26.9, 15.5   161.1 to 187.9   90.0 to 107.9    18,056  48 min   5.95 GB
-``hiz``         24,915  47.3 %  0       342    17.3, 33.8, 16.5   161.8 to 195.6   91.2 to 117.5    24,784  72 min   7.39 GB
-``axi_rd``      19,748  38.3 %  2       176    65.8, 73.3, 7.5    153.6 to 227.0   88.4 to 144.2    20,696  76 min   7.10 GB
-``tile_bank``   41,346  34.8 %  5       5,154  86.3, 98.1, 11.8   231.2 to 329.4   140.7 to 214.9   40,422  114 min  17.27 GB
-``sb_table``    14,305  38.2 %  8       832    102.4, 111.3, 8.9  159.4 to 270.7   88.6 to 131.2    13,336  51 min   5.86 GB
-==============  ======  ======  ======  =====  =================  ===============  ===============  ======  =======  ========
+==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
+Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC ps  Registers BC ps  Nets    Time    Memory
+==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
+``pwr``         342     56.4 %  0       64      4.8, 22.3, 17.4    80.1 to 102.4    38.6 to 46.8     306     5 min   0.92 GB
+``join``        14,627  39.4 %  1       76      48.2, 58.9, 10.7   157.4 to 216.3   89.5 to 125.1    14,836  45 min  5.40 GB
+``ds_lane``     1,197   52.6 %  0       0       2.1, 6.7, 4.7      78.6 to 85.3     39.6 to 42.8     1,264   9 min   0.93 GB
+``clear_mul``   703     51.3 %  0       130     1.4, 8.0, 6.6      82.9 to 90.9     41.3 to 45.1     646     7 min   0.92 GB
+``ds_count``    3,335   53.5 %  0       670     3.5, 15.5, 12.0    118.8 to 134.3   60.3 to 69.3     3,157   21 min  1.21 GB
+``meta_maint``  4,032   11.0 %  0       46      0.9, 3.5, 2.6      49.6 to 53.1     27.4 to 29.4     5,086   25 min  2.69 GB
+``clear_walk``  15,344  49.3 %  6       654     68.4, 81.6, 13.1   153.7 to 235.2   87.1 to 141.0    15,311  67 min  5.04 GB
+``tile_hist``   12,004  46.4 %  0       176     11.7, 26.2, 14.5   159.2 to 185.4   89.8 to 105.6    11,288  97 min  4.03 GB
+``tile_group``  14,807  46.8 %  0       1,484   12.6, 26.5, 13.9   156.3 to 182.8   87.4 to 105.1    14,161  48 min  5.03 GB
+``clear_wr``    18,443  46.9 %  0       48      11.4, 26.9, 15.5   161.1 to 187.9   90.0 to 107.9    18,056  48 min  5.95 GB
+``hiz``         24,915  47.3 %  0       342     17.3, 33.8, 16.5   161.8 to 195.6   91.2 to 117.5    24,784  72 min  7.39 GB
+``axi_rd``      19,748  38.3 %  2       176     65.8, 73.3, 7.5    153.6 to 227.0   88.4 to 144.2    20,696  76 min  7.10 GB
+``sb_table``    14,676  38.6 %  8       832     102.7, 111.7, 8.9  159.3 to 271.0   90.2 to 131.4    13,707  28 min  5.73 GB
+``cmd``         45,818  49.8 %  1       10,116  53.7, 67.5, 13.8   216.5 to 284.0   130.7 to 174.4   44,551  53 min  12.60 GB
+==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  removal
@@ -523,8 +528,8 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``clear_wr``    +467.5    +53.4  +1,921.4  +33.0    +1,028.0  +33.5  +1,999.5  +22.4
 ``hiz``         +453.9    +47.2  +1,714.0  +35.0    +689.5    +27.9  +1,883.2  +25.8
 ``axi_rd``      +134.4    +44.4  +1,790.6  +62.7    +668.2    +14.2  +1,919.7  +29.0
-``tile_bank``   +33.5     +27.5  +1,282.7  +126.1   +393.7    -0.6   +1,649.3  +47.7
-``sb_table``    +357.2    +26.9  +1,394.8  +142.2   +613.2    -6.7   +1,736.3  +26.2
+``sb_table``    +260.1    +31.2  +1,377.3  +161.5   +602.3    +7.1   +1,727.0  +35.6
+``cmd``         +120.5    +40.4  +1,212.9  +93.3    +472.9    +8.8   +1,631.8  +45.4
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -534,16 +539,6 @@ as early as our earliest register and at outputs of early registers. With
 the port delays counted from the reference register in each corner,
 ``ds_count`` has 3,335 cells, against 4,088 with the generated port clock
 and 3,341 with the earlier minimum delays.
-
-- ``tile_bank`` missed hold at BC by 0.6 ps at one endpoint, the data input
-  of ``wb_q[102]`` from ``wr_sten_i[102]``, after 10,101 hold buffers in
-  CTS. Its first run on the current minimum delays, with the generated port
-  clock, stopped in CTS at the hold buffer limit of 20 percent (6,146
-  buffers) with -155 ps left at the forwarding outputs, because at BC the
-  generated clock took its WC latency (483 ps against 333 ps).
-- ``sb_table`` missed hold at BC by 6.7 ps at 11 endpoints, the register
-  file inputs of its ready queue, on paths from its write pointer. Its first
-  run stopped in CTS at 45 percent.
 
 ``meta_tag`` passed on the current minimum delays with the generated port
 clock, which bounds every port check of the current delays from the
@@ -559,10 +554,11 @@ registers each operation's first and second victim choice a stage before the
 tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
-These rows have not been laid out on the current constraints:
-``export``, ``sb_release``, ``axi_wr``, ``cmd``, ``dec``, ``enc``,
-``ds_fwd`` and ``sb_lookup``. Their earlier runs, with minimum port
-delays of 111 ps, are in the commit history of this file. ``sb_lookup`` had
+These rows have not been laid out on the current constraints and RTL:
+``export``, ``sb_release``, ``axi_wr``, ``dec``, ``enc``, ``ds_fwd``,
+``sb_lookup``, ``tile_bank`` and ``meta_miss``. The earlier runs of the
+first seven, with minimum port delays of 111 ps, and of ``tile_bank`` with a
+two-entry write buffer, are in the commit history of this file. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and
 at BC the generated port clock took its WC latency (698 ps). ``axi`` came

@@ -190,6 +190,8 @@ since its run.
 | `clear_wr` | `cz_clear_wr` | the rest of the clear engine | 18,443 | 11.4, 26.9, 15.5 | +467.5 | +53.4 | +1,921.4 | +33.0 | +1,028.0 | +33.5 | +1,999.5 | +22.4 | 0 | 0 |
 | `hiz` | `cz_hiz`, hold margin 20 ps | the rest of the chip | 24,915 | 17.3, 33.8, 16.5 | +453.9 | +47.2 | +1,714.0 | +35.0 | +689.5 | +27.9 | +1,883.2 | +25.8 | 0 | 0 |
 | `axi_rd` | `cz_axi_rd`, 35 %, hold margin 20 ps | the write side of the AXI manager | 19,748 | 65.8, 73.3, 7.5 | +134.4 | +44.4 | +1,790.6 | +62.7 | +668.2 | +14.2 | +1,919.7 | +29.0 | 0 | 0 |
+| `sb_table` | `cz_sb_table` at 64 entries, 35 %, hold margin 10 ps | the lookup, the release, the visit records and the FIFOs of the scoreboard | 14,676 | 102.7, 111.7, 8.9 | +260.1 | +31.2 | +1,377.3 | +161.5 | +602.3 | +7.1 | +1,727.0 | +35.6 | 0 | 0 |
+| `cmd` | `cz_cmd`, hold margin 10 ps | the rest of the chip | 45,818 | 53.7, 67.5, 13.8 | +120.5 | +40.4 | +1,212.9 | +93.3 | +472.9 | +8.8 | +1,631.8 | +45.4 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -268,21 +270,12 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
 - Not laid out on the current constraints: `export`, `sb_release`, `axi_wr`,
-  `cmd`, `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
+  `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
   had minimum port delays of 111 ps and a port clock generated at the last
-  register, and are not sign-off now.
-- `tile_bank` misses hold at BC by 0.6 ps at one endpoint (`wr_sten_i[102]`
-  to `wb_q[102]`), with WC setup +33.5 ps, after two runs on the current
-  constraints (`make pnr RUN=tile_bank`, 114 minutes, 17.27 GB). In the first,
-  on the generated port clock, hold repair in CTS stopped at its limit of 20
-  percent (6,146 buffers) with -155 ps left at the forwarding outputs. A hold
-  margin of about 5 ps is the proposed next step. So no `fakeram7_64x256`
-  has a passing layout.
-- `sb_table` misses hold at BC by 6.7 ps at 11 endpoints, the register file
-  inputs of its ready queue (`make pnr RUN=sb_table`), after two runs on the
-  current constraints. The first stopped in CTS when detailed placement found
-  no site for some of its 2,232 hold buffers at 45 percent. A hold margin of
-  10 ps is the proposed next step.
+  register, and are not sign-off now. `tile_bank` has not been laid out with
+  its three-entry write buffer, so no `fakeram7_64x256` has a passing
+  layout, and the metadata miss queue's row `meta_miss` has no finished
+  layout yet.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC on the earlier
   constraints, because the generated port clock counted its WC latency and
   the 211.2 ps skew of its wide die.
