@@ -529,11 +529,11 @@ power step took about 6 minutes after the activity run.
      - 100.0 % of 3,632
      - 95.3 %
    * - ``tile`` (``u_tile_cache``)
-     - 130.822
-     - 11.680
-     - 8.281
-     - 150.783
-     - 99.9 % of 136,508
+     - 133.333
+     - 12.104
+     - 8.409
+     - 153.846
+     - 99.9 % of 146,812
      - 97.9 %
    * - ``join`` (``u_pkt_join``)
      - 3.681
@@ -585,14 +585,14 @@ power step took about 6 minutes after the activity run.
      - 100.0 % of 40
      - 100.0 %
    * - Total
-     - 316.242
-     - 15.759
-     - 18.444
-     - 350.445
+     - 318.753
+     - 16.182
+     - 18.572
+     - 353.507
      -
      -
 
-With the clock always on the units take 378.459 mW. Most of the difference
+With the clock always on the units take 381.525 mW. Most of the difference
 (21.1 of 28.0 mW) is the clear engine, whose clock ran in 1.8 % of the
 cycles. Internal power, mostly of the flops, is 90 % of the total, and
 switching power 5 %, because OpenSTA propagates the scene's low data

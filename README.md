@@ -110,7 +110,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | DRAM bytes per fine-tested sample, two-layer scene at 256 x 256 with small triangles, 4x, D32F (`scene_small`) | at most 1.0 | 11.24 | `make test` |
 | DRAM bytes per fine-tested sample, the full scene at 1,920 x 1,920 (`scene_full`, frame only, see the performance notes, RTL before the fill read planner) | at most 1.0 | 2.396 (floor of the formats and cache on the run's visits: 2.346) | `make perf` |
 | Fine-tested samples per clock over the full scene's frame (`scene_full`) | none stated | 13.76 | `make perf` |
-| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 350.4 mW (tile cache 150.8, metadata cache 95.0, scoreboard 71.1); 378.5 mW with clocks always on | `make power` |
+| Power of every unit, OpenSTA at the slow corner with `scene_window` activity on 99.1 to 100 % of each unit's sequential outputs, netlists of `make synth` (`join` and `pwr` from `make synth UNIT=join`, `UNIT=pwr`), gated clocks | printed, not gated | 353.5 mW (tile cache 153.8, metadata cache 95.0, scoreboard 71.1); 381.5 mW with clocks always on | `make power` |
 | Fine-tested samples per clock on a stream of 4x tile misses with compressed blocks, metadata resident, 135-cycle read latency (`miss_stream_4x`) | at least 14 | 30.10 | `make test` |
 | Packets per clock on a stream of 1x RAW tile misses with dirty victims, 135-cycle read latency (`dr8_miss_stream`) | none stated | 0.133 | `make test` |
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
