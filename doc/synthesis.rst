@@ -511,6 +511,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``axi_rd``      19,748  38.3 %  2       176     65.8, 73.3, 7.5    153.6 to 227.0   88.4 to 144.2    20,696  76 min  7.10 GB
 ``sb_table``    14,676  38.6 %  8       832     102.7, 111.7, 8.9  159.3 to 271.0   90.2 to 131.4    13,707  28 min  5.73 GB
 ``cmd``         45,818  49.8 %  1       10,116  53.7, 67.5, 13.8   216.5 to 284.0   130.7 to 174.4   44,551  53 min  12.60 GB
+``axi_wr``      36,091  37.9 %  0       534     27.8, 43.4, 15.6   207.4 to 250.8   121.0 to 156.3   35,633  52 min  12.30 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -530,6 +531,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``axi_rd``      +134.4    +44.4  +1,790.6  +62.7    +668.2    +14.2  +1,919.7  +29.0
 ``sb_table``    +260.1    +31.2  +1,377.3  +161.5   +602.3    +7.1   +1,727.0  +35.6
 ``cmd``         +120.5    +40.4  +1,212.9  +93.3    +472.9    +8.8   +1,631.8  +45.4
+``axi_wr``      +65.6     +36.3  +1,468.3  +12.5    +776.3    +16.4  +1,754.9  +12.0
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -555,9 +557,8 @@ tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
 These rows have not been laid out on the current constraints and RTL:
-``export``, ``sb_release``, ``axi_wr``, ``dec``, ``enc``, ``ds_fwd``,
-``sb_lookup``, ``tile_bank`` and ``meta_miss``. The earlier runs of the
-first seven, with minimum port delays of 111 ps, and of ``tile_bank`` with a
+``export``, ``sb_release``, ``dec``, ``enc``, ``ds_fwd``, ``sb_lookup``,
+``tile_bank`` and ``meta_miss``. The earlier runs of the first six, with minimum port delays of 111 ps, and of ``tile_bank`` with a
 two-entry write buffer, are in the commit history of this file. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and

@@ -192,6 +192,7 @@ since its run.
 | `axi_rd` | `cz_axi_rd`, 35 %, hold margin 20 ps | the write side of the AXI manager | 19,748 | 65.8, 73.3, 7.5 | +134.4 | +44.4 | +1,790.6 | +62.7 | +668.2 | +14.2 | +1,919.7 | +29.0 | 0 | 0 |
 | `sb_table` | `cz_sb_table` at 64 entries, 35 %, hold margin 10 ps | the lookup, the release, the visit records and the FIFOs of the scoreboard | 14,676 | 102.7, 111.7, 8.9 | +260.1 | +31.2 | +1,377.3 | +161.5 | +602.3 | +7.1 | +1,727.0 | +35.6 | 0 | 0 |
 | `cmd` | `cz_cmd`, hold margin 10 ps | the rest of the chip | 45,818 | 53.7, 67.5, 13.8 | +120.5 | +40.4 | +1,212.9 | +93.3 | +472.9 | +8.8 | +1,631.8 | +45.4 | 0 | 0 |
+| `axi_wr` | `cz_axi_wr`, 35 % | the read side of the AXI manager | 36,091 | 27.8, 43.4, 15.6 | +65.6 | +36.3 | +1,468.3 | +12.5 | +776.3 | +16.4 | +1,754.9 | +12.0 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -269,8 +270,8 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- Not laid out on the current constraints: `export`, `sb_release`, `axi_wr`,
-  `dec`, `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
+- Not laid out on the current constraints: `export`, `sb_release`, `dec`,
+  `enc`, `ds_fwd` and `sb_lookup`. Their earlier runs
   had minimum port delays of 111 ps and a port clock generated at the last
   register, and are not sign-off now. `tile_bank` has not been laid out with
   its three-entry write buffer, so no `fakeram7_64x256` has a passing
