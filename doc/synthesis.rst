@@ -297,7 +297,7 @@ Run             Top module              Parameters (chip value)                 
 ``axi``         ``cz_axi_mst``          defaults                                48,500  45 %         0
 ``join``        ``cz_pkt_join``         defaults                                11,474  35 %         20 ps
 ``pwr``         ``cz_pwr``              defaults                                213     45 %         10 ps
-``sb_table``    ``cz_sb_table``         ``NumEntries`` 64 (256)                 11,451  35 %         0
+``sb_table``    ``cz_sb_table``         ``NumEntries`` 64 (256)                 11,358  35 %         10 ps
 ``meta_maint``  ``cz_meta_maint``       defaults                                2,902   9 %          10 ps
 ``ds_count``    ``cz_ds_count``         defaults                                2,341   45 %         10 ps
 ``tile_hist``   ``cz_tile_hist``        defaults                                11,533  45 %         0
@@ -317,7 +317,8 @@ Run             Top module              Parameters (chip value)                 
 ``ds_fwd``      ``cz_ds_fwd``           defaults                                33,366  35 %         0
 ``ds_lane``     ``cz_ds_lane``          defaults                                897     45 %         0
 ``clear_wr``    ``cz_clear_wr``         defaults                                17,603  45 %         0
-``tile_bank``   ``cz_tile_bank``        defaults, macro halo 10 um,             16,348  30 %         0
+``meta_miss``   ``cz_meta_miss``        defaults                                40,297  45 %         0
+``tile_bank``   ``cz_tile_bank``        defaults, macro halo 10 um,             24,728  30 %         10 ps
                                         hold buffers 40 %
 ==============  ======================  ======================================  ======  ===========  ======
 
@@ -403,8 +404,8 @@ logic on both sides is not timed. Besides the rest of the chip:
 - ``sb_table``, ``sb_lookup`` and ``sb_release`` each leave out the other two
   parts of the scoreboard, the visit records and the FIFOs. At 64 entries the
   table's selects and encoders are shorter than at 256.
-- ``meta_maint`` and ``meta_tag`` each leave out the other, the execute
-  pipeline with its register files and the miss handling.
+- ``meta_maint``, ``meta_tag`` and ``meta_miss`` each leave out the other
+  two, and the execute pipeline with its register files.
 - ``tile_hist``, ``tile_group`` and ``tile_bank`` leave out the rest of the
   tile cache, including the other seven slot groups or banks and the stages
   that ``cz_tile_banks`` shares between its banks.
@@ -435,7 +436,7 @@ above it, and so are the metadata cache's execute pipeline (61,256 cells,
 ``make synth UNIT=meta``) and the tile cache's fill engine, whose decoder
 alone has 170,882 cells (``make synth UNIT=codec``). The design has no module
 for a group of depth stage lanes with the forward stage, and the scoreboard's
-visit records and the metadata miss queue have no row.
+visit records have no row.
 
 The scoreboard whole has no reduced row, because no size of its parameters
 brings it below the limit. Its four FIFOs (early packets, output, shader
@@ -512,6 +513,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``sb_table``    14,676  38.6 %  8       832     102.7, 111.7, 8.9  159.3 to 271.0   90.2 to 131.4    13,707  28 min  5.73 GB
 ``cmd``         45,818  49.8 %  1       10,116  53.7, 67.5, 13.8   216.5 to 284.0   130.7 to 174.4   44,551  53 min  12.60 GB
 ``axi_wr``      36,091  37.9 %  0       534     27.8, 43.4, 15.6   207.4 to 250.8   121.0 to 156.3   35,633  52 min  12.30 GB
+``tile_bank``   47,646  34.2 %  5       7,730   67.4, 79.1, 11.7   295.1 to 374.2   178.7 to 238.5   46,459  56 min  20.22 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -532,6 +534,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``sb_table``    +260.1    +31.2  +1,377.3  +161.5   +602.3    +7.1   +1,727.0  +35.6
 ``cmd``         +120.5    +40.4  +1,212.9  +93.3    +472.9    +8.8   +1,631.8  +45.4
 ``axi_wr``      +65.6     +36.3  +1,468.3  +12.5    +776.3    +16.4  +1,754.9  +12.0
+``tile_bank``   +25.1     +37.9  +1,109.2  +68.4    +369.4    +11.9  +1,547.5  +44.2
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -556,10 +559,10 @@ registers each operation's first and second victim choice a stage before the
 tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
-These rows have not been laid out on the current constraints and RTL:
-``export``, ``sb_release``, ``dec``, ``enc``, ``ds_fwd``, ``sb_lookup``,
-``tile_bank`` and ``meta_miss``. The earlier runs of the first six, with minimum port delays of 111 ps, and of ``tile_bank`` with a
-two-entry write buffer, are in the commit history of this file. ``sb_lookup`` had
+These rows have not been laid out on the current constraints:
+``export``, ``sb_release``, ``dec``, ``enc``, ``ds_fwd``, ``sb_lookup`` and
+``meta_miss``. The earlier runs of the first six, with minimum port delays of
+111 ps, are in the commit history of this file. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and
 at BC the generated port clock took its WC latency (698 ps). ``axi`` came
