@@ -625,14 +625,17 @@ decoder     170,882    not recorded  22,132         0       +744.0              
 ==========  =========  ============  =============  ======  ===============  ===============  ===========
 
 The gate-level checks and ``make power`` ran on the chip netlist of this
-``make synth`` run. ``gate-reset`` built in 4.5 minutes at 18.38 GB in
-Icarus and ran in 3.6 minutes. ``gate-smoke`` built in Verilator in 18.2
-minutes (6.29 GB) and compiled in 35.5 minutes, beside layout runs.
+``make synth`` run. ``gate-reset`` built in 2.8 minutes at 18.55 GB in
+Icarus and ran in 1.9 minutes. ``gate-smoke`` built in Verilator in 14.1
+minutes (6.29 GB) beside a layout run. Its compile was killed for memory
+after 24 minutes, when the layout beside it reached 19.3 GB, and finished
+with the recipe's own compile and run commands, which rebuilt the remaining
+objects in 2.1 minutes.
 
 =======================================  ===============================  ========================================
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
-``make gate-cells``                      78 cell types, 1,709,784 cells   every model matches the platform's
+``make gate-cells``                      77 cell types, 1,798,785 cells   every model matches the platform's
 ``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.29 GB)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================

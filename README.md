@@ -125,8 +125,8 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Cycles from idle to clock enable off read over APB after random traffic (`clock_enable_idle`), worst unit | at most 16 | 13 (command front end) | `make test` |
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,798,901 cells, 232,547 register bits, +87.2 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
-| Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 78 of 78 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist of `make synth` (1,709,784 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
+| Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 77 of 77 match | `make gate-cells` |
+| Top-level test `smoke` on the whole chip netlist of `make synth` (1,798,785 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,807 (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
