@@ -541,8 +541,8 @@ It follows that a bank never holds three entries in a clock with a read
 (assertion ``read_leaves_room``), and without a read the oldest entry
 drains. A write therefore never meets three entries without a drain, and the
 merge into the third entry in ``cz_tile_bank`` is never taken. We keep it in
-the loop over the entries, because without it such a write would take a new
-entry for a row already held.
+the loop over the entries, because without it such a write would find every
+entry taken and be dropped (assertion ``wr_taken``).
 
 The per-bank part of this is kept in ``cz_tile_bank``: the two RAMs, the
 write buffer with its drain, the forwarding match of the buffer against the
