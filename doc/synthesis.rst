@@ -296,7 +296,7 @@ Run             Top module              Parameters (chip value)                 
 ``cmd``         ``cz_cmd``              defaults                                37,222  45 %         10 ps
 ``axi``         ``cz_axi_mst``          defaults                                48,500  45 %         0
 ``join``        ``cz_pkt_join``         defaults                                11,474  35 %         20 ps
-``pwr``         ``cz_pwr``              defaults                                213     45 %         10 ps
+``pwr``         ``cz_pwr``              defaults                                210     45 %         10 ps
 ``sb_table``    ``cz_sb_table``         ``NumEntries`` 64 (256)                 11,358  35 %         10 ps
 ``meta_maint``  ``cz_meta_maint``       defaults                                2,902   9 %          10 ps
 ``ds_count``    ``cz_ds_count``         defaults                                2,341   45 %         10 ps
