@@ -636,7 +636,9 @@ objects in 2.1 minutes.
 Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
 ``make gate-cells``                      77 cell types, 1,798,785 cells   every model matches the platform's
-``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.29 GB)
+``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.29 GB),
+                                                                         compile and run finished with the
+                                                                         recipe's own commands (see above)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================
 
