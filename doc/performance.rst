@@ -98,8 +98,10 @@ Results
 -------
 
 Each figure below was measured by ``make perf`` with the ``PERF_SCENE`` given
-in the column head, on seed 1, and the ``window`` and ``small`` figures are
-also printed by ``make test``. Bytes are per fine-tested sample. The written
+in the column head, on seed 1, on the RTL before fills read only the chunks
+that each block's state holds (tile cache notes, "Fills"). ``make test`` also
+prints the ``window`` and ``small`` figures for the RTL it runs, and on the
+later RTL they are lower than these columns. Bytes are per fine-tested sample. The written
 block shares count the blocks of the final metadata. The split of the tile
 writes by format counts every block of every write-back by the chunks that
 strobed beats wrote for it (one for QUARTER, two for HALF, four for RAW). A
@@ -193,9 +195,9 @@ written format of each block equals the state in its final metadata entry
      - 3.51
 
 The 1,024 frame has 278 triangles and ``scene_small`` 842. The
-``scene_small`` figures equal those of ``make test``, because the test and its
-seed are unchanged. Its rate is low because every port sees random
-backpressure.
+``scene_small`` figures equal those that ``make test`` printed on the same
+RTL, because the test and its seed are unchanged. Its rate is low because
+every port sees random backpressure.
 
 The traffic target is missed at every size. At full size the frame moves
 131,323,904 bytes for 54,802,401 fine-tested samples, 2.396 bytes per sample.
@@ -211,8 +213,7 @@ both layers the image check compared 29,548,800 values per layer (every
 depth word, stencil byte and metadata entry) without a mismatch. The whole
 test ran 13,104,943 cycles, 3,982,012 of them the frame. The ``1024`` run
 passed with an image check of 16,809,984 values without a mismatch (its
-DECOMPRESS took 2.8 million cycles), and the ``small`` run passed with the
-figures of ``make test``.
+DECOMPRESS took 2.8 million cycles), and the ``small`` run passed.
 
 Where the bytes go
 ------------------
