@@ -8,8 +8,10 @@ formats, drawn from the requirements and the format section of the
 specification only. Row 24 was found by the scoreboard proofs. Every case of
 rows 1 to 23 was worked through on the plan and held there. The table gives
 the fix we adopted and the test or run that covers it. Every test named in the
-table passed in the last run of ``make test``, and the test plan describes
-each top-level one.
+table passed in the last run of ``make test``, except
+``late_rate_random_resident``, which came after that run and passed on its own
+(Top-level test plan, section "Status"). The test plan describes each
+top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -108,8 +110,8 @@ each top-level one.
      - high
      - No fix within the required formats. The target stands, every traffic
        lever is built, and the figure is measured and listed as a miss.
-     - ``scene_window`` and ``scene_small`` (``METRIC bytes_per_sample``), 2.314
-       and 11.28 in ``make test``, with the floor in ``make perf PERF_SCENE=window``,
+     - ``scene_window`` and ``scene_small`` (``METRIC bytes_per_sample``), 2.309
+       and 11.24 in ``make test``, with the floor in ``make perf PERF_SCENE=window``,
        a listed miss
    * - 11
      - A QUERY_BEGIN that reuses a slot before its earlier draws retire picks
