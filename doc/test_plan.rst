@@ -71,7 +71,7 @@ Stimulus comes from the rasterizer model (``cz_raster``), which turns triangles
 into tiles and packets with the standard sample positions, the top-left fill
 rule and planar depth, or builds hand-made tiles with chosen depths, coverage,
 ranges and flags. The scene generator (``cz_scene``) builds the two-layer frame
-of the architecture notes at a reduced size.
+of the performance notes (section "Scene") at a reduced size.
 
 Every test runs on a fixed seed under the cycle watchdog with assertions on.
 Unless a test measures throughput, every output sees random backpressure
