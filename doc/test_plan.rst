@@ -939,10 +939,11 @@ functional check in the same test still applies.
        the target in any set fails the test
      - 1.0
 
-The late Z rate is counted from the 256th result to the last shader request,
-so the shader's own latency at the start and end of the stream stays out of
-the window. Both tests also print, without a target, the rate from the first
-to the last result (``late_quads_per_clock_end_to_end``), the shader's return
+``late_rate`` and ``late_rate_zero_latency`` count the late Z rate from the
+256th result to the last shader request, so the shader's own latency at the
+start and end of the stream stays out of the window. Both tests also print,
+without a target, the rate from the first to the last result
+(``late_quads_per_clock_end_to_end``), the shader's return
 rate in the same window (``late_returns_per_clock_steady``), because results
 cannot leave faster than the shader returns, and the request and return rates
 over their own first and last transfers.
