@@ -1145,6 +1145,9 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
    * - unit ``clear_meta_done_at_once`` (``tb_cz_clear``)
      - 1 (``+PHASE=meta_done_at_once``)
      - Pass
+   * - unit ``clear_chunk_reads`` (``tb_cz_clear``)
+     - 1 (``+PHASE=chunk_reads``)
+     - Pass
    * - unit ``meta`` (``tb_cz_meta_cache``)
      - 1
      - Pass
@@ -1166,6 +1169,9 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
    * - unit ``meta_seed15`` (``tb_cz_meta_cache``)
      - 15 (``+SEED``)
      - Pass
+   * - unit ``meta_surface_end`` (``tb_cz_meta_cache``)
+     - 1 (``+PHASE=surface_end``)
+     - Pass
    * - unit ``hiz`` (``tb_cz_hiz``)
      - 1
      - Pass
@@ -1177,6 +1183,12 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
      - Pass
    * - unit ``tile_partial_writeback`` (``tb_cz_tile_cache``)
      - 1 (``+PHASE=partial_writeback``)
+     - Pass
+   * - unit ``tile_banks`` (``tb_cz_tile_banks``)
+     - 1
+     - Pass
+   * - unit ``tile_fill_chunks`` (``tb_cz_tile_cache``)
+     - 1 (``+PHASE=fill_chunks``)
      - Pass
    * - unit ``ds`` (``tb_cz_ds``)
      - 1
@@ -1488,6 +1500,9 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
      - 1
      - Pass
    * - ``qchannel_reset_stopped``
+     - 1
+     - Pass
+   * - ``qchannel_raise_first_cycle``
      - 1
      - Pass
    * - ``late_rate_zero_latency_write``
