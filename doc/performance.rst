@@ -447,8 +447,8 @@ Power
 otherwise not traced) and runs ``scene_window`` once on seed 1. That run
 checks every answer, pass mask and both query results but skips DECOMPRESS
 and the image, so the activity ends with the frame's FLUSH. The SAIF covers
-the run from time zero, 304,247 cycles of which the frame is 304,150. The run
-with SAIF output took 167 s of CPU time.
+the run from time zero, 304,251 cycles of which the frame is 304,154. The run
+with SAIF output took 131 s.
 
 ``scripts/power_units.py`` turns the SAIF, which names RTL signals, into a
 SAIF in the names of each unit's netlist. The flow's hierarchical netlists

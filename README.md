@@ -116,7 +116,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Late-Z quads per clock, shader with random latency out of order (`late_rate`) | 1 | 0.998 | `make test` |
 | Late-Z quads per clock, zero-latency shader (`late_rate_zero_latency`) | 1 | 1.000 | `make test` |
 | Late-Z quads per clock, zero-latency shader, 512 x 256 D24, ALWAYS with depth writes, at 1x, 2x and 4x (`late_rate_zero_latency_write`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
-| Late-Z quads per clock as above, on 100 resident tiles (48 at 4x) drawn at random and visited in a fixed cyclic order for 2,000 beats, each tile's packets in random slot order, worst of six sets at 1x and three at 2x and 4x (`late_rate_random_resident`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
+| Late-Z quads per clock as above, on 100 tile positions (48 at 4x) drawn at random, repeats allowed, made resident and visited in a fixed cyclic order for 2,000 beats, each tile's packets in random slot order, worst of six sets at 1x and three at 2x and 4x (`late_rate_random_resident`) | 1 | 1.000, 1.000 and 1.000 | `make test` |
 | Scoreboard late quads and early packets per clock (unit test `sb`) | 1 | 1.000 and 1.000 | `make test` |
 | DDPCM encoder and decoder blocks per clock (unit tests) | 1 | 1.000 and 1.000 | `make test` |
 | AXI manager read and write beats per clock, no backpressure (unit test) | 1 | 1.000 and 1.000 | `make test` |
@@ -126,7 +126,7 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Full design at 2,222 ps, slow corner, data pins (recovery and removal left to layout): cells, register bits, worst setup slack, violating endpoints | WNS 0 | 1,798,901 cells, 232,547 register bits, +87.2 ps, none | `make synth` |
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 77 of 77 match | `make gate-cells` |
-| Top-level test `smoke` on the whole chip netlist of `make synth` (1,798,785 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB) | `make gate-smoke` |
+| Top-level test `smoke` on the whole chip netlist of `make synth` (1,798,785 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB); its compile, killed for memory beside a layout, was finished by the recipe's own compile and run commands | `make gate-smoke` |
 | RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
 | RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,807 (12 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
