@@ -147,7 +147,7 @@ tile writes (0.725 in QUARTER, 0.639 in HALF and 0.325 in RAW blocks, and
 traffic per sample (`make test`). Of the written blocks in the final
 metadata, 69.3 percent are QUARTER, 24.0 percent HALF and 6.7 percent RAW.
 `make perf PERF_SCENE=window`, run on the RTL before the fill read planner,
-gave the same split from the scene trace and
+gave 0.506, 1.700 and 0.107 from the scene trace and
 checked that the last written format of every block is the state in its
 metadata entry. The `scene_small` figure splits into 5.11 bytes of tile
 reads, 6.09 of tile writes and 0.04 of metadata and clear traffic, with 75.3
@@ -287,9 +287,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   register, `make pnr RUN=sb_release`). The other macro rows would need
   layout again to take it.
 - The tile cache's fill engine, the metadata cache's execute pipeline, the
-  clear engine's tile engine, the scoreboard whole and a group of depth stage
-  lanes have no layout row, because each is above the 45,000-cell routing
-  budget or has no module. The scoreboard stays above it at every parameter
+  clear engine's tile engine, the scoreboard whole, the scoreboard's visit
+  records and a group of depth stage lanes have no layout row, because each
+  is above the 45,000-cell routing budget or has no module of its own. The scoreboard stays above it at every parameter
   size, because its four FIFOs alone take 44,600 cells (synthesis notes,
   "What each run leaves out"). The codecs are laid out at a 4 x 4 block.
 - The power figure (`make power`) has no clock tree, wire or macro power,
