@@ -287,9 +287,10 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   register, `make pnr RUN=sb_release`). The other macro rows would need
   layout again to take it.
 - The tile cache's fill engine, the metadata cache's execute pipeline, the
-  clear engine's tile engine, the scoreboard whole, the scoreboard's visit
-  records and a group of depth stage lanes have no layout row, because each
-  is above the 45,000-cell routing budget or has no module of its own. The scoreboard stays above it at every parameter
+  clear engine's tile engine, the scoreboard whole and a group of depth stage
+  lanes have no layout row, because each is above the 45,000-cell routing
+  budget or has no module. The scoreboard's visit records (`cz_sb_visit`)
+  have no layout row either, and were not laid out. The scoreboard stays above it at every parameter
   size, because its four FIFOs alone take 44,600 cells (synthesis notes,
   "What each run leaves out"). The codecs are laid out at a 4 x 4 block.
 - The power figure (`make power`) has no clock tree, wire or macro power,
