@@ -514,6 +514,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``cmd``         45,818  49.8 %  1       10,116  53.7, 67.5, 13.8   216.5 to 284.0   130.7 to 174.4   44,551  53 min  12.60 GB
 ``axi_wr``      36,091  37.9 %  0       534     27.8, 43.4, 15.6   207.4 to 250.8   121.0 to 156.3   35,633  52 min  12.30 GB
 ``tile_bank``   47,646  34.2 %  5       7,730   67.4, 79.1, 11.7   295.1 to 374.2   178.7 to 238.5   46,459  56 min  20.22 GB
+``meta_miss``   41,620  46.9 %  0       354     21.9, 39.2, 17.3   209.8 to 249.0   123.7 to 151.4   40,549  49 min  12.39 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -535,6 +536,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``cmd``         +120.5    +40.4  +1,212.9  +93.3    +472.9    +8.8   +1,631.8  +45.4
 ``axi_wr``      +65.6     +36.3  +1,468.3  +12.5    +776.3    +16.4  +1,754.9  +12.0
 ``tile_bank``   +25.1     +37.9  +1,109.2  +68.4    +369.4    +11.9  +1,547.5  +44.2
+``meta_miss``   +200.7    +50.3  +1,750.7  +4.0     +486.2    +27.5  +1,904.0  +7.7
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -560,9 +562,11 @@ tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
 These rows have not been laid out on the current constraints:
-``export``, ``sb_release``, ``dec``, ``enc``, ``ds_fwd``, ``sb_lookup`` and
-``meta_miss``. The earlier runs of the first six, with minimum port delays of
-111 ps, are in the commit history of this file. ``sb_lookup`` had
+``export``, ``sb_release``, ``dec``, ``enc``, ``ds_fwd`` and ``sb_lookup``.
+Their earlier runs, with minimum port delays of 111 ps, are in the commit
+history of this file. The first run of ``meta_miss`` was stopped for memory in
+detailed routing, and its figures are those of the same run resumed from
+that step. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and
 at BC the generated port clock took its WC latency (698 ps). ``axi`` came
