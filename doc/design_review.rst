@@ -8,9 +8,7 @@ formats, drawn from the requirements and the format section of the
 specification only. Row 24 was found by the scoreboard proofs. Every case of
 rows 1 to 23 was worked through on the plan and held there. The table gives
 the fix we adopted and the test or run that covers it. Every test named in the
-table passed in the last run of ``make test``, except
-``late_rate_random_resident``, which came after that run and passed on its own
-(Top-level test plan, section "Status"). The test plan describes each
+table passed in the last run of ``make test``. The test plan describes each
 top-level test.
 
 .. list-table::

@@ -1058,11 +1058,11 @@ every source line. Continuous assignments without ``?:`` have no point.
      - Make target
    * - RTL lines covered, every test of ``dv/regress.list`` merged
      - at least 90 %
-     - 100.0 % (2,092 of 2,092, 13 waived)
+     - 100.0 % (2,083 of 2,083, 11 waived)
      - ``make coverage``
    * - RTL branches covered
      - at least 90 %
-     - 100.0 % (1,807 of 1,807, 12 waived)
+     - 100.0 % (1,810 of 1,810, 9 waived)
      - ``make coverage``
    * - Test plan cover points hit
      - every one, or waived with a reason
@@ -1070,10 +1070,10 @@ every source line. Continuous assignments without ``?:`` have no point.
      - ``make coverage``
    * - RTL cover properties hit, every instance in every bench merged
      - every one, or waived with a reason
-     - 117 of 117 hit (245 instances), none waived
+     - 118 of 118 hit (248 instances), none waived
      - ``make coverage``
 
-The figures come from one ``.ci/run`` on a clean checkout, in which all 128
+The figures come from one ``.ci/run`` on a clean checkout, in which all 129
 entries of the list passed. ``scene_small`` and ``scene_window`` run on a
 build without coverage (they are marked ``nocoverage`` in the list), because
 the codec traffic of ``scene_small`` makes a coverage build much slower, so
@@ -1108,9 +1108,9 @@ Status
 ------
 
 In the last run of ``.ci/run`` on a clean clone every entry of
-``dv/regress.list`` passed (128 of 128, 1,597 s for ``make test``), all 71
+``dv/regress.list`` passed (129 of 129, 1,261 s for ``make test``), all 71
 proofs of ``make formal`` passed, and ``make mutants`` printed 37 killed,
-4 proved equivalent and 2 waived of 43 rows. The whole run took 2,090 s.
+4 proved equivalent and 2 waived of 43 rows. The whole run took 1,779 s.
 
 The model self-test (``tb_model_selftest``) is the unit entry
 ``model_selftest``. It instantiates no RTL module and
@@ -1510,7 +1510,7 @@ and one with an expected D24 export value changed, printed ``TEST FAILED``.
      - Pass
    * - ``late_rate_random_resident``
      - 1
-     - Not in that run, passed alone (see below)
+     - Pass
    * - ``status_idle_quiesced``
      - 1
      - Pass
@@ -1592,13 +1592,13 @@ seven seeds), ``resets``, ``reset_mid_traffic``, ``reset_with_quads``,
 ``regs``, ``decompress_reset``, ``writeback_reset`` and ``reset_first_cycle``
 passed with ``scripts/regress.py`` on one build without coverage.
 
-``late_rate_random_resident`` came after the ``.ci/run`` result above. It
-passed with ``scripts/regress.py`` (seed 1, build without coverage) at the
-commit that added it, in 78 s, with all twelve sets at 1.0000 quads per clock,
-and ``late_rate_zero_latency_write`` passed on the same build at 1.000 in every
-mode. On the RTL with a two-entry bank write buffer the test failed at 1x,
-with the six sets at 0.9942, 0.9917, 0.9917, 0.9939, 0.9896 and 0.9927 quads
-per clock, while every set at 2x and 4x gave 1.0000.
+``late_rate_random_resident`` passed in the ``.ci/run`` result above in
+208 s, with all twelve sets at 1.0000 quads per clock. On the RTL with a
+two-entry bank write buffer it failed at 1x, with the six sets at 0.9942,
+0.9917, 0.9917, 0.9939, 0.9896 and 0.9927 quads per clock, while every set at
+2x and 4x gave 1.0000. The bank-pair streams of ``tile_banks`` failed there
+as well (0.941 of the reads granted at 1x with the write four clocks after
+the read), and pass with every read granted in every mode.
 
 The write strobe check, the read window of the AXI memory and the Q-channel
 reset rules of the power controller model are on in every top-level test.
@@ -2284,7 +2284,7 @@ job. The table listed none of them as a survivor or a waiver when it left.
 of ``cz_pwr``, whose last term changed from the reset to ``run_q``. M25
 keeps its fault (the depth RAM's enable on a datapath read set to zero) on
 the line that does that job now, in the port selection of ``cz_tile_bank``,
-and ``scripts/mutants.py run --only M25`` killed it in 70 s. No row was
+and ``make mutants`` killed it in 28 s. No row was
 redrawn. The scoreboard, codec and power controller rows (M31 to M42)
 were drawn when their own tests first passed.
 

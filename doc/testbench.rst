@@ -502,10 +502,10 @@ seconds against 734. Both were run with ``scripts/regress.py`` in a copy of
 the repository, not through ``make mutants``, and both test runs failed on the
 fault.
 
-The last complete ``.ci/run`` on a clean clone took 2,090 s, beside a layout
-run on three cores. Its steps took 30 s (lint), 62 s (elab), 1,597 s (test),
-6 s (coverage) and 395 s (mutants), with ``make formal`` beside them in its
-own process group. The test step took 5,309 processor seconds. All 128
+The last complete ``.ci/run`` on a clean clone took 1,779 s, beside a layout
+run on four cores. Its steps took 25 s (lint), 48 s (elab), 1,261 s (test),
+5 s (coverage) and 440 s (mutants), with ``make formal`` beside them in its
+own process group. The test step took 4,235 processor seconds. All 129
 entries passed, every one with
 coverage except the two scene tests. Each log ends with the time of its
 simulation as Verilator reports it at ``$finish``. The table below lists the

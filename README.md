@@ -127,10 +127,10 @@ and the `cz_pwr` monitor line are plain lines of the test logs in
 | Chip netlist of `make synth` started from X in Icarus: control outputs unknown in the 32 cycles after reset | none | none | `make gate-reset` |
 | Cell models of `make gate-cells` against the platform's models, every cell type of the chip netlist | all match | 77 of 77 match | `make gate-cells` |
 | Top-level test `smoke` on the whole chip netlist of `make synth` (1,798,785 cells besides the macros, cell models of `make gate-cells`) | passes | passes (Verilator 6.29 GB); its compile, killed for memory beside a layout, was finished by the recipe's own compile and run commands | `make gate-smoke` |
-| RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (13 lines waived) | `make coverage` |
-| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,807 (12 branches waived) | `make coverage` |
+| RTL line coverage, unit and top-level tests merged (`scene_small` and `scene_window` run without coverage) | at least 90 % | 100.0 % (11 lines waived) | `make coverage` |
+| RTL branch coverage (arms of if, case and ?:) | at least 90 % | 100.0 % of 1,810 (9 branches waived) | `make coverage` |
 | Test plan cover points hit | every one, or waived with a reason | 166 of 166, none waived | `make coverage` |
-| RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 117 of 117, none waived | `make coverage` |
+| RTL cover properties hit, every instance in every bench merged | every one, or waived with a reason | 118 of 118, none waived | `make coverage` |
 | Units alone at 2,222 ps, slow corner: worst setup slack of `axi`, `ds`, `hiz`, `cmd` | 0 or more | +657, +564, +585, +443 ps | `make synth` |
 | Units alone: register bits of `axi`, `ds`, `hiz`, `cmd` | none stated | 5,211, 17,488, 3,632, 6,258 | `make synth` |
 | Tile cache alone (`tile`): cells, register bits, worst setup slack | slack 0 or more | 1,174,586, 136,096, +86 ps | `make synth` |
