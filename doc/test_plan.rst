@@ -1082,13 +1082,17 @@ counted. The waived lines and branches are listed in
 ``dv/coverage_waivers.txt`` with their reasons, and no cover point or cover
 property is waived.
 
-Three cover properties are reached only in unit testbenches. The tile
+Four cover properties are reached only in unit testbenches. The tile
 decoder's ``ext_beside_fill`` and ``ext_passed_over`` need a clear engine
 request beside a fill, which the block never issues, because DECOMPRESS and
 RESUMMARIZE wait until every earlier draw has retired
 (``tile_shared_decoder``). ``evict_partial``, a write-back of part of a
 tile's blocks in three or more requests, is reached by
-``tile_partial_writeback``.
+``tile_partial_writeback``. ``third_entry_taken``, a write taking a bank's
+third write-buffer entry while a read holds the bank, is reached by the
+bank-pair streams of ``tile_banks``. At the top level a packet's entry waits
+behind the next packet's reads as a second entry, and the third stays free
+in every test of the list.
 
 The tile cache history had a cover property for a closed fence with a lookup
 still in flight, which no bench reached. It needs a maintenance request
