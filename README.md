@@ -196,6 +196,7 @@ since its run.
 | `tile_bank` | `cz_tile_bank`, 30 %, 10 um macro halo, hold buffers 40 %, hold margin 10 ps | the other seven banks and the rest of the tile cache | 47,646 | 67.4, 79.1, 11.7 | +25.1 | +37.9 | +1,109.2 | +68.4 | +369.4 | +11.9 | +1,547.5 | +44.2 | 0 | 0 |
 | `meta_miss` | `cz_meta_miss` | the tag pipeline, the maintenance side and the execute pipeline | 41,620 | 21.9, 39.2, 17.3 | +200.7 | +50.3 | +1,750.7 | +4.0 | +486.2 | +27.5 | +1,904.0 | +7.7 | 0 | 0 |
 | `export` | `cz_ds_export`, 25 %, hold margin 20 ps | the rest of the chip | 27,070 | 28.4, 45.7, 17.2 | +534.8 | +29.9 | +1,981.0 | +47.0 | +720.9 | +25.5 | +2,013.7 | +26.9 | 0 | 0 |
+| `sb_release` | `cz_sb_release`, macro tree, hold margin 30 ps | the table, the lookup, the visit records and the FIFOs of the scoreboard | 25,521 | 29.1, 49.5, 20.4 | +84.9 | +70.2 | +1,867.8 | +133.1 | +412.7 | +18.2 | +1,972.8 | +61.4 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -273,8 +274,8 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- Not laid out on the current constraints: `sb_release`, `dec`, `enc`,
-  `ds_fwd` and `sb_lookup`. Their earlier runs
+- Not laid out on the current constraints: `dec`, `enc`, `ds_fwd` and
+  `sb_lookup`. Their earlier runs
   had minimum port delays of 111 ps and a port clock generated at the last
   register, and are not sign-off now.
 - `sb_lookup` missed hold in CTS by 382.0 ps at BC on the earlier
