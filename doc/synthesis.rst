@@ -517,6 +517,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``meta_miss``   41,620  46.9 %  0       354     21.9, 39.2, 17.3   209.8 to 249.0   123.7 to 151.4   40,549  49 min  12.39 GB
 ``export``      27,070  27.0 %  0       6       28.4, 45.7, 17.2   204.1 to 249.7   121.6 to 156.4   26,309  43 min  9.51 GB
 ``sb_release``  25,521  48.4 %  20      24      29.1, 49.5, 20.4   262.9 to 312.4   158.2 to 192.2   25,684  63 min  10.22 GB
+``enc``         36,470  45.9 %  0       18      14.5, 28.8, 14.3   183.8 to 212.6   110.6 to 134.1   35,286  46 min  10.68 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -541,6 +542,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``meta_miss``   +200.7    +50.3  +1,750.7  +4.0     +486.2    +27.5  +1,904.0  +7.7
 ``export``      +534.8    +29.9  +1,981.0  +47.0    +720.9    +25.5  +2,013.7  +26.9
 ``sb_release``  +84.9     +70.2  +1,867.8  +133.1   +412.7    +18.2  +1,972.8  +61.4
+``enc``         +857.7    +37.9  +2,008.0  +28.1    +1,214.4  +26.9  +2,034.5  +21.3
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -566,11 +568,13 @@ tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
 These rows have not been laid out on the current constraints:
-``dec``, ``enc``, ``ds_fwd`` and ``sb_lookup``.
+``dec``, ``ds_fwd`` and ``sb_lookup``.
 Their earlier runs, with minimum port delays of 111 ps, are in the commit
 history of this file. The first run of ``meta_miss`` was stopped for memory in
 detailed routing, and its figures are those of the same run resumed from
-that step. ``sb_lookup`` had
+that step. The first run of ``enc`` was stopped in its final
+report, and the finishing steps (fill, final report and corner timing) ran
+again from its routed layout. ``sb_lookup`` had
 missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
 the registers were reached over 211.2 ps, which became the uncertainty, and
 at BC the generated port clock took its WC latency (698 ps). ``axi`` came

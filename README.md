@@ -197,6 +197,7 @@ since its run.
 | `meta_miss` | `cz_meta_miss` | the tag pipeline, the maintenance side and the execute pipeline | 41,620 | 21.9, 39.2, 17.3 | +200.7 | +50.3 | +1,750.7 | +4.0 | +486.2 | +27.5 | +1,904.0 | +7.7 | 0 | 0 |
 | `export` | `cz_ds_export`, 25 %, hold margin 20 ps | the rest of the chip | 27,070 | 28.4, 45.7, 17.2 | +534.8 | +29.9 | +1,981.0 | +47.0 | +720.9 | +25.5 | +2,013.7 | +26.9 | 0 | 0 |
 | `sb_release` | `cz_sb_release`, macro tree, hold margin 30 ps | the table, the lookup, the visit records and the FIFOs of the scoreboard | 25,521 | 29.1, 49.5, 20.4 | +84.9 | +70.2 | +1,867.8 | +133.1 | +412.7 | +18.2 | +1,972.8 | +61.4 | 0 | 0 |
+| `enc` | `cz_ddpcm_enc` at a 4 x 4 block, 16-bit samples | the tile cache around the encoder | 36,470 | 14.5, 28.8, 14.3 | +857.7 | +37.9 | +2,008.0 | +28.1 | +1,214.4 | +26.9 | +2,034.5 | +21.3 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -274,7 +275,7 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- Not laid out on the current constraints: `dec`, `enc`, `ds_fwd` and
+- Not laid out on the current constraints: `dec`, `ds_fwd` and
   `sb_lookup`. Their earlier runs
   had minimum port delays of 111 ps and a port clock generated at the last
   register, and are not sign-off now.
