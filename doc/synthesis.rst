@@ -518,6 +518,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``export``      27,070  27.0 %  0       6       28.4, 45.7, 17.2   204.1 to 249.7   121.6 to 156.4   26,309  43 min  9.51 GB
 ``sb_release``  25,521  48.4 %  20      24      29.1, 49.5, 20.4   262.9 to 312.4   158.2 to 192.2   25,684  63 min  10.22 GB
 ``enc``         36,470  45.9 %  0       18      14.5, 28.8, 14.3   183.8 to 212.6   110.6 to 134.1   35,286  46 min  10.68 GB
+``ds_fwd``      37,833  38.1 %  0       36      23.6, 42.2, 18.6   219.8 to 262.0   132.4 to 161.7   38,248  41 min  13.73 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -543,6 +544,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``export``      +534.8    +29.9  +1,981.0  +47.0    +720.9    +25.5  +2,013.7  +26.9
 ``sb_release``  +84.9     +70.2  +1,867.8  +133.1   +412.7    +18.2  +1,972.8  +61.4
 ``enc``         +857.7    +37.9  +2,008.0  +28.1    +1,214.4  +26.9  +2,034.5  +21.3
+``ds_fwd``      +232.2    +39.1  +1,922.2  +13.6    +532.2    +19.0  +1,995.1  +12.1
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -567,17 +569,25 @@ registers each operation's first and second victim choice a stage before the
 tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
-These rows have not been laid out on the current constraints:
-``dec``, ``ds_fwd`` and ``sb_lookup``.
-Their earlier runs, with minimum port delays of 111 ps, are in the commit
-history of this file. The first run of ``meta_miss`` was stopped for memory in
+``dec`` has not been laid out on the current constraints. Its earlier run,
+with minimum port delays of 111 ps, is in the commit history of this file.
+The first run of ``ds_fwd`` was stopped in detailed routing, where it ran on
+two threads, and resumed from that step on six. The first run of ``meta_miss`` was stopped for memory in
 detailed routing, and its figures are those of the same run resumed from
 that step. The first run of ``enc`` was stopped in its final
 report, and the finishing steps (fill, final report and corner timing) ran
-again from its routed layout. ``sb_lookup`` had
-missed hold in CTS by 382.0 ps at BC at ``early_o``, because on its wide die
-the registers were reached over 211.2 ps, which became the uncertainty, and
-at BC the generated port clock took its WC latency (698 ps). ``axi`` came
+again from its routed layout.
+
+``sb_lookup`` has no layout. On the current constraints hold repair in CTS
+left -22.7 ps at ``early_o[569]`` after 505 buffers, with the finished tree
+at WC from 460.0 to 698.1 ps across its wide die, and global routing's
+repair then found no hold violation and left WC setup at +7.1 ps. Detailed
+routing was killed for memory twice: at 13.5 GB beside another run, and at
+24.2 GB, 20 percent into its first iteration with four threads, alone. Its
+run on the earlier constraints had missed hold in CTS by 382.0 ps at BC at
+``early_o``, because the registers were reached over 211.2 ps, which became
+the uncertainty, and at BC the generated port clock took its WC latency
+(698 ps). ``axi`` came
 through CTS and global routing on the earlier constraints and was stopped in
 detailed routing for memory, so it has no result.
 
