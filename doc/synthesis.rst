@@ -582,8 +582,9 @@ again from its routed layout.
 left -22.7 ps at ``early_o[569]`` after 505 buffers, with the finished tree
 at WC from 460.0 to 698.1 ps across its wide die, and global routing's
 repair then found no hold violation and left WC setup at +7.1 ps. Detailed
-routing was killed for memory twice: at 13.5 GB beside another run, and at
-24.2 GB, 20 percent into its first iteration with four threads, alone. Its
+routing was killed for memory twice: at 13.5 GB beside another run, and
+when its own process held 24.2 GB, 20 percent into its first iteration with
+four threads, which is more than the machine's memory. Its
 run on the earlier constraints had missed hold in CTS by 382.0 ps at BC at
 ``early_o``, because the registers were reached over 211.2 ps, which became
 the uncertainty, and at BC the generated port clock took its WC latency
