@@ -519,6 +519,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``sb_release``  25,521  48.4 %  20      24      29.1, 49.5, 20.4   262.9 to 312.4   158.2 to 192.2   25,684  63 min  10.22 GB
 ``enc``         36,470  45.9 %  0       18      14.5, 28.8, 14.3   183.8 to 212.6   110.6 to 134.1   35,286  46 min  10.68 GB
 ``ds_fwd``      37,833  38.1 %  0       36      23.6, 42.2, 18.6   219.8 to 262.0   132.4 to 161.7   38,248  41 min  13.73 GB
+``dec``         40,622  45.2 %  0       22      17.1, 32.5, 15.4   204.6 to 237.1   121.0 to 143.8   39,263  33 min  13.01 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -545,6 +546,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``sb_release``  +84.9     +70.2  +1,867.8  +133.1   +412.7    +18.2  +1,972.8  +61.4
 ``enc``         +857.7    +37.9  +2,008.0  +28.1    +1,214.4  +26.9  +2,034.5  +21.3
 ``ds_fwd``      +232.2    +39.1  +1,922.2  +13.6    +532.2    +19.0  +1,995.1  +12.1
+``dec``         +483.7    +53.8  +1,931.9  +24.6    +1,065.8  +29.0  +2,000.4  +15.9
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -569,8 +571,6 @@ registers each operation's first and second victim choice a stage before the
 tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
-``dec`` has not been laid out on the current constraints. Its earlier run,
-with minimum port delays of 111 ps, is in the commit history of this file.
 The first run of ``ds_fwd`` was stopped in detailed routing, where it ran on
 two threads, and resumed from that step on six. The first run of ``meta_miss`` was stopped for memory in
 detailed routing, and its figures are those of the same run resumed from

@@ -199,6 +199,7 @@ since its run.
 | `sb_release` | `cz_sb_release`, macro tree, hold margin 30 ps | the table, the lookup, the visit records and the FIFOs of the scoreboard | 25,521 | 29.1, 49.5, 20.4 | +84.9 | +70.2 | +1,867.8 | +133.1 | +412.7 | +18.2 | +1,972.8 | +61.4 | 0 | 0 |
 | `enc` | `cz_ddpcm_enc` at a 4 x 4 block, 16-bit samples | the tile cache around the encoder | 36,470 | 14.5, 28.8, 14.3 | +857.7 | +37.9 | +2,008.0 | +28.1 | +1,214.4 | +26.9 | +2,034.5 | +21.3 | 0 | 0 |
 | `ds_fwd` | `cz_ds_fwd`, 35 % | the lanes, counters and the rest of the depth stage | 37,833 | 23.6, 42.2, 18.6 | +232.2 | +39.1 | +1,922.2 | +13.6 | +532.2 | +19.0 | +1,995.1 | +12.1 | 0 | 0 |
+| `dec` | `cz_ddpcm_dec` at a 4 x 4 block, 32-bit samples | the tile cache around the decoder | 40,622 | 17.1, 32.5, 15.4 | +483.7 | +53.8 | +1,931.9 | +24.6 | +1,065.8 | +29.0 | +2,000.4 | +15.9 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -276,9 +277,6 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- Not laid out on the current constraints: `dec`. Its earlier run had
-  minimum port delays of 111 ps and a port clock generated at the last
-  register, and is not sign-off now.
 - `sb_lookup` has no layout after two runs. On the current constraints it
   came through CTS and global routing with WC setup +7.1 ps and no hold
   violation in the global routing report, and detailed routing was killed
