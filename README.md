@@ -213,8 +213,8 @@ margin 10 ps, without the maintenance side, the execute pipeline and the miss
 handling).
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
-check. The other rows of the layout table in the Makefile have not passed on
-the current constraints, and are listed under Known issues.
+check. `sb_lookup` and `axi` whole, the other rows of the layout table in
+the Makefile, have no layout and are listed under Known issues.
 
 ## Proofs
 
