@@ -279,9 +279,12 @@ PNR_TOP_tile_group := cz_tile_slot_group
 PNR_TOP_meta_tag := cz_meta_tag
 PNR_TOP_sb_lookup := cz_sb_lookup
 PNR_TOP_sb_release := cz_sb_release
-# The entry views on the lookup's ports are 8,853 pins, so its die is about
-# twice as wide as 45 percent utilization gives.
-PNR_UTIL_sb_lookup := 10
+# At 256 entries the entry views on the lookup's ports are 8,853 pins, and at
+# 10 percent detailed routing of the wide die took more than 24 GB. At 64
+# entries its 5,773 pins need a die perimeter of 554 um, which 25 percent
+# utilization gives.
+PNR_PARAMS_sb_lookup := NumEntries 64
+PNR_UTIL_sb_lookup := 25
 # The codec at the smallest block of the format (4 x 4 samples, 8 x 8 in the
 # chip) with the user widths of the chip's instances. The encoder has 70,874
 # cells at the chip's 32-bit samples, so it runs at 16 bits.

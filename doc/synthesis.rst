@@ -308,7 +308,7 @@ Run             Top module              Parameters (chip value)                 
 ``axi_wr``      ``cz_axi_wr``           defaults                                31,922  35 %         0
 ``tile_group``  ``cz_tile_slot_group``  defaults (32 slots)                     13,911  45 %         0
 ``meta_tag``    ``cz_meta_tag``         defaults                                25,432  45 %         10 ps
-``sb_lookup``   ``cz_sb_lookup``        defaults (256 entries)                  41,431  10 %         0
+``sb_lookup``   ``cz_sb_lookup``        ``NumEntries`` 64 (256)                 34,083  25 %         0
 ``sb_release``  ``cz_sb_release``       defaults (256 tags), macro tree         17,955  45 %         30 ps
 ``enc``         ``cz_ddpcm_enc``        ``Side`` 4 (8), ``Width`` 16 (32),      35,948  45 %         0
                                         ``UserWidth`` 5
@@ -324,8 +324,9 @@ Run             Top module              Parameters (chip value)                 
 
 A lower utilization widens the die for the pins or for hold buffers.
 ``export`` has 4,224 ports, and at 45 percent its die edge had 3,556 pin
-positions (``make pnr RUN=export``). ``meta_maint`` (2,237 ports) and ``sb_lookup`` (8,853 port bits)
-need a die about twice as wide. ``ds_fwd`` (3,895 ports) and ``tile_bank``
+positions (``make pnr RUN=export``). ``meta_maint`` (2,237 ports) needs a
+die about twice as wide, and ``sb_lookup`` at 64 entries (5,773 pins) one
+about a third wider. ``ds_fwd`` (3,895 ports) and ``tile_bank``
 (5,217 ports) would take 86 and 84 percent of the die edge at 45 percent, and
 at 35 percent detailed placement of ``tile_bank`` found no site for a hold
 buffer on ``rst_ni``. ``axi_rd`` and ``axi_wr`` run at 35 percent to leave
@@ -403,7 +404,8 @@ logic on both sides is not timed. Besides the rest of the chip:
 
 - ``sb_table``, ``sb_lookup`` and ``sb_release`` each leave out the other two
   parts of the scoreboard, the visit records and the FIFOs. At 64 entries the
-  table's selects and encoders are shorter than at 256.
+  table's selects and encoders and the lookup's entry compares are shorter
+  than at 256.
 - ``meta_maint``, ``meta_tag`` and ``meta_miss`` each leave out the other
   two, and the execute pipeline with its register files.
 - ``tile_hist``, ``tile_group`` and ``tile_bank`` leave out the rest of the
@@ -520,6 +522,7 @@ Run             Cells   Util.   Macros  Pins    Margins ps         Registers WC 
 ``enc``         36,470  45.9 %  0       18      14.5, 28.8, 14.3   183.8 to 212.6   110.6 to 134.1   35,286  46 min  10.68 GB
 ``ds_fwd``      37,833  38.1 %  0       36      23.6, 42.2, 18.6   219.8 to 262.0   132.4 to 161.7   38,248  41 min  13.73 GB
 ``dec``         40,622  45.2 %  0       22      17.1, 32.5, 15.4   204.6 to 237.1   121.0 to 143.8   39,263  33 min  13.01 GB
+``sb_lookup``   38,011  26.9 %  0       38      21.6, 39.4, 17.8   225.7 to 265.1   136.5 to 162.4   37,622  35 min  16.67 GB
 ==============  ======  ======  ======  ======  =================  ===============  ===============  ======  ======  ========
 
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
@@ -547,6 +550,7 @@ Slack (ps)      WC setup  hold   recovery  removal  BC setup  hold   recovery  r
 ``enc``         +857.7    +37.9  +2,008.0  +28.1    +1,214.4  +26.9  +2,034.5  +21.3
 ``ds_fwd``      +232.2    +39.1  +1,922.2  +13.6    +532.2    +19.0  +1,995.1  +12.1
 ``dec``         +483.7    +53.8  +1,931.9  +24.6    +1,065.8  +29.0  +2,000.4  +15.9
+``sb_lookup``   +70.9     +36.4  +1,879.2  +31.3    +486.1    +21.3  +1,978.6  +18.7
 ==============  ========  =====  ========  =======  ========  =====  ========  =======
 
 ``ds_lane`` has no asynchronous reset pin, so it has no recovery or removal
@@ -578,7 +582,8 @@ that step. The first run of ``enc`` was stopped in its final
 report, and the finishing steps (fill, final report and corner timing) ran
 again from its routed layout.
 
-``sb_lookup`` has no layout. On the current constraints hold repair in CTS
+``sb_lookup`` is laid out at 64 entries. At 256 entries, on the current
+constraints, hold repair in CTS
 left -22.7 ps at ``early_o[569]`` after 505 buffers, with the finished tree
 at WC from 460.0 to 698.1 ps across its wide die, and global routing's
 repair then found no hold violation and left WC setup at +7.1 ps. Detailed

@@ -200,6 +200,7 @@ since its run.
 | `enc` | `cz_ddpcm_enc` at a 4 x 4 block, 16-bit samples | the tile cache around the encoder | 36,470 | 14.5, 28.8, 14.3 | +857.7 | +37.9 | +2,008.0 | +28.1 | +1,214.4 | +26.9 | +2,034.5 | +21.3 | 0 | 0 |
 | `ds_fwd` | `cz_ds_fwd`, 35 % | the lanes, counters and the rest of the depth stage | 37,833 | 23.6, 42.2, 18.6 | +232.2 | +39.1 | +1,922.2 | +13.6 | +532.2 | +19.0 | +1,995.1 | +12.1 | 0 | 0 |
 | `dec` | `cz_ddpcm_dec` at a 4 x 4 block, 32-bit samples | the tile cache around the decoder | 40,622 | 17.1, 32.5, 15.4 | +483.7 | +53.8 | +1,931.9 | +24.6 | +1,065.8 | +29.0 | +2,000.4 | +15.9 | 0 | 0 |
+| `sb_lookup` | `cz_sb_lookup` at 64 entries, 25 % | the table, the release, the visit records and the FIFOs of the scoreboard | 38,011 | 21.6, 39.4, 17.8 | +70.9 | +36.4 | +1,879.2 | +31.3 | +486.1 | +21.3 | +1,978.6 | +18.7 | 0 | 0 |
 
 `meta_tag` passed on the current minimum delays with the earlier port clock,
 a clock generated at the last register with the tree's skew as uncertainty,
@@ -213,8 +214,8 @@ margin 10 ps, without the maintenance side, the execute pipeline and the miss
 handling).
 
 `ds_lane` has no asynchronous reset pin, so it has no recovery or removal
-check. `sb_lookup` and `axi` whole, the other rows of the layout table in
-the Makefile, have no layout and are listed under Known issues.
+check. `axi` whole, the other row of the layout table in the Makefile, has
+no layout and is listed under Known issues.
 
 ## Proofs
 
@@ -277,14 +278,9 @@ proofs that show rows M04, M09, M26 and M34 of the mutant table equivalent.
   the target of 1, and 1.000 with a zero-latency shader (`make test`).
 - Release 1.0 is not declared, because layout has passed on the current
   port constraints only for the rows of the Layout table.
-- `sb_lookup` has no layout after two runs. On the current constraints it
-  came through CTS and global routing with WC setup +7.1 ps and no hold
-  violation in the global routing report, and detailed routing was killed
-  for memory at 24.2 GB, 20 percent into its first iteration (`make pnr
-  RUN=sb_lookup`, 10 percent utilization for its 8,853 port bits). The run
-  on the earlier constraints missed hold in CTS by 382.0 ps at BC. A
-  reduced row at fewer entries, as `sb_table` has, would narrow its ports
-  and die, and is the proposed next step.
+- `sb_lookup` is laid out at 64 entries, as `sb_table` is, because at the
+  chip's 256 entries detailed routing of its wide die was killed for memory
+  at 24.2 GB (synthesis notes).
 - `axi` whole came through CTS and global routing and was stopped in
   detailed routing for memory, so the AXI manager is laid out as its two
   halves, `axi_rd` and `axi_wr`.
