@@ -576,26 +576,19 @@ tag check, so only the choice between the two victims and the allocating
 operation follow the compare (metadata cache notes).
 
 The first run of ``ds_fwd`` was stopped in detailed routing, where it ran on
-two threads, and resumed from that step on six. The first run of ``meta_miss`` was stopped for memory in
-detailed routing, and its figures are those of the same run resumed from
-that step. The first run of ``enc`` was stopped in its final
-report, and the finishing steps (fill, final report and corner timing) ran
-again from its routed layout.
+two threads, and resumed from that step on six. The first run of
+``meta_miss`` was stopped for memory in detailed routing, and its figures are
+those of the same run resumed from that step. The first run of ``enc`` was
+stopped in its final report, and the finishing steps (fill, final report and
+corner timing) ran again from its routed layout.
 
-``sb_lookup`` is laid out at 64 entries. At 256 entries, on the current
-constraints, hold repair in CTS
-left -22.7 ps at ``early_o[569]`` after 505 buffers, with the finished tree
-at WC from 460.0 to 698.1 ps across its wide die, and global routing's
-repair then found no hold violation and left WC setup at +7.1 ps. Detailed
-routing was killed for memory twice: at 13.5 GB beside another run, and
-when its own process held 24.2 GB, 20 percent into its first iteration with
-four threads, which is more than the machine's memory. Its
-run on the earlier constraints had missed hold in CTS by 382.0 ps at BC at
-``early_o``, because the registers were reached over 211.2 ps, which became
-the uncertainty, and at BC the generated port clock took its WC latency
-(698 ps). ``axi`` came
-through CTS and global routing on the earlier constraints and was stopped in
-detailed routing for memory, so it has no result.
+``sb_lookup`` is laid out at 64 entries. At the chip's 256 entries and 10
+percent utilization it came through CTS and global routing with a WC setup
+slack of +7.1 ps and no hold violation, and detailed routing was killed for
+memory when its own process held 24.2 GB, 20 percent into its first
+iteration with four threads. ``axi`` came through CTS and global routing on
+the earlier constraints and was stopped in detailed routing for memory, so it
+has no result.
 
 Chip synthesis
 ~~~~~~~~~~~~~~
