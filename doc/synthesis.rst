@@ -226,14 +226,14 @@ register, so four margins widen the budgets. Each is the largest over the
 corners of what separates the reference register from the worst placed
 neighbour.
 
-================  ========================================================  ==================
-Check             Margin                                                    Applied to
-================  ========================================================  ==================
-Input setup       latest late arrival less the reference's late arrival     maximum input delay
-Input hold        reference's early arrival less the earliest early arrival minimum input delay
-Output setup      reference's late arrival less the earliest early arrival  maximum output delay
-Output hold       latest late arrival less the reference's early arrival    minimum output delay
-================  ========================================================  ==================
+============  =========================================================  ====================
+Check         Margin                                                     Applied to
+============  =========================================================  ====================
+Input setup   latest late arrival less the reference's late arrival      maximum input delay
+Input hold    reference's early arrival less the earliest early arrival  minimum input delay
+Output setup  reference's late arrival less the earliest early arrival   maximum output delay
+Output hold   latest late arrival less the reference's early arrival     minimum output delay
+============  =========================================================  ====================
 
 The input hold margin is subtracted from the minimum input delay, and the
 other three are added to their delays. Macro clock pins are left out of the
@@ -658,8 +658,8 @@ Command                                  Netlist and gates                Result
 =======================================  ===============================  ========================================
 ``make gate-cells``                      77 cell types, 1,798,785 cells   every model matches the platform's
 ``make gate-smoke GATE_BUILD_JOBS=2``    whole chip                       ``smoke`` passed (Verilator 6.29 GB),
-                                                                         compile and run finished with the
-                                                                         recipe's own commands (see above)
+                                                                          compile and run finished with the
+                                                                          recipe's own commands (see above)
 ``make gate-reset``                      whole chip, platform's models    no X on a control output in 32 cycles
 =======================================  ===============================  ========================================
 
